@@ -1,0 +1,272 @@
+`include "bhm_assert.svh"
+
+module bhm_pc
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS   = 16,
+    parameter int unsigned ROW_BITS    = 14,
+    parameter int unsigned QUEUE_DEPTH = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // configuration
+    input  cfg_timing_t  cfg_timing_i,
+    input  logic         tim_commit_i,
+    output logic         tim_commit_done_o,
+    input  cfg_refresh_t cfg_refresh_i,
+    input  cfg_sched_t   cfg_sched_i,
+    input  logic [3:0]   par_lat_i,
+    input  logic [1:0]   temp_shift_i,
+    input  logic         fallback_i,
+    input  logic         sched_enable_i,
+
+    // initialization commands
+    input  logic     init_cmd_valid_i,
+    input  row_cmd_t init_cmd_i,
+    output logic     init_cmd_ready_o,
+    input  logic     init_par_clear_i,
+
+    // line requests from the host port
+    input  logic      ins_valid_i,
+    input  line_req_t ins_req_i,
+    output logic      ins_ready_o,
+
+    // write data buffer
+    output logic                   wdb_rd_en_o,
+    output logic [  WDB_IDX_W-1:0] wdb_rd_idx_o,
+    output logic                   wdb_rd_half_o,
+    input  logic [    BURST_W-1:0] wdb_rd_data_i,
+    input  logic [BURST_BYTES-1:0] wdb_rd_ben_i,
+    output logic                   wdb_free_valid_o,
+    output logic [  WDB_IDX_W-1:0] wdb_free_idx_o,
+
+    // decoded lines to the reorder buffer
+    output logic      rob_line_valid_o,
+    output rob_line_t rob_line_o,
+
+    // PHY
+    output row_cmd_t               phy_row_cmd_o,
+    output col_cmd_t               phy_col_cmd_o,
+    output logic [    BURST_W-1:0] phy_wdata_o,
+    output logic [BURST_BYTES-1:0] phy_wben_o,
+    input  logic [    BURST_W-1:0] phy_rdata_i,
+    input  logic                   phy_rvalid_i,
+    input  logic                   phy_par_err_i,
+    output logic                   phy_par_clear_o,
+    input  logic                   dev_busy_i,
+
+    // status
+    output ref_status_t ref_status_o,
+    output pc_stats_t   stats_o,
+    output logic        par_err_event_o,
+    output logic        busy_timeout_event_o
+);
+
+  // commands chosen this cycle, seen by the tracker ahead of the port register
+  row_cmd_t   row_cmd;
+  col_issue_t col_issue;
+  col_cmd_t   col_cmd;
+
+  assign col_cmd = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
+
+  // tracker readiness
+  cfg_timing_t                          cfg_timing_active;
+  logic        [NUM_BANKS-1:0]          bank_open;
+  logic        [NUM_BANKS-1:0][ROW_BITS-1:0] open_row;
+  logic        [NUM_BANKS-1:0]          act_ok;
+  logic        [NUM_BANKS-1:0]          pre_ok;
+  logic        [NUM_BANKS-1:0]          rd_ok;
+  logic        [NUM_BANKS-1:0]          wr_ok;
+  logic        [NUM_BANKS-1:0]          refpb_ok;
+  logic                                 prea_ok;
+  logic                                 ref_ok;
+  logic                                 mrs_ok;
+  logic                                 pde_ok;
+  logic                                 pdx_ok;
+  logic                                 sre_ok;
+  logic                                 srx_ok;
+  logic                                 ref_busy;
+  logic        [NUM_BANKS-1:0]          refpb_busy;
+  logic                                 busy_ext_valid;
+  logic        [15:0]                   busy_ext_cycles;
+  logic                                 busy_timeout;
+
+  // queue summaries for refresh steering
+  logic [NUM_BANKS-1:0] queued_hits;
+  logic [NUM_BANKS-1:0] queued_any;
+
+  // refresh requests for the row slot
+  logic                 ref_req_valid;
+  row_cmd_t             ref_req_cmd;
+  logic                 ref_req_urgent;
+  logic                 ref_req_gnt;
+  logic [NUM_BANKS-1:0] ref_hold;
+
+  // read return and credits
+  logic              rd_credit_ok;
+  logic              fwd_credit_ok;
+  logic              rd_done_valid;
+  logic [QIDX_W-1:0] rd_done_qidx;
+
+  // queue to scheduler, stage 1 state
+  sched_view_t sched_view;
+
+  bhm_txq #(
+      .NUM_BANKS  (NUM_BANKS),
+      .ROW_BITS   (ROW_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_txq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_sched_i    (cfg_sched_i),
+      .ins_valid_i    (ins_valid_i),
+      .ins_req_i      (ins_req_i),
+      .ins_ready_o    (ins_ready_o),
+      .row_cmd_i      (row_cmd),
+      .col_issue_i    (col_issue),
+      .bank_open_i    (bank_open),
+      .open_row_i     (open_row),
+      .rd_done_valid_i(rd_done_valid),
+      .rd_done_qidx_i (rd_done_qidx),
+      .queued_hits_o  (queued_hits),
+      .queued_any_o   (queued_any),
+      .view_o         (sched_view)
+  );
+
+  bhm_sched #(
+      .NUM_BANKS  (NUM_BANKS),
+      .ROW_BITS   (ROW_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_sched (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (sched_enable_i),
+      .cfg_sched_i     (cfg_sched_i),
+      .view_i          (sched_view),
+      .bank_open_i     (bank_open),
+      .act_ok_i        (act_ok),
+      .pre_ok_i        (pre_ok),
+      .rd_ok_i         (rd_ok),
+      .wr_ok_i         (wr_ok),
+      .prea_ok_i       (prea_ok),
+      .ref_ok_i        (ref_ok),
+      .mrs_ok_i        (mrs_ok),
+      .refpb_ok_i      (refpb_ok),
+      .pdx_ok_i        (pdx_ok),
+      .srx_ok_i        (srx_ok),
+      .init_cmd_valid_i(init_cmd_valid_i),
+      .init_cmd_i      (init_cmd_i),
+      .init_cmd_ready_o(init_cmd_ready_o),
+      .ref_req_valid_i (ref_req_valid),
+      .ref_req_cmd_i   (ref_req_cmd),
+      .ref_req_urgent_i(ref_req_urgent),
+      .ref_req_gnt_o   (ref_req_gnt),
+      .ref_hold_i      (ref_hold),
+      .rd_credit_ok_i  (rd_credit_ok),
+      .fwd_credit_ok_i (fwd_credit_ok),
+      .row_cmd_o       (row_cmd),
+      .col_issue_o     (col_issue)
+  );
+
+  bhm_timing #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) u_timing (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_timing_active),
+      .busy_limit_i     (cfg_refresh_i.busy_limit),
+      .dev_busy_i       (dev_busy_i),
+      .row_cmd_i        (row_cmd),
+      .col_cmd_i        (col_cmd),
+      .bank_open_o      (bank_open),
+      .open_row_o       (open_row),
+      .act_ok_o         (act_ok),
+      .pre_ok_o         (pre_ok),
+      .rd_ok_o          (rd_ok),
+      .wr_ok_o          (wr_ok),
+      .refpb_ok_o       (refpb_ok),
+      .prea_ok_o        (prea_ok),
+      .ref_ok_o         (ref_ok),
+      .mrs_ok_o         (mrs_ok),
+      .pde_ok_o         (pde_ok),
+      .pdx_ok_o         (pdx_ok),
+      .sre_ok_o         (sre_ok),
+      .srx_ok_o         (srx_ok),
+      .ref_busy_o       (ref_busy),
+      .refpb_busy_o     (refpb_busy),
+      .busy_ext_valid_o (busy_ext_valid),
+      .busy_ext_cycles_o(busy_ext_cycles),
+      .busy_timeout_o   (busy_timeout)
+  );
+
+  bhm_refresh #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_refresh (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (sched_enable_i),
+      .cfg_i             (cfg_refresh_i),
+      .cfg_timing_i      (cfg_timing_i),
+      .tim_commit_i      (tim_commit_i),
+      .tim_commit_done_o (tim_commit_done_o),
+      .cfg_timing_o      (cfg_timing_active),
+      .temp_shift_i      (temp_shift_i),
+      .fallback_i        (fallback_i),
+      .bank_open_i       (bank_open),
+      .pre_ok_i          (pre_ok),
+      .refpb_ok_i        (refpb_ok),
+      .prea_ok_i         (prea_ok),
+      .ref_ok_i          (ref_ok),
+      .ref_busy_i        (ref_busy),
+      .refpb_busy_i      (refpb_busy),
+      .queued_hits_i     (queued_hits),
+      .queued_any_i      (queued_any),
+      .row_cmd_i         (row_cmd),
+      .req_valid_o       (ref_req_valid),
+      .req_cmd_o         (ref_req_cmd),
+      .req_urgent_o      (ref_req_urgent),
+      .req_gnt_i         (ref_req_gnt),
+      .hold_o            (ref_hold),
+      .busy_ext_valid_i  (busy_ext_valid),
+      .busy_ext_cycles_i (busy_ext_cycles),
+      .busy_timeout_i    (busy_timeout),
+      .status_o          (ref_status_o)
+  );
+
+  assign busy_timeout_event_o = busy_timeout;
+
+  bhm_phy_port u_phy_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .par_lat_i       (par_lat_i),
+      .row_cmd_i       (row_cmd),
+      .col_issue_i     (col_issue),
+      .wdb_rd_en_o     (wdb_rd_en_o),
+      .wdb_rd_idx_o    (wdb_rd_idx_o),
+      .wdb_rd_half_o   (wdb_rd_half_o),
+      .wdb_rd_data_i   (wdb_rd_data_i),
+      .wdb_rd_ben_i    (wdb_rd_ben_i),
+      .wdb_free_valid_o(wdb_free_valid_o),
+      .wdb_free_idx_o  (wdb_free_idx_o),
+      .rd_credit_ok_o  (rd_credit_ok),
+      .fwd_credit_ok_o (fwd_credit_ok),
+      .rd_done_valid_o (rd_done_valid),
+      .rd_done_qidx_o  (rd_done_qidx),
+      .rob_line_valid_o(rob_line_valid_o),
+      .rob_line_o      (rob_line_o),
+      .phy_row_cmd_o   (phy_row_cmd_o),
+      .phy_col_cmd_o   (phy_col_cmd_o),
+      .phy_wdata_o     (phy_wdata_o),
+      .phy_wben_o      (phy_wben_o),
+      .phy_rdata_i     (phy_rdata_i),
+      .phy_rvalid_i    (phy_rvalid_i),
+      .phy_par_err_i   (phy_par_err_i),
+      .par_clear_i     (init_par_clear_i),
+      .phy_par_clear_o (phy_par_clear_o),
+      .par_err_event_o (par_err_event_o),
+      .stats_o         (stats_o)
+  );
+
+endmodule

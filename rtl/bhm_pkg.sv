@@ -1,0 +1,264 @@
+package bhm_pkg;
+
+  // channel and device geometry
+  localparam int unsigned NUM_PC = 2;
+  localparam int unsigned MAX_BANKS = 32;
+  localparam int unsigned MAX_BANK_W = 5;
+  localparam int unsigned MAX_ROW_W = 16;
+  localparam int unsigned BANKS_PER_GROUP = 4;
+  localparam int unsigned SLOT_W = 5;
+  localparam int unsigned DATA_SLOTS = 28;
+  localparam int unsigned COL_W = 6;
+  localparam int unsigned CHECK_COL_BASE = 56;
+  localparam int unsigned WORDS_PER_LINE = 8;
+
+  localparam int unsigned BURST_W = 256;
+  localparam int unsigned BURST_BYTES = BURST_W / 8;
+  localparam int unsigned LINE_W = 512;
+  localparam int unsigned LINE_BYTES = LINE_W / 8;
+
+  // host port
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_ID_W = 16;
+  localparam int unsigned AXI_DATA_W = LINE_W;
+  localparam int unsigned AXI_STRB_W = LINE_BYTES;
+  localparam int unsigned LINE_OFFSET_W = 6;
+  localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFFSET_W;
+  localparam int unsigned MAP_SEL_W = 6;
+
+  localparam int unsigned ROB_DEPTH = 128;
+  localparam int unsigned ROB_IDX_W = 7;
+  localparam int unsigned WDB_DEPTH = 64;
+  localparam int unsigned WDB_IDX_W = 6;
+
+  // transaction queue
+  localparam int unsigned MAX_QUEUE_DEPTH = 64;
+  localparam int unsigned INT_ENTRIES = 8;
+  localparam int unsigned QIDX_W = 7;
+
+  // registers and PHY
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned PAR_LAT_MAX = 8;
+  localparam int unsigned INIT_STEPS = 16;
+  localparam int unsigned FWD_CREDITS = 4;
+
+  typedef enum logic [1:0] {
+    AXI_BURST_FIXED = 2'd0,
+    AXI_BURST_INCR  = 2'd1,
+    AXI_BURST_WRAP  = 2'd2
+  } axi_burst_e;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY   = 2'd0,
+    AXI_RESP_EXOKAY = 2'd1,
+    AXI_RESP_SLVERR = 2'd2,
+    AXI_RESP_DECERR = 2'd3
+  } axi_resp_e;
+
+  // command records on the PHY port
+  typedef enum logic [3:0] {
+    ROW_NOP   = 4'd0,
+    ROW_ACT   = 4'd1,
+    ROW_PRE   = 4'd2,
+    ROW_PREA  = 4'd3,
+    ROW_REF   = 4'd4,
+    ROW_REFPB = 4'd5,
+    ROW_MRS   = 4'd6,
+    ROW_PDE   = 4'd7,
+    ROW_PDX   = 4'd8,
+    ROW_SRE   = 4'd9,
+    ROW_SRX   = 4'd10
+  } row_op_e;
+
+  // COL_FWD is internal: a forwarded read burst that takes the column slot
+  // and never reaches the PHY port
+  typedef enum logic [2:0] {
+    COL_NOP = 3'd0,
+    COL_RD  = 3'd1,
+    COL_RDA = 3'd2,
+    COL_WR  = 3'd3,
+    COL_WRA = 3'd4,
+    COL_FWD = 3'd5
+  } col_op_e;
+
+  // for ROW_MRS the mode register number is in bank[3:0] and its value in row[7:0]
+  typedef struct packed {
+    row_op_e               op;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+    logic                  par;
+  } row_cmd_t;
+
+  typedef struct packed {
+    col_op_e               op;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [COL_W-1:0]      col;
+    logic                  par;
+  } col_cmd_t;
+
+  // line request from the host port to a pseudo channel queue
+  typedef struct packed {
+    logic                  write;
+    logic [WORDS_PER_LINE-1:0] word_full;
+    logic [WORDS_PER_LINE-1:0] word_part;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+    logic [SLOT_W-1:0]     slot;
+    logic [ROB_IDX_W-1:0]  rob_idx;
+    logic [WDB_IDX_W-1:0]  wdb_idx;
+  } line_req_t;
+
+  // column command chosen by the scheduler, with what the PHY port needs
+  typedef struct packed {
+    col_op_e               op;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [COL_W-1:0]      col;
+    logic [QIDX_W-1:0]     qidx;
+    logic [ROB_IDX_W-1:0]  rob_idx;
+    logic [WDB_IDX_W-1:0]  wdb_idx;
+    logic                  half;
+    logic                  last;
+  } col_issue_t;
+
+  // read-return tag, one per RD or FWD burst, in command order
+  typedef struct packed {
+    logic                 fwd;
+    logic [QIDX_W-1:0]    qidx;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic                 half;
+  } rd_tag_t;
+
+  // decoded line to the reorder buffer
+  typedef struct packed {
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic                 poison;
+    logic [LINE_W-1:0]    data;
+  } rob_line_t;
+
+  // timing set, in controller cycles
+  typedef struct packed {
+    logic [7:0]  trcd;
+    logic [7:0]  trp;
+    logic [7:0]  tras;
+    logic [7:0]  trc;
+    logic [7:0]  trrd_l;
+    logic [7:0]  trrd_s;
+    logic [7:0]  tfaw;
+    logic [7:0]  twtr;
+    logic [7:0]  twr;
+    logic [7:0]  trtp;
+    logic [7:0]  tccd_l;
+    logic [7:0]  tccd_s;
+    logic [7:0]  trtw;
+    logic [7:0]  rl;
+    logic [7:0]  wl;
+    logic [7:0]  tmrd;
+    logic [9:0]  trfc;
+    logic [9:0]  trfcpb;
+    logic [15:0] trefi;
+    logic [7:0]  txp;
+    logic [9:0]  txs;
+    logic [7:0]  tpd;
+    logic [7:0]  tcksre;
+  } cfg_timing_t;
+
+  localparam cfg_timing_t TIMING_DEFAULT = '{
+      trcd: 8'd12,
+      trp: 8'd8,
+      tras: 8'd17,
+      trc: 8'd24,
+      trrd_l: 8'd4,
+      trrd_s: 8'd4,
+      tfaw: 8'd20,
+      twtr: 8'd4,
+      twr: 8'd8,
+      trtp: 8'd3,
+      tccd_l: 8'd1,
+      tccd_s: 8'd1,
+      trtw: 8'd7,
+      rl: 8'd8,
+      wl: 8'd3,
+      tmrd: 8'd4,
+      trfc: 10'd72,
+      trfcpb: 10'd36,
+      trefi: 16'd1562,
+      txp: 8'd3,
+      txs: 10'd76,
+      tpd: 8'd2,
+      tcksre: 8'd2
+  };
+
+  // address map: select registers name the line-address bit of each field bit
+  typedef struct packed {
+    logic [MAP_SEL_W-1:0]                    pc_sel;
+    logic [MAX_BANK_W-1:0][MAP_SEL_W-1:0]    bank_sel;
+    logic [MAX_ROW_W-1:0][MAP_SEL_W-1:0]     row_sel;
+    logic [SLOT_W-1:0][MAP_SEL_W-1:0]        slot_sel;
+    logic [MAX_BANK_W-1:0][MAX_ROW_W-1:0]    bank_xor;
+  } cfg_map_t;
+
+  typedef struct packed {
+    logic        per_bank;
+    logic [3:0]  postpone_max;
+    logic [3:0]  pullin_max;
+    logic [15:0] temp_stable;
+    logic [15:0] busy_limit;
+  } cfg_refresh_t;
+
+  typedef struct packed {
+    logic [6:0]  wr_high;
+    logic [6:0]  wr_low;
+    logic [5:0]  min_batch;
+    logic [11:0] age_cap;
+    logic [9:0]  idle_min;
+    logic [9:0]  idle_max;
+    logic        auto_pre;
+  } cfg_sched_t;
+
+  typedef enum logic [1:0] {
+    INIT_MRS  = 2'd0,
+    INIT_PREA = 2'd1,
+    INIT_REF  = 2'd2,
+    INIT_WAIT = 2'd3
+  } init_op_e;
+
+  typedef struct packed {
+    init_op_e   op;
+    logic [3:0] mr;
+    logic [7:0] value;
+    logic [15:0] wait_cycles;
+  } init_step_t;
+
+  typedef struct packed {
+    logic [4:0]                        step_count;
+    init_step_t [INIT_STEPS-1:0]       steps;
+  } cfg_init_t;
+
+  // refresh engine status, per pseudo channel
+  typedef struct packed {
+    logic [4:0]  owed;
+    logic [4:0]  pulled_in;
+    logic [2:0]  rate_shift;
+    logic [15:0] busy_ext_count;
+    logic [15:0] busy_ext_max;
+    logic [15:0] busy_timeout_count;
+    logic [31:0] ref_count;
+  } ref_status_t;
+
+  // event counters, per pseudo channel
+  typedef struct packed {
+    logic [31:0] act_count;
+    logic [31:0] rd_count;
+    logic [31:0] wr_count;
+    logic [15:0] par_err_count;
+  } pc_stats_t;
+
+  function automatic logic row_parity(row_cmd_t cmd);
+    return ^{cmd.op, cmd.bank, cmd.row};
+  endfunction
+
+  function automatic logic col_parity(col_cmd_t cmd);
+    return ^{cmd.op, cmd.bank, cmd.col};
+  endfunction
+
+endpackage

@@ -1,0 +1,54 @@
+`include "bhm_assert.svh"
+
+module bhm_rr_arb #(
+    parameter int unsigned N = 4,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [    N-1:0] req_i,
+    input  logic             advance_i,
+    output logic [    N-1:0] gnt_o,
+    output logic [IDX_W-1:0] gnt_idx_o,
+    output logic             valid_o
+);
+
+  // mask of requesters at or above the one after the last grant
+  logic [N-1:0] mask_q, mask_d;
+  logic [N-1:0] masked_req;
+  logic [N-1:0] pick_masked, pick_all;
+
+  assign masked_req = req_i & mask_q;
+
+  always_comb begin
+    pick_masked = masked_req & ~(masked_req - 1'b1);
+    pick_all    = req_i & ~(req_i - 1'b1);
+    gnt_o       = (masked_req != '0) ? pick_masked : pick_all;
+    valid_o     = (req_i != '0);
+  end
+
+  always_comb begin
+    gnt_idx_o = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (gnt_o[i]) gnt_idx_o = IDX_W'(i);
+    end
+  end
+
+  // next mask keeps only requesters above the granted one
+  always_comb begin
+    mask_d = mask_q;
+    if (advance_i && valid_o) begin
+      mask_d = ~(gnt_o - 1'b1) & ~gnt_o;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mask_q <= '1;
+    else mask_q <= mask_d;
+  end
+
+  `BHM_ASSERT(GrantOneHot, $onehot0(gnt_o))
+  `BHM_ASSERT(GrantOnlyRequested, (gnt_o & ~req_i) == '0)
+  `BHM_ASSERT(GrantWhenRequested, (req_i != '0) == (gnt_o != '0))
+
+endmodule

@@ -1,0 +1,336 @@
+`include "bhm_assert.svh"
+
+module bhm_top
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS   = 16,
+    parameter int unsigned ROW_BITS    = 14,
+    parameter int unsigned QUEUE_DEPTH = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4 write address
+    input  logic [  AXI_ID_W-1:0] s_axi_awid_i,
+    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr_i,
+    input  logic [           7:0] s_axi_awlen_i,
+    input  logic [           2:0] s_axi_awsize_i,
+    input  logic [           1:0] s_axi_awburst_i,
+    input  logic                  s_axi_awlock_i,
+    input  logic [           3:0] s_axi_awcache_i,
+    input  logic [           2:0] s_axi_awprot_i,
+    input  logic [           3:0] s_axi_awqos_i,
+    input  logic                  s_axi_awvalid_i,
+    output logic                  s_axi_awready_o,
+
+    // AXI4 write data
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata_i,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb_i,
+    input  logic                  s_axi_wlast_i,
+    input  logic                  s_axi_wvalid_i,
+    output logic                  s_axi_wready_o,
+
+    // AXI4 write response
+    output logic [AXI_ID_W-1:0] s_axi_bid_o,
+    output logic [         1:0] s_axi_bresp_o,
+    output logic                s_axi_bvalid_o,
+    input  logic                s_axi_bready_i,
+
+    // AXI4 read address
+    input  logic [  AXI_ID_W-1:0] s_axi_arid_i,
+    input  logic [AXI_ADDR_W-1:0] s_axi_araddr_i,
+    input  logic [           7:0] s_axi_arlen_i,
+    input  logic [           2:0] s_axi_arsize_i,
+    input  logic [           1:0] s_axi_arburst_i,
+    input  logic                  s_axi_arlock_i,
+    input  logic [           3:0] s_axi_arcache_i,
+    input  logic [           2:0] s_axi_arprot_i,
+    input  logic [           3:0] s_axi_arqos_i,
+    input  logic                  s_axi_arvalid_i,
+    output logic                  s_axi_arready_o,
+
+    // AXI4 read data, ruser carries the poison flag
+    output logic [  AXI_ID_W-1:0] s_axi_rid_o,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata_o,
+    output logic [           1:0] s_axi_rresp_o,
+    output logic                  s_axi_rlast_o,
+    output logic                  s_axi_ruser_o,
+    output logic                  s_axi_rvalid_o,
+    input  logic                  s_axi_rready_i,
+
+    // APB4 registers
+    input  logic [APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic [           2:0] apb_pprot_i,
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    input  logic [          31:0] apb_pwdata_i,
+    input  logic [           3:0] apb_pstrb_i,
+    output logic                  apb_pready_o,
+    output logic [          31:0] apb_prdata_o,
+    output logic                  apb_pslverr_o,
+
+    // PHY command interface, one lane per pseudo channel
+    output row_cmd_t [NUM_PC-1:0]                 phy_row_cmd_o,
+    output col_cmd_t [NUM_PC-1:0]                 phy_col_cmd_o,
+    output logic     [NUM_PC-1:0][   BURST_W-1:0] phy_wdata_o,
+    output logic     [NUM_PC-1:0][BURST_BYTES-1:0] phy_wben_o,
+    input  logic     [NUM_PC-1:0][   BURST_W-1:0] phy_rdata_i,
+    input  logic     [NUM_PC-1:0]                 phy_rvalid_i,
+    input  logic     [NUM_PC-1:0]                 phy_par_err_i,
+    output logic     [NUM_PC-1:0]                 phy_par_clear_o,
+    input  logic                                  phy_init_done_i,
+
+    // PHY and controller update handshakes
+    input  logic phy_upd_req_i,
+    output logic phy_upd_ack_o,
+    output logic ctl_upd_req_o,
+    input  logic ctl_upd_ack_i,
+
+    // base die sideband and refresh busy, per pseudo channel
+    input logic [NUM_PC-1:0][3:0] sb_data_i,
+    input logic [NUM_PC-1:0]      sb_strobe_i,
+    input logic [NUM_PC-1:0]      dev_busy_i,
+
+    // asynchronous temperature rate code: 0 1X, 1 2X, 2 and 3 4X
+    input logic [1:0] temp_rate_i,
+
+    output logic irq_o
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+
+  `BHM_ASSERT_INIT(NumBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
+  `BHM_ASSERT_INIT(RowBitsLegal, ROW_BITS >= 13 && ROW_BITS <= 16)
+  `BHM_ASSERT_INIT(QueueDepthLegal, QUEUE_DEPTH == 32 || QUEUE_DEPTH == 64)
+
+  // configuration from the register block
+  cfg_timing_t  cfg_timing;
+  logic         tim_commit;
+  logic [NUM_PC-1:0] tim_commit_done;
+  cfg_map_t     cfg_map;
+  cfg_refresh_t cfg_refresh;
+  cfg_sched_t   cfg_sched;
+  cfg_init_t    cfg_init;
+  logic [3:0]   par_lat;
+
+  // channel status
+  ref_status_t [NUM_PC-1:0] ref_status;
+  pc_stats_t   [NUM_PC-1:0] pc_stats;
+  logic        [NUM_PC-1:0] par_err_event;
+  logic        [NUM_PC-1:0] busy_timeout_event;
+  logic                     init_done;
+  logic [1:0]               temp_shift;
+
+  // host port to pseudo channels
+  logic      [NUM_PC-1:0]                 ins_valid;
+  line_req_t [NUM_PC-1:0]                 ins_req;
+  logic      [NUM_PC-1:0]                 ins_ready;
+  logic      [NUM_PC-1:0]                 wdb_rd_en;
+  logic      [NUM_PC-1:0][ WDB_IDX_W-1:0] wdb_rd_idx;
+  logic      [NUM_PC-1:0]                 wdb_rd_half;
+  logic      [NUM_PC-1:0][   BURST_W-1:0] wdb_rd_data;
+  logic      [NUM_PC-1:0][BURST_BYTES-1:0] wdb_rd_ben;
+  logic      [NUM_PC-1:0]                 wdb_free_valid;
+  logic      [NUM_PC-1:0][ WDB_IDX_W-1:0] wdb_free_idx;
+
+  // splitter to reorder buffer
+  logic                  rob_alloc_valid;
+  logic                  rob_alloc_ready;
+  logic [  AXI_ID_W-1:0] rob_alloc_id;
+  logic [           8:0] rob_alloc_beats;
+  logic                  rob_alloc_last;
+  logic                  rob_alloc_decerr;
+  logic [ ROB_IDX_W-1:0] rob_alloc_idx;
+
+  // decoded lines into the reorder buffer
+  logic      [NUM_PC-1:0] rob_line_valid;
+  rob_line_t [NUM_PC-1:0] rob_line;
+
+  // initialization
+  logic     [NUM_PC-1:0] init_cmd_valid;
+  row_cmd_t [NUM_PC-1:0] init_cmd;
+  logic     [NUM_PC-1:0] init_cmd_ready;
+  logic                  init_par_clear;
+
+  bhm_host_port #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) u_host_port (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_map_i        (cfg_map),
+      .s_axi_awid_i     (s_axi_awid_i),
+      .s_axi_awaddr_i   (s_axi_awaddr_i),
+      .s_axi_awlen_i    (s_axi_awlen_i),
+      .s_axi_awsize_i   (s_axi_awsize_i),
+      .s_axi_awburst_i  (s_axi_awburst_i),
+      .s_axi_awlock_i   (s_axi_awlock_i),
+      .s_axi_awvalid_i  (s_axi_awvalid_i),
+      .s_axi_awready_o  (s_axi_awready_o),
+      .s_axi_wdata_i    (s_axi_wdata_i),
+      .s_axi_wstrb_i    (s_axi_wstrb_i),
+      .s_axi_wlast_i    (s_axi_wlast_i),
+      .s_axi_wvalid_i   (s_axi_wvalid_i),
+      .s_axi_wready_o   (s_axi_wready_o),
+      .s_axi_bid_o      (s_axi_bid_o),
+      .s_axi_bresp_o    (s_axi_bresp_o),
+      .s_axi_bvalid_o   (s_axi_bvalid_o),
+      .s_axi_bready_i   (s_axi_bready_i),
+      .s_axi_arid_i     (s_axi_arid_i),
+      .s_axi_araddr_i   (s_axi_araddr_i),
+      .s_axi_arlen_i    (s_axi_arlen_i),
+      .s_axi_arsize_i   (s_axi_arsize_i),
+      .s_axi_arburst_i  (s_axi_arburst_i),
+      .s_axi_arlock_i   (s_axi_arlock_i),
+      .s_axi_arvalid_i  (s_axi_arvalid_i),
+      .s_axi_arready_o  (s_axi_arready_o),
+      .rob_alloc_valid_o(rob_alloc_valid),
+      .rob_alloc_ready_i(rob_alloc_ready),
+      .rob_alloc_id_o   (rob_alloc_id),
+      .rob_alloc_beats_o(rob_alloc_beats),
+      .rob_alloc_last_o (rob_alloc_last),
+      .rob_alloc_decerr_o(rob_alloc_decerr),
+      .rob_alloc_idx_i  (rob_alloc_idx),
+      .ins_valid_o      (ins_valid),
+      .ins_req_o        (ins_req),
+      .ins_ready_i      (ins_ready),
+      .wdb_rd_en_i      (wdb_rd_en),
+      .wdb_rd_idx_i     (wdb_rd_idx),
+      .wdb_rd_half_i    (wdb_rd_half),
+      .wdb_rd_data_o    (wdb_rd_data),
+      .wdb_rd_ben_o     (wdb_rd_ben),
+      .wdb_free_valid_i (wdb_free_valid),
+      .wdb_free_idx_i   (wdb_free_idx)
+  );
+
+  bhm_rob u_rob (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (rob_alloc_valid),
+      .alloc_ready_o  (rob_alloc_ready),
+      .alloc_id_i     (rob_alloc_id),
+      .alloc_beats_i  (rob_alloc_beats),
+      .alloc_last_i   (rob_alloc_last),
+      .alloc_decerr_i (rob_alloc_decerr),
+      .alloc_idx_o    (rob_alloc_idx),
+      .line_valid_i   (rob_line_valid),
+      .line_i         (rob_line),
+      .s_axi_rid_o    (s_axi_rid_o),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .s_axi_rlast_o  (s_axi_rlast_o),
+      .s_axi_ruser_o  (s_axi_ruser_o),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i)
+  );
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
+    bhm_pc #(
+        .NUM_BANKS  (NUM_BANKS),
+        .ROW_BITS   (ROW_BITS),
+        .QUEUE_DEPTH(QUEUE_DEPTH)
+    ) u_pc (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .cfg_timing_i        (cfg_timing),
+        .tim_commit_i        (tim_commit),
+        .tim_commit_done_o   (tim_commit_done[pc]),
+        .cfg_refresh_i       (cfg_refresh),
+        .cfg_sched_i         (cfg_sched),
+        .par_lat_i           (par_lat),
+        .temp_shift_i        (temp_shift),
+        .fallback_i          (1'b0),
+        .sched_enable_i      (init_done),
+        .init_cmd_valid_i    (init_cmd_valid[pc]),
+        .init_cmd_i          (init_cmd[pc]),
+        .init_cmd_ready_o    (init_cmd_ready[pc]),
+        .init_par_clear_i    (init_par_clear),
+        .ins_valid_i         (ins_valid[pc]),
+        .ins_req_i           (ins_req[pc]),
+        .ins_ready_o         (ins_ready[pc]),
+        .wdb_rd_en_o         (wdb_rd_en[pc]),
+        .wdb_rd_idx_o        (wdb_rd_idx[pc]),
+        .wdb_rd_half_o       (wdb_rd_half[pc]),
+        .wdb_rd_data_i       (wdb_rd_data[pc]),
+        .wdb_rd_ben_i        (wdb_rd_ben[pc]),
+        .wdb_free_valid_o    (wdb_free_valid[pc]),
+        .wdb_free_idx_o      (wdb_free_idx[pc]),
+        .rob_line_valid_o    (rob_line_valid[pc]),
+        .rob_line_o          (rob_line[pc]),
+        .phy_row_cmd_o       (phy_row_cmd_o[pc]),
+        .phy_col_cmd_o       (phy_col_cmd_o[pc]),
+        .phy_wdata_o         (phy_wdata_o[pc]),
+        .phy_wben_o          (phy_wben_o[pc]),
+        .phy_rdata_i         (phy_rdata_i[pc]),
+        .phy_rvalid_i        (phy_rvalid_i[pc]),
+        .phy_par_err_i       (phy_par_err_i[pc]),
+        .phy_par_clear_o     (phy_par_clear_o[pc]),
+        .dev_busy_i          (dev_busy_i[pc]),
+        .ref_status_o        (ref_status[pc]),
+        .stats_o             (pc_stats[pc]),
+        .par_err_event_o     (par_err_event[pc]),
+        .busy_timeout_event_o(busy_timeout_event[pc])
+    );
+  end
+
+  bhm_temp_filter u_temp_filter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .temp_rate_i  (temp_rate_i),
+      .stable_i     (cfg_refresh.temp_stable),
+      .temp_shift_o (temp_shift)
+  );
+
+  bhm_init u_init (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .phy_init_done_i(phy_init_done_i),
+      .cfg_init_i     (cfg_init),
+      .cfg_timing_i   (cfg_timing),
+      .cmd_valid_o    (init_cmd_valid),
+      .cmd_o          (init_cmd),
+      .cmd_ready_i    (init_cmd_ready),
+      .par_clear_o    (init_par_clear),
+      .init_done_o    (init_done)
+  );
+
+  bhm_regs #(
+      .NUM_BANKS  (NUM_BANKS),
+      .ROW_BITS   (ROW_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_regs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .apb_paddr_i         (apb_paddr_i),
+      .apb_pprot_i         (apb_pprot_i),
+      .apb_psel_i          (apb_psel_i),
+      .apb_penable_i       (apb_penable_i),
+      .apb_pwrite_i        (apb_pwrite_i),
+      .apb_pwdata_i        (apb_pwdata_i),
+      .apb_pstrb_i         (apb_pstrb_i),
+      .apb_pready_o        (apb_pready_o),
+      .apb_prdata_o        (apb_prdata_o),
+      .apb_pslverr_o       (apb_pslverr_o),
+      .cfg_timing_o        (cfg_timing),
+      .tim_commit_o        (tim_commit),
+      .tim_commit_done_i   (tim_commit_done),
+      .cfg_map_o           (cfg_map),
+      .cfg_refresh_o       (cfg_refresh),
+      .cfg_sched_o         (cfg_sched),
+      .cfg_init_o          (cfg_init),
+      .par_lat_o           (par_lat),
+      .init_done_i         (init_done),
+      .temp_shift_i        (temp_shift),
+      .ref_status_i        (ref_status),
+      .pc_stats_i          (pc_stats),
+      .par_err_event_i     (par_err_event),
+      .busy_timeout_event_i(busy_timeout_event),
+      .irq_o               (irq_o)
+  );
+
+  // PHY updates are acknowledged by the power unit, which is not built yet
+  assign phy_upd_ack_o = 1'b0;
+  assign ctl_upd_req_o = 1'b0;
+
+endmodule
