@@ -253,6 +253,58 @@ package bhm_pkg;
     logic [15:0] par_err_count;
   } pc_stats_t;
 
+
+  // reset map: line address bit 0 selects the pseudo channel, bits 2:1 the
+  // low slot bits, then bank, then row, and the high slot bits on top so the
+  // holes form the top eighth of the space
+  function automatic cfg_map_t map_default(int unsigned bank_w, int unsigned row_bits);
+    cfg_map_t map;
+    map = '0;
+    map.pc_sel = MAP_SEL_W'(0);
+    map.slot_sel[0] = MAP_SEL_W'(1);
+    map.slot_sel[1] = MAP_SEL_W'(2);
+    for (int unsigned i = 0; i < MAX_BANK_W; i++) begin
+      if (i < bank_w) map.bank_sel[i] = MAP_SEL_W'(3 + i);
+    end
+    for (int unsigned i = 0; i < MAX_ROW_W; i++) begin
+      if (i < row_bits) map.row_sel[i] = MAP_SEL_W'(3 + bank_w + i);
+    end
+    for (int unsigned i = 2; i < SLOT_W; i++) begin
+      map.slot_sel[i] = MAP_SEL_W'(3 + bank_w + row_bits + i - 2);
+    end
+    return map;
+  endfunction
+
+  function automatic cfg_init_t init_default();
+    cfg_init_t init;
+    init = '0;
+    init.step_count = 5'd4;
+    for (int unsigned i = 0; i < INIT_STEPS; i++) init.steps[i].op = INIT_WAIT;
+    init.steps[0].op = INIT_PREA;
+    init.steps[1].op = INIT_REF;
+    init.steps[2].op = INIT_REF;
+    init.steps[3].wait_cycles = 16'd16;
+    return init;
+  endfunction
+
+  localparam cfg_refresh_t REFRESH_DEFAULT = '{
+      per_bank: 1'b1,
+      postpone_max: 4'd8,
+      pullin_max: 4'd8,
+      temp_stable: 16'd400,
+      busy_limit: 16'd400
+  };
+
+  localparam cfg_sched_t SCHED_DEFAULT = '{
+      wr_high: 7'd24,
+      wr_low: 7'd8,
+      min_batch: 6'd8,
+      age_cap: 12'd512,
+      idle_min: 10'd8,
+      idle_max: 10'd256,
+      auto_pre: 1'b1
+  };
+
   function automatic logic row_parity(row_cmd_t cmd);
     return ^{cmd.op, cmd.bank, cmd.row};
   endfunction
