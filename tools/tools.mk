@@ -1,0 +1,23 @@
+# simulator, synthesis and elaboration commands; the Makefile calls these only
+
+SIM_TOOL  := poppy
+SYN_TOOL  := gatesyn
+
+# $(call sim_run,FILE_LISTS,TOP,SEED,EXTRA) compiles and runs one test, exit 1 on $error
+sim_run = $(SIM_TOOL) sim -I include --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
+
+# random two-state start of the design under test
+sim_random_start = --two-state=random:$(1) --two-state-module $(2)
+
+# $(call elab_run,FILE_LIST,TOP,TRUSTED) reads the whole design and refuses latches, loops, undriven and multiply driven nets
+elab_run = $(SYN_TOOL) lint --top $(2) --rules chip --no-latches --check-all -I include $(foreach f,$(3),--ours $(f)) -f $(1)
+
+
+# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,PARAMS) at the slow corner, worst paths in the log
+synth_run = $(SYN_TOOL) $(CURDIR)/tools/synth.tcl $(1) $(2) $(3) $(4) "$(5)" $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
+
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SS_LIBS := $(foreach g,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib,$(ASAP7_LIB_DIR)/asap7sc7p5t_$(g))
+ASAP7_MACRO_LIBS := $(foreach m,fakeregfile_128x64 fakeregfile_64x64,$(ASAP7_LIB_DIR)/$(m).lib)
+
+check_tools = for t in $(SIM_TOOL) $(SYN_TOOL); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
