@@ -1,0 +1,96 @@
+BUILD ?= build
+SEED  ?= 1
+JOBS  ?= $(shell nproc)
+
+include tools/tools.mk
+
+RTL_LIST := rtl/bhm.f
+MACRO_MODELS := $(wildcard rtl/macros/*.sv)
+SV_SOURCES := $(shell find rtl dv include -name '*.sv' -o -name '*.svh')
+
+# parameter sets that are shipped and linted
+BUILDS := default small large
+PARAMS_default :=
+PARAMS_small := -GNUM_BANKS=8 -GROW_BITS=13 -GQUEUE_DEPTH=32
+PARAMS_large := -GNUM_BANKS=32 -GROW_BITS=16 -GQUEUE_DEPTH=64
+
+.PHONY: all ci lint lint-verilator lint-slang lint-format test test-unit test-top \
+        elab mutants mutants-draw model synth perf sim clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+# lint
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "verilator -Wall ($$b)"; \
+	  verilator --lint-only -Wall -Iinclude lint/verilator.vlt -f $(RTL_LIST) \
+	    --top-module bhm_top $(PARAMS_$$b) || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "slang ($$b)"; \
+	  slang -q -Iinclude -f $(RTL_LIST) --top bhm_top $(PARAMS_$$b) || exit 1; \
+	done
+
+lint-format:
+	@echo "verible format check"
+	@verible-verilog-format --verify $(SV_SOURCES)
+
+# simulation
+
+# one run; used by the test runner
+sim:
+	@mkdir -p $(dir $(SIM_LOG))
+	@$(call sim_run,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SEED),$(SIM_ARGS)) > $(SIM_LOG) 2>&1
+
+test:
+	python3 scripts/run_tests.py --list dv/tests.txt --build $(BUILD)/tests --jobs $(JOBS)
+
+test-unit:
+	python3 scripts/run_tests.py --list dv/tests.txt --group unit --build $(BUILD)/tests --jobs $(JOBS)
+
+test-top:
+	python3 scripts/run_tests.py --list dv/tests.txt --group top --build $(BUILD)/tests --jobs $(JOBS)
+
+# one unit's tests, and a compile check of its RTL, as the mutant runner uses them
+test-unit-%:
+	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS)
+
+build-test-unit-%:
+	slang -q -Iinclude -f dv/unit/$*/rtl.f
+
+perf:
+	python3 scripts/run_tests.py --list dv/tests.txt --group perf --build $(BUILD)/tests --jobs $(JOBS)
+
+# elaboration
+
+elab:
+	@echo "elaborating bhm_top for synthesis"
+	@$(call elab_run,$(RTL_LIST),bhm_top,$(MACRO_MODELS))
+
+# mutants
+
+MUTANT_UNITS ?=
+
+mutants:
+	python3 scripts/mutants.py run --enable "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS)
+
+mutants-draw:
+	python3 scripts/mutants.py draw
+
+# protocol models, outside CI
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
+
+check-tools:
+	@$(check_tools)

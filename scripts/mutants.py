@@ -1,0 +1,257 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# ordered operator list: (pattern, replacement)
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" >= ", " > "),
+    (r" <= ", " < "),
+    (r" > ", " >= "),
+    (r" < ", " <= "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\+ 1'b1", "- 1'b1"),
+    (r"- 1'b1", "+ 1'b1"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"\(!", "("),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|grant|gnt|req|full|empty|ok|hit|busy|last|stall|hold)\b|_valid|_ready|_ok|_gnt|_req"
+)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|else\s*$|\)|\(|function|endfunction|assign\s+\w+\s*=\s*'0;)")
+
+
+def unit_files(units):
+    out = {}
+    for unit, pattern in units:
+        files = sorted(
+            os.path.join("rtl", f)
+            for f in os.listdir("rtl")
+            if re.fullmatch(pattern, f)
+        )
+        out[unit] = files
+    return out
+
+
+def read_units(path):
+    units = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, pattern, test = line.split()
+            units.append((name, pattern, test))
+    return units
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, text):
+            return re.sub(pattern, replacement, text, count=1)
+    return None
+
+
+def candidates(files):
+    control, data = [], []
+    for path in files:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                body = text.split("//")[0].rstrip()
+                if not body.strip() or SKIP.match(body) or "BHM_" in body:
+                    continue
+                if mutate(body) is None:
+                    continue
+                entry = f"{path}:{number}"
+                if CONTROL_WORDS.search(body):
+                    control.append(entry)
+                else:
+                    data.append(entry)
+    return control, data
+
+
+def shuf(entries, count, seed):
+    if not entries or count <= 0:
+        return []
+    source = f"/tmp/mutant-seed-{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(entries) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    os.remove(source)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def load_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+
+
+def write_table(rows):
+    header = (
+        "# deliberate test bugs: each row is applied to a copy of the tree, never to the product\n"
+    )
+    with open(TABLE, "w", newline="") as handle:
+        handle.write(header)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(args):
+    units = read_units(args.units)
+    rows = load_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for name, pattern, test in units:
+        if args.unit and name not in args.unit:
+            continue
+        if any(row["unit"] == name for row in rows):
+            continue
+        files = unit_files([(name, pattern)])[name]
+        control, data = candidates(files)
+        half = args.per_unit // 2
+        chosen = [("control", e) for e in shuf(control, half, args.seed)]
+        chosen += [("data", e) for e in shuf(data, args.per_unit - len(chosen), args.seed)]
+        for kind, entry in chosen:
+            path, number = entry.rsplit(":", 1)
+            if (path, number) in taken:
+                continue
+            with open(path) as handle:
+                text = handle.read().splitlines()[int(number) - 1]
+            old = text.strip()
+            new = mutate(old)
+            rows.append({
+                "id": str(next_id), "unit": name, "file": path, "line": number,
+                "kind": kind, "old": old, "new": new, "test": test,
+            })
+            taken.add((path, number))
+            next_id += 1
+    write_table(rows)
+
+
+def apply_row(row, root):
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # the line moved: take the one occurrence of the old text, if it is unique
+        hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(hits) != 1:
+            return False
+        index = hits[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def run_one(row, build):
+    root = os.path.join(build, f"m{row['id']}")
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    for item in ["Makefile", "tools", "rtl", "include", "dv", "lint"]:
+        source = item
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(root, item))
+        else:
+            shutil.copy(source, os.path.join(root, item))
+    if not apply_row(row, root):
+        return row, "gone", ""
+    build_log = subprocess.run(
+        ["make", "-s", "-C", root, f"build-{row['test']}"],
+        capture_output=True, text=True)
+    if build_log.returncode != 0:
+        return row, "nobuild", build_log.stdout[-400:] + build_log.stderr[-400:]
+    try:
+        result = subprocess.run(
+            ["make", "-s", "-C", root, row["test"]],
+            capture_output=True, text=True, timeout=900)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    text = result.stdout + result.stderr
+    if result.returncode != 0:
+        return row, "killed", ""
+    return row, "survived", text[-300:]
+
+
+def run(args):
+    units = {name for name, _, _ in read_units(args.units)}
+    enabled = set(args.enable.split(",")) if args.enable else units
+    rows = [row for row in load_table() if row["unit"] in enabled]
+    waived = {}
+    if os.path.exists(args.waivers):
+        with open(args.waivers) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    number, reason = line.rstrip("\n").split("\t", 1)
+                    waived[number] = reason
+    if not rows:
+        print("no mutants enabled")
+        return 1
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, args.build), rows))
+    for row, verdict, detail in sorted(results, key=lambda item: int(item[0]["id"])):
+        note = ""
+        if verdict == "survived" and row["id"] in waived:
+            note = " (waived: " + waived[row["id"]] + ")"
+        elif verdict in ("survived", "timeout", "nobuild", "gone"):
+            failures += 1
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {verdict:<8} {row['file']}:{row['line']}{note}")
+        if verdict in ("survived", "nobuild") and detail:
+            print("    " + detail.strip().replace("\n", "\n    "))
+    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
+    print(f"{killed} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("--units", default="dv/mutant_units.txt")
+    parser.add_argument("--unit", action="append")
+    parser.add_argument("--per-unit", type=int, default=5)
+    parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--enable", default="")
+    parser.add_argument("--waivers", default="dv/mutant_waivers.tsv")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

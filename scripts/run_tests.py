@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+
+def read_list(path, groups, prefix):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split(None, 5)
+            name, group, status, top, lists = fields[:5]
+            extra = fields[5] if len(fields) > 5 else ""
+            if groups and group not in groups:
+                continue
+            if prefix and not name.startswith(prefix):
+                continue
+            tests.append({
+                "name": name, "group": group, "status": status,
+                "top": top, "lists": lists.replace(",", " "), "extra": extra,
+            })
+    return tests
+
+
+def run_test(test, build, timeout):
+    log = os.path.join(build, test["name"] + ".log")
+    command = [
+        "make", "-s", "sim",
+        f"SIM_LISTS={test['lists']}",
+        f"SIM_TOP={test['top']}",
+        f"SIM_ARGS={test['extra']}",
+        f"SIM_LOG={log}",
+    ]
+    start = time.time()
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
+        code = result.returncode
+        output = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        code, output = -1, "wall-clock time-out\n"
+    seconds = time.time() - start
+    text = output
+    if os.path.exists(log):
+        with open(log, errors="replace") as handle:
+            text = handle.read() + output
+    # a run passes only with exit 0 and its own closing line
+    passed = (code == 0 and re.search(r"\bpass(ed)?\b", text, re.I) is not None
+              and re.search(r"\bFAIL(ED)?\b", text) is None)
+    figures = [line.strip() for line in text.splitlines() if line.startswith("FIGURE ")]
+    return test, passed, seconds, figures, text
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default="dv/tests.txt")
+    parser.add_argument("--group", action="append")
+    parser.add_argument("--prefix", default="")
+    parser.add_argument("--build", default="build/tests")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+
+    os.makedirs(args.build, exist_ok=True)
+    tests = read_list(args.list, args.group, args.prefix)
+    if not tests:
+        print("no tests selected")
+        return 1
+
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_test, test, args.build, args.timeout) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, seconds, figures, text = future.result()
+            if ok:
+                verdict = "PASS"
+                passed += 1
+            elif test["status"] == "known":
+                verdict = "KNOWN"
+                known += 1
+            else:
+                verdict = "FAIL"
+                failed += 1
+            print(f"{verdict:<5} {test['name']:<32} {seconds:6.1f} s", flush=True)
+            for figure in figures:
+                print("      " + figure)
+            if verdict != "PASS":
+                tail = [line for line in text.splitlines() if line.strip()][-12:]
+                for line in tail:
+                    print("      | " + line[:200])
+    if known:
+        print(f"{known} known failures, listed in the README")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
