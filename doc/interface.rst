@@ -1,0 +1,940 @@
+=========================
+Banff-HBMC interface
+=========================
+
+Banff-HBMC controls one HBM channel made of two 32-bit pseudo channels (PC0 and
+PC1) at burst length 8. A host reaches it through one AXI4 slave with 512-bit
+data and 64-byte lines, and software configures it through APB4. On the memory
+side it ends at a decoded command interface to the PHY, one lane per pseudo
+channel. This document specifies everything that can be seen at those ports
+and in the registers. It is the reference for the testbench and the reference
+model, and where the RTL disagrees with it, the RTL is wrong unless this
+document is changed.
+
+Everything runs on one clock, ``clk_i``, at 400 MHz (2.5 ns). Times in this
+document are in cycles of ``clk_i`` unless a unit is given.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Legal values
+     - Default
+     - Meaning
+   * - ``NUM_BANKS``
+     - 8, 16, 32
+     - 16
+     - banks per pseudo channel, in groups of four
+   * - ``ROW_BITS``
+     - 13 to 16
+     - 14
+     - rows per bank is 2\ :sup:`ROW_BITS`
+   * - ``QUEUE_DEPTH``
+     - 32, 64
+     - 64
+     - host entries in each pseudo channel's transaction queue
+
+An illegal value stops elaboration. The default stack holds 512 MB per pseudo
+channel, of which seven eighths are addressable data.
+
+Ports
+=====
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - controller clock, also clocks APB4 and the PHY interface
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low reset, asserted asynchronously, released synchronously to
+       ``clk_i`` by the system
+
+AXI4 slave
+----------
+
+The slave follows AMBA AXI4 with the widths below. The cache, protection and
+QoS attributes are accepted and have no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_axi_aw{id,addr,len,size,burst,lock,cache,prot,qos}_i``
+     - in
+     - 16, 40, 8, 3, 2, 1, 4, 3, 4
+     - write address channel
+   * - ``s_axi_awvalid_i`` / ``s_axi_awready_o``
+     - in / out
+     - 1
+     - write address handshake
+   * - ``s_axi_w{data,strb,last}_i``
+     - in
+     - 512, 64, 1
+     - write data channel
+   * - ``s_axi_wvalid_i`` / ``s_axi_wready_o``
+     - in / out
+     - 1
+     - write data handshake
+   * - ``s_axi_b{id,resp}_o``
+     - out
+     - 16, 2
+     - write response channel
+   * - ``s_axi_bvalid_o`` / ``s_axi_bready_i``
+     - out / in
+     - 1
+     - write response handshake
+   * - ``s_axi_ar{id,addr,len,size,burst,lock,cache,prot,qos}_i``
+     - in
+     - 16, 40, 8, 3, 2, 1, 4, 3, 4
+     - read address channel
+   * - ``s_axi_arvalid_i`` / ``s_axi_arready_o``
+     - in / out
+     - 1
+     - read address handshake
+   * - ``s_axi_r{id,data,resp,last}_o``
+     - out
+     - 16, 512, 2, 1
+     - read data channel
+   * - ``s_axi_ruser_o``
+     - out
+     - 1
+     - poison: set on every beat of a line whose data is uncorrectable
+   * - ``s_axi_rvalid_o`` / ``s_axi_rready_i``
+     - out / in
+     - 1
+     - read data handshake
+
+APB4 slave
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - byte address of a 32-bit register
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_pwdata_i`` / ``apb_pstrb_i``
+     - in
+     - 32 / 4
+     - write data and byte strobes
+   * - ``apb_pready_o``, ``apb_prdata_o``, ``apb_pslverr_o``
+     - out
+     - 1, 32, 1
+     - APB4 completion
+
+PHY command interface
+---------------------
+
+Every signal in this group is a packed array with one lane per pseudo channel
+(index 0 is PC0). The record types are defined in ``bhm_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width per lane
+     - Description
+   * - ``phy_row_cmd_o``
+     - out
+     - 26
+     - row command record ``row_cmd_t``: ``op`` (4), ``bank`` (5), ``row``
+       (16), ``par`` (1)
+   * - ``phy_col_cmd_o``
+     - out
+     - 15
+     - column command record ``col_cmd_t``: ``op`` (3), ``bank`` (5), ``col``
+       (6), ``par`` (1)
+   * - ``phy_wdata_o``
+     - out
+     - 256
+     - write burst, in the cycle of its WR or WRA record
+   * - ``phy_wben_o``
+     - out
+     - 32
+     - byte enables of the write burst, bit *i* for byte *i*
+   * - ``phy_rdata_i``
+     - in
+     - 256
+     - read burst
+   * - ``phy_rvalid_i``
+     - in
+     - 1
+     - ``phy_rdata_i`` holds the next read burst in command order
+   * - ``phy_par_err_i``
+     - in
+     - 1
+     - parity report, ``PAR_LAT`` cycles after the command cycle it reports
+   * - ``phy_par_clear_o``
+     - out
+     - 1
+     - one-cycle pulse that makes the device accept commands again after a
+       parity error
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``phy_init_done_i``
+     - in
+     - 1
+     - the PHY is trained; rises once after reset and stays high
+   * - ``phy_upd_req_i`` / ``phy_upd_ack_o``
+     - in / out
+     - 1
+     - PHY-initiated update window
+   * - ``ctl_upd_req_o`` / ``ctl_upd_ack_i``
+     - out / in
+     - 1
+     - controller-initiated update window
+
+Base die, temperature and interrupt
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``sb_data_i``
+     - in
+     - 4 per lane
+     - sideband nibble from the base die, synchronous to ``clk_i``
+   * - ``sb_strobe_i``
+     - in
+     - 1 per lane
+     - ``sb_data_i`` holds the next nibble of a frame
+   * - ``dev_busy_i``
+     - in
+     - 1 per lane
+     - the device is still refreshing; extends the current REF or REFpb
+   * - ``temp_rate_i``
+     - in
+     - 2
+     - refresh rate code, asynchronous: 0 is 1X, 1 is 2X, 2 and 3 are 4X
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, the OR of every enabled interrupt status bit
+
+Device geometry
+===============
+
+A column command moves one BL8 burst of 32 bytes, so one controller cycle
+carries one burst per pseudo channel. A row holds 64 bursts (columns 0 to 63),
+which is 2 KB. A 64-byte host line is the two bursts at columns 2\ *s* and
+2\ *s* + 1 of one row, where *s* is the line's slot, so a row has 32 slots.
+Slots 0 to 27 hold data. Slots 28 to 31 (columns 56 to 63) are reserved for
+check bytes: column 56 + *s*/4 holds the eight check bytes of slot *s* at byte
+offset 8·(*s* mod 4), one check byte per 64-bit word, and column 63 is unused.
+Banks come in groups of four, and the bank group of bank *b* is *b*/4.
+
+Address map
+===========
+
+The line address *la* is AXI address bits [39:6], 34 bits. Every field bit of
+a line's location takes one bit of *la*, named by a select register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Select registers
+   * - pseudo channel
+     - 1
+     - ``pc_sel``
+   * - bank
+     - log2(``NUM_BANKS``)
+     - ``bank_sel[i]``
+   * - row
+     - ``ROW_BITS``
+     - ``row_sel[j]``
+   * - slot
+     - 5
+     - ``slot_sel[k]``
+
+A select of 34 or above reads a zero. After the selection, each bank bit is
+folded with the row: bank[*i*] is XORed with the parity of (row AND
+``bank_xor[i]``). This hashes rows across banks and bank groups.
+
+A line address is a hole when its slot is 28 or above, and it is out of range
+when a bit of *la* that no used select names is set. Selects of bank bits at or
+above log2(``NUM_BANKS``) and of row bits at or above ``ROW_BITS`` are unused.
+Software must program distinct selects for the used bits; a map that names one
+bit twice aliases lines and is not checked.
+
+The reset map places *la*\ [0] on the pseudo channel, *la*\ [2:1] on slot[1:0],
+the next log2(``NUM_BANKS``) bits on the bank, the next ``ROW_BITS`` bits on
+the row, and the three bits above those on slot[4:2], with no XOR folding. So
+consecutive lines alternate pseudo channels, then walk four slots of a row,
+then the banks, and the holes form the top eighth of the space. At the default
+parameters the map uses *la*\ [23:0] (a 1 GB space) and the holes are the
+addresses from 0x3800_0000 to 0x3FFF_FFFF.
+
+Transactions
+============
+
+Bursts and lines
+----------------
+
+INCR, WRAP and FIXED bursts of every AXI4 length are supported, with every
+transfer size from 1 to 64 bytes and any start address. A burst is split into
+lines, one line per cycle. The R data bus carries the whole 64-byte line on
+every beat, and a narrow beat's data is on the byte lanes its address selects.
+The W beats that fall on one line are merged by their strobes into one line
+write, so a FIXED burst reads or writes its line once. Bursts that cross a
+4 KB boundary are illegal in AXI4 and are not checked.
+
+Throughput is one line per cycle into the queues, one R beat and one W beat per
+cycle. A 4 KB burst is 64 lines.
+
+Ordering
+--------
+
+Read bursts are split in AR order. A write line enters the order when all of
+its W beats have arrived and it holds a write-buffer slot. A read is never held
+behind a write that waits for its W data or for a slot, so a master may issue
+AW, then AR, and drive W from the returned R data. Lines are inserted into
+their pseudo channel's queue one per cycle in this order, and requests to one
+line execute in insertion order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where requests meet
+     - Outcome
+   * - read and write to one line from different IDs, overlapping in time
+     - either order; each line is atomic, so the read returns either all of
+       the write's bytes or none of them
+   * - read whose AR handshake follows the B handshake of a write to its line
+     - the read returns the write's data
+   * - AR and AW handshakes in the same cycle
+     - free; the read is ordered when it is split, the write when its data is
+       complete
+   * - two writes to one line
+     - applied in AW order, byte by byte, because W data arrives in that
+       order
+   * - read of a line with a queued full-line write
+     - the read returns the write's data, forwarded from the write buffer
+       without a device access
+   * - read of a line with a queued partial write
+     - the read waits until the write has been issued, then reads the device
+   * - a later write to a line with a read in flight
+     - the write waits until the read's data has returned
+   * - scrub entry and host write to one line
+     - same-line order; the scrub never overwrites newer host data
+   * - weak-row ACT and an open row in the same bank
+     - an open weak row retires its pending entry; an urgent entry may close
+       another row with queued hits
+   * - REFpb and queued row hits
+     - a REFpb goes to a bank with no queued hits unless refresh is at its
+       postponement limit
+   * - parity replay and reads in flight
+     - reads ignored by the device are reissued by replay and return once, in
+       command order
+   * - parity error and a shadow timing commit
+     - the new set takes effect when the REF that commits it is chosen; a
+       parity error on that REF does not undo it
+
+Responses are ordered per ID: R returns the lines of each ID in AR order, and
+different IDs interleave at line granularity. B is returned in AW order, once
+every line of the burst is in a queue or has been dropped as a hole. That is
+the global visibility point of the write.
+
+Responses
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Response
+   * - normal read or write
+     - OKAY
+   * - read line that is a hole or out of range
+     - DECERR on each of its beats, zero data
+   * - write burst with a hole or out-of-range line
+     - all W beats are consumed, the other lines are written, B is DECERR
+   * - read of data that stays uncorrectable after one re-read
+     - SLVERR with ``s_axi_ruser_o`` set on every beat of the line
+   * - exclusive access (AxLOCK set)
+     - performed as a normal access and answered OKAY, so the master sees the
+       exclusive access fail; EXOKAY is never returned
+
+Reset
+=====
+
+``rst_ni`` clears all control state, discards every queued or in-flight
+transaction and drops every pending supplemental refresh. While it is low,
+``s_axi_awready_o``, ``s_axi_wready_o``, ``s_axi_arready_o``, ``s_axi_bvalid_o``,
+``s_axi_rvalid_o`` and ``apb_pready_o`` are low, and every command record is a
+NOP. Registers return to their reset values.
+
+The device is not reset. Its contents survive, except that writes answered with
+B but not yet performed on the device are lost. After a reset a test may expect
+only data written after the reset; other lines return a response but
+undefined data.
+
+AXI requests are accepted from the first cycle after reset. They wait in the
+queues until initialization has finished and then execute normally.
+
+Initialization
+==============
+
+After reset the controller waits for ``phy_init_done_i``, then pulses
+``phy_par_clear_o`` on both lanes so that a device left ignoring commands by an
+earlier parity error listens again. It then issues PDX and SRX on both pseudo
+channels, because a reset can find the device in power-down or self-refresh,
+and waits the larger of tXP and tXS. The device ignores either exit outside its
+low-power state. Then the programmed sequence runs: up to 16 steps, each an
+MRS, a PREA, a REF or a wait. Every command obeys the timing rules. When the
+last step has finished, scheduling starts.
+
+The reset sequence is PREA, REF, REF and a wait of 16 cycles.
+
+PHY command interface
+=====================
+
+Records
+-------
+
+Per pseudo channel and cycle the controller issues at most one row command and
+one column command. Within a cycle the row command is executed before the
+column command. A record whose ``op`` is NOP issues nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row ``op``
+     - Code
+     - Fields used
+   * - NOP
+     - 0
+     -
+   * - ACT
+     - 1
+     - bank, row
+   * - PRE
+     - 2
+     - bank
+   * - PREA
+     - 3
+     -
+   * - REF (all-bank)
+     - 4
+     -
+   * - REFpb
+     - 5
+     - bank
+   * - MRS
+     - 6
+     - mode register in bank[3:0], value in row[7:0]
+   * - PDE, PDX
+     - 7, 8
+     -
+   * - SRE, SRX
+     - 9, 10
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column ``op``
+     - Code
+     - Fields used
+   * - NOP
+     - 0
+     -
+   * - RD, RDA
+     - 1, 2
+     - bank, col; RDA precharges the bank afterwards
+   * - WR, WRA
+     - 3, 4
+     - bank, col; WRA precharges the bank afterwards
+
+Code 5 of the column ``op`` is internal and never appears on the port. Unused
+fields are zero. ``par`` is the XOR of every other bit of the record, so the
+XOR of a whole record is zero. NOP records carry correct parity too.
+
+Data
+----
+
+Write data and byte enables are on ``phy_wdata_o`` and ``phy_wben_o`` in the
+cycle of the WR or WRA record, and zero in every other cycle. The device puts
+the burst on its pins from WL cycles after the record for one cycle, so write
+data ends WL + 1 cycles after the record.
+
+The device returns read bursts in command order with ``phy_rvalid_i``, RL
+cycles after the RD or RDA record. The controller does not depend on that
+latency for correctness, because it matches bursts to reads in order.
+
+Parity and replay
+-----------------
+
+The PHY reports the parity status of every command cycle exactly ``PAR_LAT``
+cycles after it (register, 1 to 8). A high ``phy_par_err_i`` reports that the
+cycle failed. The device ignores the failing cycle's commands and every later
+command until it sees ``phy_par_clear_o``.
+
+A clean report acknowledges its cycle's commands. From an error report until
+the clear pulse, reports acknowledge nothing, and the set of unacknowledged
+commands is frozen at the error. Only commands issued after the clear can be
+acknowledged again. The same holds at every later error, including one during
+replay.
+
+On an error the controller stops scheduling, drops the read-return tags of the
+ignored reads, pulses the clear, waits until every bank may be precharged,
+issues PREA, re-activates the rows that were open according to the
+acknowledged commands, and replays the unacknowledged commands in order under
+the live timing checks. The open-row table used for this is updated only by
+acknowledged commands of the original stream and of replay, never by the
+recovery's own PREA and ACTs, so a second error during recovery restarts from
+the same table. An acknowledged write is never replayed, and a write ignored
+by the device is always replayed. Write-buffer slots are freed only when their
+writes are acknowledged.
+
+The replay buffer and recovery are not built in this release: an error is
+counted, raises its interrupt, and the ignored commands are lost.
+
+Timing
+======
+
+Default timing
+--------------
+
+The defaults are the reference timing table rounded up to whole 2.5 ns cycles.
+Every value is a register of the shadow timing set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Reference
+     - Default cycles
+     - Rule
+   * - tRCD
+     - 29 ns
+     - 12
+     - ACT to RD or WR, same bank
+   * - tRP
+     - 18 ns
+     - 8
+     - PRE to ACT, same bank
+   * - tRAS
+     - 42 ns
+     - 17
+     - ACT to PRE, same bank
+   * - tRC
+     - 60 ns
+     - 24
+     - ACT to ACT, same bank (tRAS + tRP)
+   * - tRRD_L, tRRD_S
+     - 10 ns
+     - 4, 4
+     - ACT to ACT, other bank in the same group, or in another group
+   * - tFAW
+     - 50 ns
+     - 20
+     - at most four ACTs in any window of this length
+   * - tCCD_L, tCCD_S
+     - one burst
+     - 1, 1
+     - RD to RD or WR to WR, same group, or another group
+   * - tWTR
+     - 10 ns
+     - 4
+     - end of write data to RD, any bank
+   * - tWR
+     - 20 ns
+     - 8
+     - end of write data to PRE, same bank
+   * - tRTP
+     - 7.5 ns
+     - 3
+     - RD to PRE, same bank
+   * - tRTW
+     -
+     - 7
+     - RD to WR, any bank: RL - WL + 1 plus one cycle of bus turnaround
+   * - RL, WL
+     - 30, 12 device clocks
+     - 8, 3
+     - read and write latency
+   * - tMRD
+     -
+     - 4
+     - MRS to any command
+   * - tRFC
+     - 180 ns
+     - 72
+     - REF to any command but NOP, PDE and SRE
+   * - tRFCpb
+     - 90 ns
+     - 36
+     - REFpb to ACT of its bank; half of tRFC by assumption
+   * - tREFI
+     - 32 ms / 8,192
+     - 1,562
+     - all-bank refresh interval at 1X
+   * - tXP, tPD
+     -
+     - 3, 2
+     - PDX to any command, PDE to PDX
+   * - tXS, tCKSRE
+     -
+     - 76, 2
+     - SRX to any command, SRE to SRX
+   * - retention
+     - 32 ms
+     - 12,800,000
+     - nominal row retention at 1X; weak rows a quarter of it
+
+Rules
+-----
+
+In the rules, "A to B ≥ t" means that B may be issued t cycles after A or
+later. The rules apply to commands as the device executes them.
+
+- ACT to RD or WR, same bank ≥ tRCD. ACT to PRE, same bank ≥ tRAS. PRE to ACT,
+  same bank ≥ tRP. ACT to ACT, same bank ≥ tRC.
+- ACT to ACT in another bank ≥ tRRD_L in the same bank group and ≥ tRRD_S
+  otherwise. A fifth ACT must be at least tFAW after the first of the previous
+  four. A REFpb counts as an ACT for tRRD and tFAW.
+- RD to RD and WR to WR ≥ tCCD_L in the same bank group and ≥ tCCD_S otherwise.
+- RD to PRE, same bank ≥ tRTP. WR to PRE, same bank ≥ WL + 1 + tWR. WR to RD,
+  any bank ≥ WL + 1 + tWTR. RD to WR, any bank ≥ tRTW, so read and write bursts
+  never meet on the data pins.
+- RDA and WRA precharge their bank at the first cycle a PRE would be legal,
+  and tRP runs from that cycle.
+- PREA needs the PRE timing of every open bank. REF needs every bank closed for
+  at least tRP. REF to ACT, REF, REFpb or MRS ≥ tRFC. REFpb needs its bank
+  closed for at least tRP, and REFpb to ACT of that bank ≥ tRFCpb.
+- A refresh ends when its tRFC or tRFCpb has passed and ``dev_busy_i`` is low.
+- MRS needs every bank closed, and MRS to any command ≥ tMRD.
+- PDE needs no burst in flight, PDE to PDX ≥ tPD and PDX to any command ≥ tXP.
+  SRE needs every bank closed, SRE to SRX ≥ tCKSRE and SRX to any command ≥ tXS.
+  In power-down and self-refresh only PDX and SRX are accepted.
+
+Timing sets
+-----------
+
+Timing registers are written to a shadow set and committed with the commit
+register. Each pseudo channel loads the shadow set when it next chooses an
+all-bank REF with every bank closed. In per-bank mode a commit makes the
+refresh engine issue such a REF. The commit-pending status of a pseudo channel
+clears when its set has been loaded. The REFs of the initialization sequence
+load a set committed before them.
+
+Refresh
+=======
+
+Each pseudo channel owes refreshes at the rate set by the temperature input,
+multiplied by four while the retention fallback is active. In all-bank mode it
+owes one REF per tREFI / rate. In per-bank mode it owes one REFpb per
+tREFI / (rate · ``NUM_BANKS``), and every bank is refreshed once per round.
+Owed refreshes are counted in commands of the mode. At most ``postpone_max``
+may be owed, and at most ``pullin_max`` may be done ahead, only while no
+request is queued for the pseudo channel. The limits apply at every rate, so a
+rise to 4X with refreshes owed can call for an immediate burst of them.
+
+A REFpb is steered to a bank of the current round that has no queued row hits.
+When every remaining bank of the round has hits and the owed count reaches the
+limit, one is forced, which may close a row with queued hits.
+
+``temp_rate_i`` passes a two-stage synchronizer, and a new code takes effect
+only after it has been stable for ``temp_stable`` cycles.
+
+A busy input that is still high ``busy_limit`` cycles after tRFC or tRFCpb has
+passed is logged as a busy timeout, raises its interrupt, and the refresh is
+taken as ended. Each busy extension is counted and the longest is kept.
+
+Device rules
+============
+
+The testbench's device model follows these rules, and the controller must keep
+the invariants they imply.
+
+- A row's age is the time since it was last refreshed or last closed by a
+  precharge. An open row does not age, and no row ages in self-refresh.
+- Each bank has a refresh row counter. An all-bank REF refreshes the next *R*
+  rows of every bank, and a REFpb the next *R* rows of its own bank, with
+  *R* = 2\ :sup:`ROW_BITS` / 8,192. One sweep is 8,192 refresh commands per
+  bank.
+- Normal rows retain data for the nominal retention and weak rows for a quarter
+  of it. At 2X and 4X the retention is halved and quartered, for weak rows too.
+  A row may exceed its retention by the postponement allowance,
+  ``postpone_max`` refresh intervals. A row that outlives its retention is
+  corrupted.
+- Long runs divide the retention and the sweep length by one factor *F*, so
+  *R* becomes *F* · 2\ :sup:`ROW_BITS` / 8,192 and tREFI is kept.
+- A parity error makes the device ignore the failing command and all later
+  ones until the clear pulse.
+- The base die sends each weak-row message early enough that a controller that
+  meets the message's deadline window keeps the row within its retention. In
+  busy mode it appends its refreshes of weak rows to REF and REFpb under
+  ``dev_busy_i`` by the same rule. It sends no frames in self-refresh.
+
+Retention
+=========
+
+The retention unit is not built in this release. Its interface is fixed here.
+
+Modes
+-----
+
+The mode is set at run time: none, device-appended refreshes (busy),
+address messages, or a controller-held table. A mode change first raises the
+channel to 4X while the old method keeps running, with its deadline entries,
+for one full 4X sweep. Then the controller writes the mode register that tells
+the base die the new method, switches its own handling, and stays at 4X for one
+full period of the new method (one wheel revolution in table mode, one 4X
+sweep otherwise) before it returns to the programmed rate. ``dev_busy_i`` is
+honoured in every mode.
+
+Sideband frames
+---------------
+
+Each pseudo channel has four data wires and a strobe. A nibble moves in each
+cycle with ``sb_strobe_i`` high, and a frame is 12 nibbles (48 bits), most
+significant nibble first. The link carries at most one frame per 12 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 47:44
+     - sync, 4'b1010
+   * - 43:40
+     - type, 4'b0001 for a weak-row message; other values are errors
+   * - 39:32
+     - sequence number, one more than the previous frame modulo 256
+   * - 31:27
+     - bank
+   * - 26:24
+     - zero
+   * - 23:8
+     - row
+   * - 7:0
+     - CRC-8 of bits 47:8, polynomial x\ :sup:`8` + x\ :sup:`2` + x + 1,
+       initial value zero, most significant bit first
+
+A frame starts at a strobe while the receiver is idle. A strobe gap of more
+than four cycles inside a frame discards it as a CRC error. The first good
+frame after reset or after self-refresh sets the expected sequence number.
+
+Deadlines
+---------
+
+A good frame becomes a deadline-queue entry whose deadline is its arrival time
+plus the programmed window. The queue holds 64 entries per pseudo channel. An
+entry turns urgent when its slack falls below the programmed threshold, and
+every entry ranks above host misses while the queue is more than half full.
+Any acknowledged ACT of the entry's row, or its row being open while the entry
+waits, retires the entry.
+
+At a fraction *p* of weak rows, a pseudo channel receives about
+3 · *p* · ``NUM_BANKS`` · 2\ :sup:`ROW_BITS` / 8,192 frames per tREFI, because
+each weak row needs three extra refreshes per nominal retention. The window
+must not exceed 64 · tREFI divided by that rate, so that the queue cannot
+overflow at the steady message rate. The table below gives the bound at 10 %
+weak rows.
+
+Controller-held table
+---------------------
+
+Software loads the weak-row SRAM (8,192 entries of pseudo channel, bank, row
+and wheel slot, 39 bits each, sorted by slot) through the register window while
+the mode is off. The table covers at most 8,192 weak rows per channel, which is
+1.56 % of the default stack. A stack with more weak rows must use a
+device-initiated mode. The timing wheel has 2,048 slots, and its slot period is
+the programmed period divided by the temperature rate, so a revolution keeps
+pace with the shortened retention at 2X and 4X.
+
+Fallback
+--------
+
+A CRC error, a sequence gap, a full deadline queue at a good frame, a missed
+deadline or a busy timeout drops the whole channel to the fallback rate, four
+times the temperature rate. The cause is logged with a count per cause and the
+first cause, and an interrupt is raised. The channel returns to its programmed
+rate after the programmed number of clean fallback sweeps. A lost message
+cannot be recovered, so its row may decay. ECC then reports the row when it is
+read.
+
+Budgets
+=======
+
+Random reads are bounded by tFAW at four ACTs per 20 cycles per pseudo
+channel, 312 ACT slots per tREFI. Sequential reads are bounded by the check
+bursts at 8/9 of the column slots, 88.9 % of 64 bytes per cycle, once the ECC
+datapath is in. The table gives the share of the tFAW bound that per-bank
+refresh and weak-row ACTs take at each geometry. Only the default geometry
+carries the targets. At 32 banks per-bank refresh alone leaves less than 90 %
+of the tFAW bound, so random-read workloads there use all-bank refresh.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Banks
+     - Rows per bank
+     - REFpb share
+     - Weak ACTs at 1 %
+     - Weak ACTs at 10 %
+     - Frames per tREFI at 10 %
+     - Window bound at 10 %
+     - Table coverage
+   * - 8
+     - 8,192
+     - 2.6 %
+     - 0.08 %
+     - 0.8 %
+     - 2.4
+     - 41,653
+     - 6.25 %
+   * - 8
+     - 16,384
+     - 2.6 %
+     - 0.15 %
+     - 1.5 %
+     - 4.8
+     - 20,826
+     - 3.12 %
+   * - 8
+     - 65,536
+     - 2.6 %
+     - 0.61 %
+     - 6.1 %
+     - 19.2
+     - 5,206
+     - 0.78 %
+   * - 16
+     - 8,192
+     - 5.1 %
+     - 0.15 %
+     - 1.5 %
+     - 4.8
+     - 20,826
+     - 3.12 %
+   * - 16
+     - 16,384
+     - 5.1 %
+     - 0.31 %
+     - 3.1 %
+     - 9.6
+     - 10,413
+     - 1.56 %
+   * - 16
+     - 65,536
+     - 5.1 %
+     - 1.23 %
+     - 12.3 %
+     - 38.4
+     - 2,603
+     - 0.39 %
+   * - 32
+     - 8,192
+     - 10.2 %
+     - 0.31 %
+     - 3.1 %
+     - 9.6
+     - 10,413
+     - 1.56 %
+   * - 32
+     - 16,384
+     - 10.2 %
+     - 0.61 %
+     - 6.1 %
+     - 19.2
+     - 5,206
+     - 0.78 %
+   * - 32
+     - 65,536
+     - 10.2 %
+     - 2.46 %
+     - 24.6 %
+     - 76.8
+     - 1,301
+     - 0.20 %
+
+The idle row-hit read takes RL plus 10 to 11 cycles from the AR handshake to
+the first R beat, against a target of RL + 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - AR handshake to map and reorder-buffer allocation
+     - 1
+   * - queue insert
+     - 1
+   * - scheduler stages
+     - 2
+   * - PHY port alignment and output register
+     - 2
+   * - second data burst
+     - 1
+   * - device read latency
+     - RL
+   * - read data register, line assembly, reorder buffer bypass to R
+     - 3
+
+Power and updates
+=================
+
+Power-down is entered on both pseudo channels after a programmed idle time and
+left for a request or a due refresh. Self-refresh is entered after a longer
+idle time, once the deadline queues are empty, the sideband receivers are idle
+and every bank is closed. Refresh rounds, owed counts, the wheel, the fallback
+state and the logs carry across both states. A PHY update request is
+acknowledged within a bounded time, after every owed refresh has been issued,
+every deadline entry that would turn urgent within the maximum window has been
+served, no command is in flight and all read data has returned. The window
+lasts while the request is held, up to a programmed maximum, and an overrun is
+logged.
+
+Power management and the update handshakes are not built in this release.
+``phy_upd_ack_o`` and ``ctl_upd_req_o`` stay low.
+
+.. include:: registers.rst
