@@ -1,0 +1,3 @@
++incdir+include
+rtl/bhm_pkg.sv
+rtl/bhm_regs.sv

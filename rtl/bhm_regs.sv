@@ -1,0 +1,599 @@
+`include "bhm_assert.svh"
+
+module bhm_regs
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS   = 16,
+    parameter int unsigned ROW_BITS    = 14,
+    parameter int unsigned QUEUE_DEPTH = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 slave
+    input  logic [APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic [           2:0] apb_pprot_i,
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    input  logic [          31:0] apb_pwdata_i,
+    input  logic [           3:0] apb_pstrb_i,
+    output logic                  apb_pready_o,
+    output logic [          31:0] apb_prdata_o,
+    output logic                  apb_pslverr_o,
+
+    // configuration
+    output cfg_timing_t               cfg_timing_o,
+    output logic                      tim_commit_o,
+    input  logic         [NUM_PC-1:0] tim_commit_done_i,
+    output cfg_map_t                  cfg_map_o,
+    output cfg_refresh_t              cfg_refresh_o,
+    output cfg_sched_t                cfg_sched_o,
+    output cfg_init_t                 cfg_init_o,
+    output logic         [       3:0] par_lat_o,
+
+    // status and events
+    input  logic                     init_done_i,
+    input  logic        [       1:0] temp_shift_i,
+    input  ref_status_t [NUM_PC-1:0] ref_status_i,
+    input  pc_stats_t   [NUM_PC-1:0] pc_stats_i,
+    input  logic        [NUM_PC-1:0] par_err_event_i,
+    input  logic        [NUM_PC-1:0] busy_timeout_event_i,
+    output logic                     irq_o
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned PAR_LAT_W = 4;
+  localparam int unsigned STEP_COUNT_W = 5;
+  localparam int unsigned IRQ_W = 9;
+
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+  typedef logic [DATA_W-1:0] word_t;
+
+  // identification, control and interrupts
+  localparam addr_t RegId = 12'h000;
+  localparam addr_t RegVersion = 12'h004;
+  localparam addr_t RegParams = 12'h008;
+  localparam addr_t RegStatus = 12'h00C;
+  localparam addr_t RegIrqStatus = 12'h010;
+  localparam addr_t RegIrqEnable = 12'h014;
+  localparam addr_t RegIrqSet = 12'h018;
+
+  // timing shadow set
+  localparam addr_t RegTim0 = 12'h040;
+  localparam addr_t RegTim1 = 12'h044;
+  localparam addr_t RegTim2 = 12'h048;
+  localparam addr_t RegTim3 = 12'h04C;
+  localparam addr_t RegTim4 = 12'h050;
+  localparam addr_t RegTim5 = 12'h054;
+  localparam addr_t RegTim6 = 12'h058;
+  localparam addr_t RegTim7 = 12'h05C;
+  localparam addr_t RegTimCommit = 12'h070;
+
+  // address map
+  localparam addr_t RegMapPc = 12'h080;
+  localparam addr_t RegMapBank0 = 12'h084;
+  localparam addr_t RegMapBank1 = 12'h088;
+  localparam addr_t RegMapRow0 = 12'h090;
+  localparam addr_t RegMapRow1 = 12'h094;
+  localparam addr_t RegMapRow2 = 12'h098;
+  localparam addr_t RegMapRow3 = 12'h09C;
+  localparam addr_t RegMapSlot0 = 12'h0A0;
+  localparam addr_t RegMapSlot1 = 12'h0A4;
+  localparam addr_t RegMapXor0 = 12'h0A8;
+  localparam addr_t RegMapXor1 = 12'h0AC;
+  localparam addr_t RegMapXor2 = 12'h0B0;
+
+  // refresh
+  localparam addr_t RegRefCtrl = 12'h0C0;
+  localparam addr_t RegRefLimit = 12'h0C4;
+  localparam addr_t RegRefStatBase = 12'h0E0;
+
+  // scheduler
+  localparam addr_t RegSchedWm = 12'h100;
+  localparam addr_t RegSchedAge = 12'h104;
+  localparam addr_t RegSchedPage = 12'h108;
+
+  // parity and statistics
+  localparam addr_t RegParCtrl = 12'h140;
+  localparam addr_t RegParReplay0 = 12'h148;
+  localparam addr_t RegParReplay1 = 12'h14C;
+  localparam addr_t RegStatsBase = 12'h160;
+
+  // initialization
+  localparam addr_t RegInitCtrl = 12'h180;
+  localparam addr_t RegInitStepBase = 12'h1C0;
+
+  // retention
+  localparam addr_t RegRetCtrl = 12'h200;
+  localparam addr_t RegRetWindow = 12'h204;
+  localparam addr_t RegRetUrgent = 12'h208;
+  localparam addr_t RegRetExit = 12'h20C;
+  localparam addr_t RegRetWheel = 12'h210;
+  localparam addr_t RegRetStatus = 12'h214;
+  localparam addr_t RegRetCount0 = 12'h218;
+  localparam addr_t RegRetCount1 = 12'h21C;
+  localparam addr_t RegRetCount2 = 12'h220;
+  localparam addr_t RegWrAddr = 12'h230;
+  localparam addr_t RegWrData0 = 12'h234;
+  localparam addr_t RegWrData1 = 12'h238;
+
+  // ecc and error log
+  localparam addr_t RegErrCount = 12'h240;
+  localparam addr_t RegErrBucket = 12'h244;
+  localparam addr_t RegErrLeak = 12'h248;
+  localparam addr_t RegErrClear = 12'h24C;
+  localparam addr_t RegErrCeFirstAddr = 12'h250;
+  localparam addr_t RegErrCeFirstSynd = 12'h254;
+  localparam addr_t RegErrCeLastAddr = 12'h258;
+  localparam addr_t RegErrCeLastSynd = 12'h25C;
+  localparam addr_t RegErrUeFirstAddr = 12'h260;
+  localparam addr_t RegErrUeFirstSynd = 12'h264;
+  localparam addr_t RegErrUeLastAddr = 12'h268;
+  localparam addr_t RegErrUeLastSynd = 12'h26C;
+
+  // scrub, power and updates
+  localparam addr_t RegScrubCtrl = 12'h280;
+  localparam addr_t RegScrubInterval = 12'h284;
+  localparam addr_t RegPwrCtrl = 12'h2C0;
+  localparam addr_t RegPwrPdIdle = 12'h2C4;
+  localparam addr_t RegPwrSrIdle = 12'h2C8;
+  localparam addr_t RegPwrState = 12'h2CC;
+  localparam addr_t RegUpdWindow = 12'h300;
+  localparam addr_t RegUpdInterval = 12'h304;
+  localparam addr_t RegUpdOverrun = 12'h308;
+
+  // per pseudo channel and per step blocks
+  localparam int unsigned PcStride = 16;
+  localparam int unsigned PcShift = $clog2(PcStride);
+  localparam int unsigned WordShift = $clog2(STRB_W);
+  localparam int unsigned PcIdxW = $clog2(NUM_PC);
+  localparam int unsigned StepIdxW = $clog2(INIT_STEPS);
+  localparam int unsigned SelsPerWord = 4;
+  localparam int unsigned RowGroupW = $clog2(MAX_ROW_W / SelsPerWord);
+  localparam addr_t PcBlockBytes = addr_t'(NUM_PC * PcStride);
+  localparam addr_t StepBlockBytes = addr_t'(INIT_STEPS * STRB_W);
+
+  localparam word_t IdValue = 32'h4842_4D43;
+  localparam word_t VersionValue = 32'h0000_0100;
+
+  // interrupt sources, bits 8:4 belong to units not built yet
+  localparam int unsigned IrqParErr = 0;
+  localparam int unsigned IrqBusyTimeout = 2;
+  localparam logic [IRQ_W-1:0] IrqBuilt = IRQ_W'(4'hF);
+
+  // fields that the instance uses, the rest of the map reads zero
+  function automatic cfg_map_t map_used_mask();
+    cfg_map_t mask;
+    mask = '0;
+    mask.pc_sel = '1;
+    mask.slot_sel = '1;
+    for (int unsigned i = 0; i < MAX_BANK_W; i++) begin
+      if (i < BANK_W) begin
+        mask.bank_sel[i] = '1;
+        mask.bank_xor[i] = MAX_ROW_W'((32'd1 << ROW_BITS) - 1);
+      end
+    end
+    for (int unsigned j = 0; j < MAX_ROW_W; j++) begin
+      if (j < ROW_BITS) mask.row_sel[j] = '1;
+    end
+    return mask;
+  endfunction
+
+  localparam cfg_map_t MapUsed = map_used_mask();
+
+  function automatic word_t strobe_mask(logic [STRB_W-1:0] strb);
+    word_t mask;
+    for (int unsigned b = 0; b < STRB_W; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  function automatic logic in_block(addr_t addr, addr_t base, addr_t bytes);
+    return addr_t'(addr - base) < bytes;
+  endfunction
+
+  cfg_timing_t timing_q, timing_d;
+  cfg_map_t map_q, map_d;
+  cfg_refresh_t refresh_q, refresh_d;
+  cfg_sched_t sched_q, sched_d;
+  cfg_init_t init_q, init_d;
+  logic [PAR_LAT_W-1:0] par_lat_q, par_lat_d;
+  logic [IRQ_W-1:0] irq_status_q, irq_status_d;
+  logic [IRQ_W-1:0] irq_enable_q, irq_enable_d;
+  logic irq_q;
+  logic commit_q, commit_d;
+  logic [NUM_PC-1:0] pending_q, pending_d;
+
+  logic  ready_q;
+  logic  setup_q;
+  logic  error_q;
+  word_t rdata_q;
+
+  logic  unused_prot;
+  assign unused_prot = ^apb_pprot_i;
+
+  // address decode and read mux
+  addr_t reg_addr;
+  logic  aligned;
+  logic  mapped;
+  logic  timing_reg;
+  word_t read_word;
+  word_t write_mask;
+  word_t write_word;
+
+  assign reg_addr = {apb_paddr_i[APB_ADDR_W-1:2], 2'b00};
+  assign aligned = (apb_paddr_i[1:0] == 2'b00);
+  assign write_mask = strobe_mask(apb_pstrb_i);
+  assign write_word = (read_word & ~write_mask) | (apb_pwdata_i & write_mask);
+
+  always_comb begin
+    logic [PcIdxW-1:0] pc;
+    logic [WordShift-1:0] word;
+    logic [StepIdxW-1:0] step;
+    logic [RowGroupW-1:0] row_group;
+
+    read_word = '0;
+    mapped = 1'b1;
+    timing_reg = 1'b0;
+    row_group = reg_addr[WordShift+:RowGroupW];
+    pc = reg_addr[PcShift+:PcIdxW];
+    word = reg_addr[WordShift+:WordShift];
+    step = reg_addr[WordShift+:StepIdxW];
+
+    unique case (reg_addr)
+      RegId: read_word = IdValue;
+      RegVersion: read_word = VersionValue;
+      RegParams: begin
+        read_word[5:0]   = 6'(NUM_BANKS);
+        read_word[12:8]  = 5'(ROW_BITS);
+        read_word[22:16] = 7'(QUEUE_DEPTH);
+        read_word[27:24] = 4'(NUM_PC);
+      end
+      RegStatus: begin
+        read_word[0]   = init_done_i;
+        read_word[5:4] = temp_shift_i;
+      end
+      RegIrqStatus: read_word[IRQ_W-1:0] = irq_status_q;
+      RegIrqEnable: read_word[IRQ_W-1:0] = irq_enable_q;
+      RegIrqSet: read_word = '0;
+
+      RegTim0: begin
+        timing_reg = 1'b1;
+        read_word  = {timing_q.trc, timing_q.tras, timing_q.trp, timing_q.trcd};
+      end
+      RegTim1: begin
+        timing_reg = 1'b1;
+        read_word  = {timing_q.twtr, timing_q.tfaw, timing_q.trrd_s, timing_q.trrd_l};
+      end
+      RegTim2: begin
+        timing_reg = 1'b1;
+        read_word  = {timing_q.tccd_s, timing_q.tccd_l, timing_q.trtp, timing_q.twr};
+      end
+      RegTim3: begin
+        timing_reg = 1'b1;
+        read_word  = {timing_q.tmrd, timing_q.wl, timing_q.rl, timing_q.trtw};
+      end
+      RegTim4: begin
+        timing_reg = 1'b1;
+        read_word[9:0] = timing_q.trfc;
+        read_word[25:16] = timing_q.trfcpb;
+      end
+      RegTim5: begin
+        timing_reg = 1'b1;
+        read_word[15:0] = timing_q.trefi;
+      end
+      RegTim6: begin
+        timing_reg = 1'b1;
+        read_word[23:0] = {timing_q.tcksre, timing_q.tpd, timing_q.txp};
+      end
+      RegTim7: begin
+        timing_reg = 1'b1;
+        read_word[9:0] = timing_q.txs;
+      end
+      RegTimCommit: read_word[8+:NUM_PC] = pending_q;
+
+      RegMapPc: read_word[MAP_SEL_W-1:0] = map_q.pc_sel;
+      RegMapBank0: begin
+        for (int unsigned i = 0; i < SelsPerWord; i++)
+        read_word[8*i+:MAP_SEL_W] = map_q.bank_sel[i];
+      end
+      RegMapBank1: read_word[MAP_SEL_W-1:0] = map_q.bank_sel[4];
+      RegMapRow0, RegMapRow1, RegMapRow2, RegMapRow3: begin
+        for (int unsigned i = 0; i < SelsPerWord; i++) begin
+          read_word[8*i+:MAP_SEL_W] = map_q.row_sel[{row_group, 2'(i)}];
+        end
+      end
+      RegMapSlot0: begin
+        for (int unsigned i = 0; i < SelsPerWord; i++)
+        read_word[8*i+:MAP_SEL_W] = map_q.slot_sel[i];
+      end
+      RegMapSlot1: read_word[MAP_SEL_W-1:0] = map_q.slot_sel[4];
+      RegMapXor0: read_word = {map_q.bank_xor[1], map_q.bank_xor[0]};
+      RegMapXor1: read_word = {map_q.bank_xor[3], map_q.bank_xor[2]};
+      RegMapXor2: read_word[MAX_ROW_W-1:0] = map_q.bank_xor[4];
+
+      RegRefCtrl: begin
+        read_word[0] = refresh_q.per_bank;
+        read_word[11:8] = refresh_q.postpone_max;
+        read_word[19:16] = refresh_q.pullin_max;
+      end
+      RegRefLimit: read_word = {refresh_q.busy_limit, refresh_q.temp_stable};
+
+      RegSchedWm: begin
+        read_word[6:0]   = sched_q.wr_high;
+        read_word[14:8]  = sched_q.wr_low;
+        read_word[21:16] = sched_q.min_batch;
+      end
+      RegSchedAge: read_word[11:0] = sched_q.age_cap;
+      RegSchedPage: begin
+        read_word[9:0] = sched_q.idle_min;
+        read_word[25:16] = sched_q.idle_max;
+        read_word[31] = sched_q.auto_pre;
+      end
+
+      RegParCtrl:  read_word[PAR_LAT_W-1:0] = par_lat_q;
+      RegInitCtrl: read_word[STEP_COUNT_W-1:0] = init_q.step_count;
+
+      // not implemented in this release
+      RegParReplay0, RegParReplay1,
+      RegRetCtrl, RegRetWindow, RegRetUrgent, RegRetExit, RegRetWheel, RegRetStatus,
+      RegRetCount0, RegRetCount1, RegRetCount2, RegWrAddr, RegWrData0, RegWrData1,
+      RegErrCount, RegErrBucket, RegErrLeak, RegErrClear,
+      RegErrCeFirstAddr, RegErrCeFirstSynd, RegErrCeLastAddr, RegErrCeLastSynd,
+      RegErrUeFirstAddr, RegErrUeFirstSynd, RegErrUeLastAddr, RegErrUeLastSynd,
+      RegScrubCtrl, RegScrubInterval,
+      RegPwrCtrl, RegPwrPdIdle, RegPwrSrIdle, RegPwrState,
+      RegUpdWindow, RegUpdInterval, RegUpdOverrun:
+      read_word = '0;
+
+      default: begin
+        if (in_block(reg_addr, RegRefStatBase, PcBlockBytes)) begin
+          unique case (word)
+            0: begin
+              read_word[4:0]   = ref_status_i[pc].owed;
+              read_word[12:8]  = ref_status_i[pc].pulled_in;
+              read_word[18:16] = ref_status_i[pc].rate_shift;
+            end
+            1: read_word = {ref_status_i[pc].busy_ext_max, ref_status_i[pc].busy_ext_count};
+            2: read_word[15:0] = ref_status_i[pc].busy_timeout_count;
+            default: read_word = ref_status_i[pc].ref_count;
+          endcase
+        end else if (in_block(reg_addr, RegStatsBase, PcBlockBytes)) begin
+          unique case (word)
+            0: read_word = pc_stats_i[pc].act_count;
+            1: read_word = pc_stats_i[pc].rd_count;
+            2: read_word = pc_stats_i[pc].wr_count;
+            default: read_word[15:0] = pc_stats_i[pc].par_err_count;
+          endcase
+        end else if (in_block(reg_addr, RegInitStepBase, StepBlockBytes)) begin
+          read_word[15:0]  = init_q.steps[step].wait_cycles;
+          read_word[23:16] = init_q.steps[step].value;
+          read_word[27:24] = init_q.steps[step].mr;
+          read_word[29:28] = init_q.steps[step].op;
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // write checks, made in the setup phase
+  logic write_illegal;
+  logic access_error;
+
+  always_comb begin
+    write_illegal = 1'b0;
+    if (timing_reg && (pending_q != '0)) write_illegal = 1'b1;
+    if (reg_addr == RegParCtrl) begin
+      write_illegal = (write_word[PAR_LAT_W-1:0] == '0) ||
+          (write_word[PAR_LAT_W-1:0] > PAR_LAT_W'(PAR_LAT_MAX));
+    end
+    if (reg_addr == RegInitCtrl) begin
+      write_illegal = (write_word[STEP_COUNT_W-1:0] > STEP_COUNT_W'(INIT_STEPS));
+    end
+  end
+
+  assign access_error = !aligned || !mapped || (apb_pwrite_i && write_illegal);
+
+  // apb phases
+  logic setup;
+  logic write_en;
+
+  assign setup = apb_psel_i && !apb_penable_i;
+  assign write_en = apb_psel_i && apb_penable_i && apb_pwrite_i && setup_q && !error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      setup_q <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      ready_q <= 1'b1;
+      setup_q <= setup;
+      error_q <= setup && access_error;
+      rdata_q <= (setup && !access_error && !apb_pwrite_i) ? read_word : '0;
+    end
+  end
+
+  assign apb_pready_o  = ready_q;
+  assign apb_prdata_o  = rdata_q;
+  assign apb_pslverr_o = error_q;
+
+  // register writes
+  logic [IRQ_W-1:0] irq_clear;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_events;
+
+  always_comb begin
+    logic [ StepIdxW-1:0] step;
+    logic [RowGroupW-1:0] row_group;
+
+    timing_d = timing_q;
+    map_d = map_q;
+    refresh_d = refresh_q;
+    sched_d = sched_q;
+    init_d = init_q;
+    par_lat_d = par_lat_q;
+    irq_enable_d = irq_enable_q;
+    irq_clear = '0;
+    irq_set = '0;
+    commit_d = 1'b0;
+    row_group = reg_addr[WordShift+:RowGroupW];
+    step = reg_addr[WordShift+:StepIdxW];
+
+    if (write_en) begin
+      unique case (reg_addr)
+        RegIrqStatus: irq_clear = apb_pwdata_i[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
+        RegIrqEnable: irq_enable_d = write_word[IRQ_W-1:0];
+        RegIrqSet: irq_set = apb_pwdata_i[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
+
+        RegTim0: {timing_d.trc, timing_d.tras, timing_d.trp, timing_d.trcd} = write_word;
+        RegTim1: {timing_d.twtr, timing_d.tfaw, timing_d.trrd_s, timing_d.trrd_l} = write_word;
+        RegTim2: {timing_d.tccd_s, timing_d.tccd_l, timing_d.trtp, timing_d.twr} = write_word;
+        RegTim3: {timing_d.tmrd, timing_d.wl, timing_d.rl, timing_d.trtw} = write_word;
+        RegTim4: begin
+          timing_d.trfc   = write_word[9:0];
+          timing_d.trfcpb = write_word[25:16];
+        end
+        RegTim5: timing_d.trefi = write_word[15:0];
+        RegTim6: {timing_d.tcksre, timing_d.tpd, timing_d.txp} = write_word[23:0];
+        RegTim7: timing_d.txs = write_word[9:0];
+        RegTimCommit: commit_d = apb_pwdata_i[0] && apb_pstrb_i[0];
+
+        RegMapPc: map_d.pc_sel = write_word[MAP_SEL_W-1:0];
+        RegMapBank0: begin
+          for (int unsigned i = 0; i < SelsPerWord; i++)
+          map_d.bank_sel[i] = write_word[8*i+:MAP_SEL_W];
+        end
+        RegMapBank1: map_d.bank_sel[4] = write_word[MAP_SEL_W-1:0];
+        RegMapRow0, RegMapRow1, RegMapRow2, RegMapRow3: begin
+          for (int unsigned i = 0; i < SelsPerWord; i++) begin
+            map_d.row_sel[{row_group, 2'(i)}] = write_word[8*i+:MAP_SEL_W];
+          end
+        end
+        RegMapSlot0: begin
+          for (int unsigned i = 0; i < SelsPerWord; i++)
+          map_d.slot_sel[i] = write_word[8*i+:MAP_SEL_W];
+        end
+        RegMapSlot1: map_d.slot_sel[4] = write_word[MAP_SEL_W-1:0];
+        RegMapXor0: {map_d.bank_xor[1], map_d.bank_xor[0]} = write_word;
+        RegMapXor1: {map_d.bank_xor[3], map_d.bank_xor[2]} = write_word;
+        RegMapXor2: map_d.bank_xor[4] = write_word[MAX_ROW_W-1:0];
+
+        RegRefCtrl: begin
+          refresh_d.per_bank = write_word[0];
+          refresh_d.postpone_max = write_word[11:8];
+          refresh_d.pullin_max = write_word[19:16];
+        end
+        RegRefLimit: {refresh_d.busy_limit, refresh_d.temp_stable} = write_word;
+
+        RegSchedWm: begin
+          sched_d.wr_high = write_word[6:0];
+          sched_d.wr_low = write_word[14:8];
+          sched_d.min_batch = write_word[21:16];
+        end
+        RegSchedAge: sched_d.age_cap = write_word[11:0];
+        RegSchedPage: begin
+          sched_d.idle_min = write_word[9:0];
+          sched_d.idle_max = write_word[25:16];
+          sched_d.auto_pre = write_word[31];
+        end
+
+        RegParCtrl:  par_lat_d = write_word[PAR_LAT_W-1:0];
+        RegInitCtrl: init_d.step_count = write_word[STEP_COUNT_W-1:0];
+
+        default: begin
+          if (in_block(reg_addr, RegInitStepBase, StepBlockBytes)) begin
+            init_d.steps[step].wait_cycles = write_word[15:0];
+            init_d.steps[step].value = write_word[23:16];
+            init_d.steps[step].mr = write_word[27:24];
+            init_d.steps[step].op = init_op_e'(write_word[29:28]);
+          end
+        end
+      endcase
+    end
+
+    map_d = map_d & MapUsed;
+  end
+
+  // interrupts, a new event wins over a clear in the same cycle
+  assign irq_events[IrqParErr+:NUM_PC] = par_err_event_i;
+  assign irq_events[IrqBusyTimeout+:NUM_PC] = busy_timeout_event_i;
+  assign irq_events[IRQ_W-1:IrqBusyTimeout+NUM_PC] = '0;
+
+  assign irq_status_d = ((irq_status_q & ~irq_clear) | irq_events | irq_set) & IrqBuilt;
+
+  // commit pending, a new commit wins over a done in the same cycle
+  assign pending_d = commit_d ? '1 : (pending_q & ~tim_commit_done_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_q <= TIMING_DEFAULT;
+      map_q <= map_default(BANK_W, ROW_BITS);
+      refresh_q <= REFRESH_DEFAULT;
+      sched_q <= SCHED_DEFAULT;
+      init_q <= init_default();
+      par_lat_q <= PAR_LAT_W'(4);
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q <= 1'b0;
+      commit_q <= 1'b0;
+      pending_q <= '0;
+    end else begin
+      timing_q <= timing_d;
+      map_q <= map_d;
+      refresh_q <= refresh_d;
+      sched_q <= sched_d;
+      init_q <= init_d;
+      par_lat_q <= par_lat_d;
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d & IrqBuilt;
+      irq_q <= |(irq_status_q & irq_enable_q);
+      commit_q <= commit_d;
+      pending_q <= pending_d;
+    end
+  end
+
+  assign cfg_timing_o = timing_q;
+  assign tim_commit_o = commit_q;
+  assign cfg_map_o = map_q;
+  assign cfg_refresh_o = refresh_q;
+  assign cfg_sched_o = sched_q;
+  assign cfg_init_o = init_q;
+  assign par_lat_o = par_lat_q;
+  assign irq_o = irq_q;
+
+  // blocks are decoded by slicing the address
+  `BHM_ASSERT_INIT(RowBlockAligned, int'(RegMapRow0) % (SelsPerWord * STRB_W) == 0)
+  `BHM_ASSERT_INIT(RefStatAligned, RegRefStatBase % PcBlockBytes == 0)
+  `BHM_ASSERT_INIT(StatsAligned, RegStatsBase % PcBlockBytes == 0)
+  `BHM_ASSERT_INIT(StepsAligned, RegInitStepBase % StepBlockBytes == 0)
+
+  // apb protocol
+  `BHM_ASSERT_KNOWN(PselKnown, apb_psel_i)
+  `BHM_ASSERT_KNOWN(AccessKnown, apb_psel_i ? {apb_penable_i, apb_pwrite_i, apb_paddr_i} : '0)
+  `BHM_ASSERT(AccessFollowsSetup, apb_psel_i && apb_penable_i |-> $past(setup))
+  `BHM_ASSERT(SetupLeadsToAccess, setup |=> apb_psel_i && apb_penable_i)
+  `BHM_ASSERT(AccessStable, apb_psel_i && apb_penable_i |-> $stable(apb_paddr_i) && $stable
+                            (apb_pwrite_i) && $stable(apb_pwdata_i))
+  `BHM_ASSERT(ResponseOnlyInAccess,
+              (apb_pslverr_o || apb_prdata_o != '0) |-> apb_psel_i && apb_penable_i)
+
+  // register invariants
+  `BHM_ASSERT(CommitIsPulse, tim_commit_o |=> !tim_commit_o)
+  `BHM_ASSERT(CommitSetsPending, tim_commit_o |-> pending_q == '1)
+  `BHM_ASSERT(ParLatLegal, par_lat_q >= PAR_LAT_W'(1) && par_lat_q <= PAR_LAT_W'(PAR_LAT_MAX))
+  `BHM_ASSERT(StepCountLegal, init_q.step_count <= STEP_COUNT_W'(INIT_STEPS))
+  `BHM_ASSERT(TimingHeldWhilePending, pending_q != '0 |=> $stable(timing_q))
+  `BHM_ASSERT(MapUnusedZero, (map_q & ~MapUsed) == '0)
+  `BHM_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_enable_q)))
+
+  `BHM_COVER(SlaveError, apb_pslverr_o)
+  `BHM_COVER(CommitWhilePending, write_en && reg_addr == RegTimCommit && pending_q != '0)
+  `BHM_COVER(EventAndClear, (irq_events & irq_clear) != '0)
+  `BHM_COVER(IrqRaised, irq_o)
+
+endmodule
