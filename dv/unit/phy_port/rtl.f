@@ -1,0 +1,4 @@
+rtl/bhm_pkg.sv
+rtl/bhm_fifo.sv
+rtl/bhm_rd_return.sv
+rtl/bhm_phy_port.sv

@@ -1,0 +1,3 @@
++incdir+include
+-f dv/unit/phy_port/rtl.f
+dv/unit/phy_port/tb_phy_port.sv

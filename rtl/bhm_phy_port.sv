@@ -1,0 +1,227 @@
+`include "bhm_assert.svh"
+
+module bhm_phy_port
+  import bhm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [3:0] par_lat_i,
+
+    // commands chosen this cycle
+    input row_cmd_t   row_cmd_i,
+    input col_issue_t col_issue_i,
+
+    // write data buffer
+    output logic                   wdb_rd_en_o,
+    output logic [  WDB_IDX_W-1:0] wdb_rd_idx_o,
+    output logic                   wdb_rd_half_o,
+    input  logic [    BURST_W-1:0] wdb_rd_data_i,
+    input  logic [BURST_BYTES-1:0] wdb_rd_ben_i,
+    output logic                   wdb_free_valid_o,
+    output logic [  WDB_IDX_W-1:0] wdb_free_idx_o,
+
+    // read return
+    output logic                   rd_credit_ok_o,
+    output logic                   fwd_credit_ok_o,
+    output logic                   rd_done_valid_o,
+    output logic      [QIDX_W-1:0] rd_done_qidx_o,
+    output logic                   rob_line_valid_o,
+    output rob_line_t              rob_line_o,
+
+    // PHY
+    output row_cmd_t                   phy_row_cmd_o,
+    output col_cmd_t                   phy_col_cmd_o,
+    output logic     [    BURST_W-1:0] phy_wdata_o,
+    output logic     [BURST_BYTES-1:0] phy_wben_o,
+    input  logic     [    BURST_W-1:0] phy_rdata_i,
+    input  logic                       phy_rvalid_i,
+    input  logic                       phy_par_err_i,
+    input  logic                       par_clear_i,
+    output logic                       phy_par_clear_o,
+
+    // status
+    output logic      par_err_event_o,
+    output pc_stats_t stats_o
+);
+
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned PAR_COUNT_W = 16;
+
+  function automatic logic is_write(col_op_e op);
+    return (op == COL_WR) || (op == COL_WRA);
+  endfunction
+
+  function automatic logic is_device_read(col_op_e op);
+    return (op == COL_RD) || (op == COL_RDA);
+  endfunction
+
+  function automatic logic is_row_cmd(row_op_e op);
+    return (op != ROW_NOP) && (op <= ROW_SRX);
+  endfunction
+
+  // write buffer read in the cycle of choice
+  assign wdb_rd_en_o   = is_write(col_issue_i.op) || (col_issue_i.op == COL_FWD);
+  assign wdb_rd_idx_o  = col_issue_i.wdb_idx;
+  assign wdb_rd_half_o = col_issue_i.half;
+
+  // alignment stage, level with the write buffer data
+  row_cmd_t   row_align_q;
+  col_issue_t col_align_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_align_q <= '0;
+      col_align_q <= '0;
+    end else begin
+      row_align_q <= row_cmd_i;
+      col_align_q <= col_issue_i;
+    end
+  end
+
+  logic align_write;
+  logic align_device_read;
+  logic align_fwd;
+
+  assign align_write       = is_write(col_align_q.op);
+  assign align_device_read = is_device_read(col_align_q.op);
+  assign align_fwd         = (col_align_q.op == COL_FWD);
+
+  // slot free once the last burst has been read out of the buffer
+  assign wdb_free_valid_o  = align_write && col_align_q.last;
+  assign wdb_free_idx_o    = col_align_q.wdb_idx;
+
+  // output records
+  row_cmd_t row_out_d;
+  col_cmd_t col_out_d;
+
+  always_comb begin
+    row_out_d = '0;
+    if (is_row_cmd(row_align_q.op)) begin
+      row_out_d     = row_align_q;
+      row_out_d.par = row_parity(row_align_q);
+    end
+  end
+
+  always_comb begin
+    col_out_d = '0;
+    if (align_write || align_device_read) begin
+      col_out_d.op   = col_align_q.op;
+      col_out_d.bank = col_align_q.bank;
+      col_out_d.col  = col_align_q.col;
+      col_out_d.par  = col_parity(col_out_d);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phy_row_cmd_o <= '0;
+      phy_col_cmd_o <= '0;
+      phy_wdata_o   <= '0;
+      phy_wben_o    <= '0;
+    end else begin
+      phy_row_cmd_o <= row_out_d;
+      phy_col_cmd_o <= col_out_d;
+      phy_wdata_o   <= align_write ? wdb_rd_data_i : '0;
+      phy_wben_o    <= align_write ? wdb_rd_ben_i : '0;
+    end
+  end
+
+  // read return
+  rd_tag_t align_tag;
+
+  assign align_tag = '{
+          fwd: align_fwd,
+          qidx: col_align_q.qidx,
+          rob_idx: col_align_q.rob_idx,
+          half: col_align_q.half
+      };
+
+  bhm_rd_return u_rd_return (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tag_push_i      (align_device_read || align_fwd),
+      .tag_i           (align_tag),
+      .fwd_push_i      (align_fwd),
+      .fwd_data_i      (wdb_rd_data_i),
+      .phy_rdata_i     (phy_rdata_i),
+      .phy_rvalid_i    (phy_rvalid_i),
+      .rd_credit_ok_o  (rd_credit_ok_o),
+      .fwd_credit_ok_o (fwd_credit_ok_o),
+      .rd_done_valid_o (rd_done_valid_o),
+      .rd_done_qidx_o  (rd_done_qidx_o),
+      .rob_line_valid_o(rob_line_valid_o),
+      .rob_line_o      (rob_line_o)
+  );
+
+  // parity status and clear
+  logic par_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_err_q       <= 1'b0;
+      phy_par_clear_o <= 1'b0;
+    end else begin
+      par_err_q       <= phy_par_err_i;
+      phy_par_clear_o <= par_clear_i;
+    end
+  end
+
+  assign par_err_event_o = par_err_q;
+
+  // saturating event counters
+  logic [    COUNT_W-1:0] act_count_q;
+  logic [    COUNT_W-1:0] rd_count_q;
+  logic [    COUNT_W-1:0] wr_count_q;
+  logic [PAR_COUNT_W-1:0] par_err_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_count_q     <= '0;
+      rd_count_q      <= '0;
+      wr_count_q      <= '0;
+      par_err_count_q <= '0;
+    end else begin
+      if ((phy_row_cmd_o.op == ROW_ACT) && !(&act_count_q)) begin
+        act_count_q <= act_count_q + 1'b1;
+      end
+      if (is_device_read(phy_col_cmd_o.op) && !(&rd_count_q)) begin
+        rd_count_q <= rd_count_q + 1'b1;
+      end
+      if (is_write(phy_col_cmd_o.op) && !(&wr_count_q)) begin
+        wr_count_q <= wr_count_q + 1'b1;
+      end
+      if (par_err_q && !(&par_err_count_q)) begin
+        par_err_count_q <= par_err_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign stats_o = '{
+          act_count: act_count_q,
+          rd_count: rd_count_q,
+          wr_count: wr_count_q,
+          par_err_count: par_err_count_q
+      };
+
+  // scheduler contract
+  `BHM_ASSERT(RowOpLegal, row_cmd_i.op <= ROW_SRX)
+  `BHM_ASSERT(ColOpLegal, col_issue_i.op <= COL_FWD)
+  `BHM_ASSERT(ReadWithCredit, is_device_read(col_issue_i.op) |-> rd_credit_ok_o)
+  `BHM_ASSERT(WriteDataKnown, align_write |-> !$isunknown({wdb_rd_data_i, wdb_rd_ben_i}))
+  `BHM_ASSERT(ParLatInRange, par_lat_i <= 4'(PAR_LAT_MAX))
+
+  // port records
+  `BHM_ASSERT_KNOWN(RowCmdKnown, phy_row_cmd_o)
+  `BHM_ASSERT_KNOWN(ColCmdKnown, phy_col_cmd_o)
+  `BHM_ASSERT(RowRecordParity, ^phy_row_cmd_o == 1'b0)
+  `BHM_ASSERT(ColRecordParity, ^phy_col_cmd_o == 1'b0)
+  `BHM_ASSERT(NoFwdOnPort, phy_col_cmd_o.op != COL_FWD)
+  `BHM_ASSERT(WriteDataOnlyWithWrite, ((phy_wdata_o != '0) || (phy_wben_o != '0)) |-> is_write(
+                                      phy_col_cmd_o.op))
+  `BHM_ASSERT(FreeOnlyAfterWrite, wdb_free_valid_o |-> $past(wdb_rd_en_o))
+
+  `BHM_COVER(ActAndReadSameCycle, (phy_row_cmd_o.op == ROW_ACT) && is_device_read(phy_col_cmd_o.op))
+  `BHM_COVER(BackToBackWrites, is_write(phy_col_cmd_o.op) && is_write(col_out_d.op))
+
+endmodule
