@@ -5,7 +5,8 @@ JOBS  ?= $(shell nproc)
 include tools/tools.mk
 
 RTL_LIST := rtl/bhm.f
-MACRO_MODELS := $(wildcard rtl/macros/*.sv)
+MACRO_LIST := rtl/macros.f
+MACRO_MODELS := $(shell cat rtl/macros.f)
 SV_SOURCES := $(shell find rtl dv include -name '*.sv' -o -name '*.svh')
 
 # parameter sets that are shipped and linted
@@ -15,7 +16,7 @@ PARAMS_small := -GNUM_BANKS=8 -GROW_BITS=13 -GQUEUE_DEPTH=32
 PARAMS_large := -GNUM_BANKS=32 -GROW_BITS=16 -GQUEUE_DEPTH=64
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format test test-unit test-top \
-        elab mutants mutants-draw model synth perf sim clean
+        elab mutants mutants-draw model synth perf sim clean check-tools
 
 all: lint test elab
 
@@ -28,14 +29,14 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "verilator -Wall ($$b)"; \
-	  verilator --lint-only -Wall -Iinclude lint/verilator.vlt -f $(RTL_LIST) \
+	  verilator --lint-only -Wall -Iinclude lint/verilator.vlt -f $(MACRO_LIST) -f $(RTL_LIST) \
 	    --top-module bhm_top $(PARAMS_$$b) || exit 1; \
 	done
 
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "slang ($$b)"; \
-	  slang -q -Iinclude -f $(RTL_LIST) --top bhm_top $(PARAMS_$$b) || exit 1; \
+	  slang -q -Iinclude -f $(MACRO_LIST) -f $(RTL_LIST) --top bhm_top $(PARAMS_$$b) || exit 1; \
 	done
 
 lint-format:
@@ -94,3 +95,13 @@ clean:
 
 check-tools:
 	@$(check_tools)
+
+# synthesis of one block at the slow corner: make synth SYNTH_TOP=bhm_host_port
+SYNTH_TOP ?= bhm_top
+SYNTH_PARAMS ?=
+
+synth:
+	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
+	$(call synth_run,$(SYNTH_TOP),$(RTL_LIST),syn/bhm.sdc,$(BUILD)/synth/$(SYNTH_TOP),$(SYNTH_PARAMS)) \
+	  > $(BUILD)/synth/$(SYNTH_TOP)/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/$(SYNTH_TOP)/synth.log; exit 1; }
+	@grep -i -E "slack|area|cells" $(BUILD)/synth/$(SYNTH_TOP)/synth.log | head -n 20

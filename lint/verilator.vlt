@@ -3,5 +3,21 @@
 // assertions disable on reset, which Verilator counts as a synchronous use of rst_ni
 lint_off -rule SYNCASYNCNET
 
-// the package and the macro models are shared by every build, so some parameters are unused in one
-lint_off -rule UNUSEDPARAM -file "*/rtl/bhm_pkg.sv"
+// the package serves every build, so a build may leave some of its parameters unused
+lint_off -rule UNUSEDPARAM -file "*bhm_pkg.sv"
+
+// the parity helpers take a whole command record and leave out its own parity bit
+lint_off -rule UNUSEDSIGNAL -file "*bhm_pkg.sv" -match "*'cmd'*"
+
+// AXI cache, protection and QoS attributes are accepted and have no effect
+lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*s_axi_a?cache_i*"
+lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*s_axi_a?prot_i*"
+lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*s_axi_a?qos_i*"
+
+// inputs of the retention unit and of power and update handling, which are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'sb_data_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'sb_strobe_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'phy_upd_req_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'ctl_upd_ack_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*bhm_pc.sv" -match "*'pde_ok'*"
+lint_off -rule UNUSEDSIGNAL -file "*bhm_pc.sv" -match "*'sre_ok'*"

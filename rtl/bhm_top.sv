@@ -98,8 +98,6 @@ module bhm_top
     output logic irq_o
 );
 
-  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
-
   `BHM_ASSERT_INIT(NumBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
   `BHM_ASSERT_INIT(RowBitsLegal, ROW_BITS >= 13 && ROW_BITS <= 16)
   `BHM_ASSERT_INIT(QueueDepthLegal, QUEUE_DEPTH == 32 || QUEUE_DEPTH == 64)
