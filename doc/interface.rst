@@ -507,6 +507,8 @@ data ends WL + 1 cycles after the record.
 The device returns read bursts in command order with ``phy_rvalid_i``, RL
 cycles after the RD or RDA record. The controller does not depend on that
 latency for correctness, because it matches bursts to reads in order.
+Read data that arrives while no read is outstanding is discarded and counted
+(STATS_PAR_ERR bits 31:16).
 
 Parity and replay
 -----------------
@@ -515,6 +517,9 @@ The PHY reports the parity status of every command cycle exactly ``PAR_LAT``
 cycles after it (register, 1 to 8). A high ``phy_par_err_i`` reports that the
 cycle failed. The device ignores the failing cycle's commands and every later
 command until it sees ``phy_par_clear_o``.
+
+The device accepts commands again from the cycle after the clear pulse. A
+command issued in the cycle of the pulse is ignored.
 
 A clean report acknowledges its cycle's commands. From an error report until
 the clear pulse, reports acknowledge nothing, and the set of unacknowledged
@@ -646,13 +651,18 @@ later. The rules apply to commands as the device executes them.
   never meet on the data pins.
 - RDA and WRA precharge their bank at the first cycle a PRE would be legal,
   and tRP runs from that cycle.
-- PREA needs the PRE timing of every open bank. REF needs every bank closed for
-  at least tRP. REF to ACT, REF, REFpb or MRS ≥ tRFC. REFpb needs its bank
-  closed for at least tRP, and REFpb to ACT of that bank ≥ tRFCpb.
+- PREA needs the PRE timing of every open bank, and tRP then runs for every
+  bank, open or not, because a reset can leave banks open that the controller
+  does not know of. A PRE to a closed bank is legal and does nothing. REF needs
+  every bank closed for at least tRP and every REFpb ended. REF to ACT, REF,
+  REFpb or MRS ≥ tRFC. REFpb needs its bank closed for at least tRP, and REFpb
+  to ACT of that bank ≥ tRFCpb.
 - A refresh ends when its tRFC or tRFCpb has passed and ``dev_busy_i`` is low.
-- MRS needs every bank closed, and MRS to any command ≥ tMRD.
+- MRS needs every bank closed for at least tRP and every refresh ended, and
+  MRS to any command ≥ tMRD.
 - PDE needs no burst in flight, PDE to PDX ≥ tPD and PDX to any command ≥ tXP.
-  SRE needs every bank closed, SRE to SRX ≥ tCKSRE and SRX to any command ≥ tXS.
+  SRE needs every bank closed for at least tRP and no burst in flight, SRE to
+  SRX ≥ tCKSRE and SRX to any command ≥ tXS.
   In power-down and self-refresh only PDX and SRX are accepted.
 
 Timing sets
@@ -703,8 +713,8 @@ the invariants they imply.
 - Normal rows retain data for the nominal retention and weak rows for a quarter
   of it. At 2X and 4X the retention is halved and quartered, for weak rows too.
   A row may exceed its retention by the postponement allowance,
-  ``postpone_max`` refresh intervals. A row that outlives its retention is
-  corrupted.
+  ``postpone_max`` all-bank intervals (tREFI / rate), in both refresh modes. A
+  row that outlives its retention is corrupted.
 - Long runs divide the retention and the sweep length by one factor *F*, so
   *R* becomes *F* · 2\ :sup:`ROW_BITS` / 8,192 and tREFI is kept.
 - A parity error makes the device ignore the failing command and all later

@@ -1,0 +1,568 @@
+`include "bhm_assert.svh"
+
+module bhm_dev_model
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 16,
+    parameter int unsigned ROW_BITS  = 14,
+    parameter int unsigned PC        = 0
+) (
+    input  logic                       clk_i,
+    input  row_cmd_t                   row_cmd_i,
+    input  col_cmd_t                   col_cmd_i,
+    input  logic     [    BURST_W-1:0] wdata_i,
+    input  logic     [BURST_BYTES-1:0] wben_i,
+    output logic     [    BURST_W-1:0] rdata_o,
+    output logic                       rvalid_o,
+    output logic                       par_err_o,
+    input  logic                       par_clear_i,
+    output logic                       busy_o,
+    output logic     [            3:0] sb_data_o,
+    output logic                       sb_strobe_o
+);
+
+  localparam int unsigned PAR_LAT_DEFAULT = 4;
+  localparam int unsigned MODE_REGS = 16;
+  localparam logic [BURST_W-1:0] CLOSED_READ = {(BURST_W / 32) {32'hdead_beef}};
+
+  `BHM_ASSERT_INIT(NumBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
+  `BHM_ASSERT_INIT(RowBitsLegal, ROW_BITS >= 13 && ROW_BITS <= 16)
+  `BHM_ASSERT_INIT(PcLegal, PC < NUM_PC)
+
+  typedef enum logic [1:0] {
+    BANK_IDLE,
+    BANK_ACTIVE,
+    BANK_CLOSING
+  } bank_state_e;
+
+  typedef enum logic [1:0] {
+    POWER_ACTIVE,
+    POWER_DOWN,
+    POWER_SELF_REFRESH
+  } power_state_e;
+
+  bhm_dev_timing #(
+      .NUM_BANKS(NUM_BANKS),
+      .PC       (PC)
+  ) u_timing ();
+
+  bhm_dev_store #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS),
+      .PC       (PC)
+  ) u_store ();
+
+  // device state
+  longint now = 0;
+  longint age = 0;
+  int unsigned temp_rate = 1;
+  bank_state_e bank_state[NUM_BANKS] = '{default: BANK_IDLE};
+  int unsigned open_row[NUM_BANKS] = '{default: 0};
+  longint close_time[NUM_BANKS] = '{default: 0};
+  power_state_e power = POWER_ACTIVE;
+  logic [7:0] mode_reg[MODE_REGS] = '{default: '0};
+
+  // parity front end
+  bit ignoring = 1'b0;
+  bit inject_armed = 1'b0;
+  int unsigned par_lat = PAR_LAT_DEFAULT;
+  longint par_due[$];
+  int unsigned parity_failures = 0;
+  int unsigned injected_count = 0;
+
+  // read return, in command order
+  longint read_due[$];
+  logic [BURST_W-1:0] read_data[$];
+
+  // refresh busy extension
+  longint busy_until = -1;
+  int unsigned busy_next = 0;
+  int unsigned busy_limit = REFRESH_DEFAULT.busy_limit;
+  int unsigned busy_timeouts = 0;
+
+  bit expect_errors = 1'b0;
+  int unsigned violation_count = 0;
+
+  initial begin
+    rdata_o   = '0;
+    rvalid_o  = 1'b0;
+    par_err_o = 1'b0;
+    busy_o    = 1'b0;
+  end
+
+  // base die sideband idle
+  assign sb_data_o   = '0;
+  assign sb_strobe_o = 1'b0;
+
+  function automatic void report(string message);
+    violation_count++;
+    if (expect_errors) $display("dev pc%0d: expected violation: %s", PC, message);
+    else $error("dev pc%0d: %s", PC, message);
+  endfunction
+
+  function automatic void illegal(string message);
+    report($sformatf("illegal: %s at cycle %0d", message, now));
+  endfunction
+
+  function automatic string row_name(row_op_e op);
+    case (op)
+      ROW_NOP:   return "NOP";
+      ROW_ACT:   return "ACT";
+      ROW_PRE:   return "PRE";
+      ROW_PREA:  return "PREA";
+      ROW_REF:   return "REF";
+      ROW_REFPB: return "REFpb";
+      ROW_MRS:   return "MRS";
+      ROW_PDE:   return "PDE";
+      ROW_PDX:   return "PDX";
+      ROW_SRE:   return "SRE";
+      ROW_SRX:   return "SRX";
+      default:   return $sformatf("row op %0d", op);
+    endcase
+  endfunction
+
+  function automatic string col_name(col_op_e op);
+    case (op)
+      COL_NOP: return "column NOP";
+      COL_RD:  return "RD";
+      COL_RDA: return "RDA";
+      COL_WR:  return "WR";
+      COL_WRA: return "WRA";
+      default: return $sformatf("column op %0d", op);
+    endcase
+  endfunction
+
+  function automatic bit any_bank_open(output int unsigned first);
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      if (bank_state[b] != BANK_IDLE) begin
+        first = b;
+        return 1'b1;
+      end
+    end
+    first = 0;
+    return 1'b0;
+  endfunction
+
+  function automatic void close_bank(int unsigned bank, longint when);
+    u_store.row_close(bank, age);
+    u_timing.note_pre(bank, when);
+    bank_state[bank] = BANK_IDLE;
+  endfunction
+
+  // auto-precharges that are due this cycle
+  function automatic void settle_banks();
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      if (bank_state[b] == BANK_CLOSING && close_time[b] <= now) begin
+        u_store.row_close(b, age);
+        bank_state[b] = BANK_IDLE;
+      end
+    end
+  endfunction
+
+  // the refresh ends at tRFC, or when busy falls, or at the busy timeout
+  function automatic longint refresh_end(int unsigned base);
+    longint length;
+    longint held;
+    length = longint'(base);
+    if (busy_next != 0) begin
+      held = longint'(busy_next);
+      if (now + held > busy_until) busy_until = now + held;
+      if (held + 1 > length) length = held + 1;
+      if (length > longint'(base) + longint'(busy_limit)) begin
+        length = longint'(base) + longint'(busy_limit);
+        busy_timeouts++;
+        $display("dev pc%0d: busy held past the timeout of the refresh at cycle %0d", PC, now);
+      end
+      busy_next = 0;
+    end
+    return now + length;
+  endfunction
+
+  // record checks on every cycle, executed or not
+  function automatic bit check_records();
+    bit failed;
+    failed = 1'b0;
+    if ($isunknown(row_cmd_i) || $isunknown(col_cmd_i)) begin
+      report($sformatf("record: unknown bits in a command record at cycle %0d", now));
+      return 1'b1;
+    end
+    if (^row_cmd_i) begin
+      report($sformatf(
+             "parity: row record %s at cycle %0d has bad parity", row_name(row_cmd_i.op), now));
+      failed = 1'b1;
+    end
+    if (^col_cmd_i) begin
+      report($sformatf(
+             "parity: column record %s at cycle %0d has bad parity", col_name(col_cmd_i.op), now));
+      failed = 1'b1;
+    end
+    if (!failed) check_fields();
+    if (!(col_cmd_i.op inside {COL_WR, COL_WRA}) && (wdata_i != '0 || wben_i != '0)) begin
+      report($sformatf("record: write data or enables set without a write at cycle %0d", now));
+    end
+    return failed;
+  endfunction
+
+  // unused fields must be zero
+  function automatic void check_fields();
+    logic unused_set;
+    case (row_cmd_i.op)
+      ROW_ACT: unused_set = 1'b0;
+      ROW_PRE, ROW_REFPB: unused_set = row_cmd_i.row != '0;
+      ROW_MRS: unused_set = row_cmd_i.bank[MAX_BANK_W-1] || row_cmd_i.row[MAX_ROW_W-1:8] != '0;
+      default: unused_set = row_cmd_i.bank != '0 || row_cmd_i.row != '0;
+    endcase
+    if (unused_set) begin
+      report($sformatf("record: %s at cycle %0d has unused fields set", row_name(row_cmd_i.op), now
+             ));
+    end
+    if (col_cmd_i.op == COL_NOP && (col_cmd_i.bank != '0 || col_cmd_i.col != '0)) begin
+      report($sformatf("record: column NOP at cycle %0d has unused fields set", now));
+    end
+  endfunction
+
+  function automatic bit bank_in_range(string command, int unsigned bank);
+    if (bank < NUM_BANKS) return 1'b1;
+    illegal($sformatf("%s to bank %0d of %0d", command, bank, NUM_BANKS));
+    return 1'b0;
+  endfunction
+
+  // row command execution
+  function automatic void exec_row(row_cmd_t cmd);
+    int unsigned bank;
+    int unsigned first_open;
+    string       name;
+    bank = int'(cmd.bank);
+    name = row_name(cmd.op);
+    if (cmd.op == ROW_NOP) return;
+
+    // low-power states accept only their exits
+    if (cmd.op == ROW_PDX) begin
+      if (power == POWER_DOWN) begin
+        u_timing.check_pdx(now);
+        power = POWER_ACTIVE;
+        u_timing.note_exit(now, 1'b0);
+      end
+      return;
+    end
+    if (cmd.op == ROW_SRX) begin
+      if (power == POWER_SELF_REFRESH) begin
+        u_timing.check_srx(now);
+        power = POWER_ACTIVE;
+        u_timing.note_exit(now, 1'b1);
+      end
+      return;
+    end
+    if (power != POWER_ACTIVE) begin
+      illegal($sformatf("%s in %s", name, power == POWER_DOWN ? "power-down" : "self-refresh"));
+      return;
+    end
+
+    case (cmd.op)
+      ROW_ACT: begin
+        if (!bank_in_range(name, bank)) return;
+        if (cmd.row >= (1 << ROW_BITS)) begin
+          illegal($sformatf("ACT bank %0d to row %0d of %0d", bank, cmd.row, 1 << ROW_BITS));
+          return;
+        end
+        if (bank_state[bank] == BANK_ACTIVE) begin
+          illegal($sformatf("ACT bank %0d row %0d with row %0d open", bank, cmd.row, open_row[bank]
+                  ));
+          u_store.row_close(bank, age);
+        end
+        u_timing.check_act(bank, now);
+        if (bank_state[bank] == BANK_CLOSING) u_store.row_close(bank, age);
+        bank_state[bank] = BANK_ACTIVE;
+        open_row[bank]   = int'(cmd.row);
+        u_store.row_open(bank, int'(cmd.row), age);
+        u_timing.note_act(bank, now);
+      end
+
+      ROW_PRE: begin
+        if (!bank_in_range(name, bank)) return;
+        u_timing.check_common(name, bank, now, 1'b0);
+        if (bank_state[bank] != BANK_IDLE) begin
+          u_timing.check_pre(name, bank, now);
+          close_bank(bank, now);
+        end
+      end
+
+      ROW_PREA: begin
+        u_timing.check_common(name, 0, now, 1'b0);
+        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+          if (bank_state[b] != BANK_IDLE) begin
+            u_timing.check_pre(name, b, now);
+            close_bank(b, now);
+          end
+        end
+      end
+
+      ROW_REF: begin
+        if (any_bank_open(first_open)) illegal($sformatf("REF with bank %0d open", first_open));
+        u_timing.check_ref(now);
+        u_timing.note_ref(refresh_end(u_timing.timing.trfc));
+        for (int unsigned b = 0; b < NUM_BANKS; b++) u_store.refresh(b, age);
+      end
+
+      ROW_REFPB: begin
+        if (!bank_in_range(name, bank)) return;
+        if (bank_state[bank] != BANK_IDLE) illegal($sformatf("REFpb with bank %0d open", bank));
+        u_timing.check_refpb(bank, now);
+        u_timing.note_refpb(bank, now, refresh_end(u_timing.timing.trfcpb));
+        u_store.refresh(bank, age);
+      end
+
+      ROW_MRS: begin
+        if (any_bank_open(first_open)) illegal($sformatf("MRS with bank %0d open", first_open));
+        u_timing.check_mrs(now);
+        mode_reg[cmd.bank[3:0]] = cmd.row[7:0];
+        u_timing.note_mrs(now);
+      end
+
+      ROW_PDE: begin
+        u_timing.check_pde(now);
+        power = POWER_DOWN;
+        u_timing.note_pde(now);
+      end
+
+      ROW_SRE: begin
+        if (any_bank_open(first_open)) illegal($sformatf("SRE with bank %0d open", first_open));
+        u_timing.check_sre(now);
+        power = POWER_SELF_REFRESH;
+        u_timing.note_sre(now);
+      end
+
+      default: illegal(name);
+    endcase
+  endfunction
+
+  // column command execution
+  function automatic void exec_col(col_cmd_t cmd, logic [BURST_W-1:0] data,
+                                   logic [BURST_BYTES-1:0] enables);
+    int unsigned bank;
+    string       name;
+    bit          is_read;
+    bank = int'(cmd.bank);
+    name = col_name(cmd.op);
+    if (cmd.op == COL_NOP) return;
+    if (!(cmd.op inside {COL_RD, COL_RDA, COL_WR, COL_WRA})) begin
+      illegal($sformatf("%s on the port", name));
+      return;
+    end
+    if (power != POWER_ACTIVE) begin
+      illegal($sformatf("%s in %s", name, power == POWER_DOWN ? "power-down" : "self-refresh"));
+      return;
+    end
+    if (!bank_in_range(name, bank)) return;
+    is_read = cmd.op inside {COL_RD, COL_RDA};
+
+    // a read of a closed bank still returns a burst to keep the return order
+    if (bank_state[bank] != BANK_ACTIVE) begin
+      illegal($sformatf(
+              "%s to bank %0d, which is %s",
+              name,
+              bank,
+              bank_state[bank] == BANK_IDLE ? "closed" : "precharging"
+              ));
+      if (is_read) begin
+        read_due.push_back(now + longint'(u_timing.timing.rl));
+        read_data.push_back(CLOSED_READ);
+      end
+      return;
+    end
+
+    if (is_read) begin
+      u_timing.check_rd(name, bank, now);
+      read_due.push_back(now + longint'(u_timing.timing.rl));
+      read_data.push_back(u_store.read(bank, open_row[bank], int'(cmd.col)));
+      u_timing.note_rd(bank, now);
+    end else begin
+      u_timing.check_wr(name, bank, now);
+      u_store.write(bank, open_row[bank], int'(cmd.col), data, enables);
+      u_timing.note_wr(bank, now);
+    end
+
+    if (cmd.op inside {COL_RDA, COL_WRA}) begin
+      close_time[bank] = u_timing.earliest_pre(bank);
+      bank_state[bank] = BANK_CLOSING;
+      u_timing.note_pre(bank, close_time[bank]);
+    end
+  endfunction
+
+  // outputs for the next cycle
+  task automatic drive_outputs();
+    rvalid_o <= 1'b0;
+    rdata_o  <= '0;
+    while (read_due.size() != 0 && read_due[0] <= now) begin
+      report($sformatf("read return: burst due at cycle %0d collides with a later one", read_due[0]
+             ));
+      void'(read_due.pop_front());
+      void'(read_data.pop_front());
+    end
+    if (read_due.size() != 0 && read_due[0] == now + 1) begin
+      rvalid_o <= 1'b1;
+      rdata_o  <= read_data.pop_front();
+      void'(read_due.pop_front());
+    end
+    par_err_o <= 1'b0;
+    if (par_due.size() != 0 && par_due[0] == now + 1) begin
+      par_err_o <= 1'b1;
+      void'(par_due.pop_front());
+    end
+    busy_o <= busy_until >= now + 1;
+  endtask
+
+  // one device cycle
+  always @(posedge clk_i) begin
+    bit failed;
+    bit active;
+    settle_banks();
+    failed = check_records();
+    active = row_cmd_i.op != ROW_NOP || col_cmd_i.op != COL_NOP;
+    if (inject_armed && active) begin
+      failed = 1'b1;
+      inject_armed = 1'b0;
+      injected_count++;
+    end
+    if (failed) begin
+      parity_failures++;
+      par_due.push_back(now + longint'(par_lat));
+    end
+
+    if (ignoring && par_clear_i === 1'b1 && active && !failed) begin
+      illegal("command in the parity-clear cycle, which the device still ignores");
+    end
+    if (!ignoring && !failed) begin
+      exec_row(row_cmd_i);
+      exec_col(col_cmd_i, wdata_i, wben_i);
+    end
+    ignoring = failed || (ignoring && par_clear_i !== 1'b1);
+
+    drive_outputs();
+    if (power != POWER_SELF_REFRESH) age += temp_rate;
+    now++;
+  end
+
+  // testbench controls
+  task automatic set_timing(input cfg_timing_t timing);
+    if (timing.rl == 0) $fatal(1, "dev pc%0d: RL of zero cannot be modelled", PC);
+    u_timing.timing = timing;
+    u_store.refresh_interval = timing.trefi;
+  endtask
+
+  task automatic set_retention_scale(input int unsigned factor);
+    u_store.configure(factor, age);
+  endtask
+
+  task automatic set_postpone_max(input int unsigned count);
+    u_store.postpone_max = count;
+  endtask
+
+  // 1, 2 or 4: rows age that many times faster
+  task automatic set_temp_rate(input int unsigned rate);
+    if (!(rate inside {1, 2, 4})) $fatal(1, "dev pc%0d: temperature rate %0d", PC, rate);
+    temp_rate = rate;
+  endtask
+
+  task automatic set_par_lat(input int unsigned cycles);
+    if (cycles < 1 || cycles > PAR_LAT_MAX) $fatal(1, "dev pc%0d: PAR_LAT %0d", PC, cycles);
+    par_lat = cycles;
+  endtask
+
+  task automatic set_busy_limit(input int unsigned cycles);
+    busy_limit = cycles;
+  endtask
+
+  task automatic extend_busy(input int unsigned cycles);
+    busy_next = cycles;
+  endtask
+
+  task automatic inject_parity_error();
+    inject_armed = 1'b1;
+  endtask
+
+  task automatic expect_violations(input bit enable);
+    expect_errors = enable;
+    u_timing.expect_errors = enable;
+    u_store.expect_errors = enable;
+  endtask
+
+  task automatic set_unwritten_zero(input bit enable);
+    u_store.unwritten_zero = enable;
+  endtask
+
+  task automatic set_weak_row(input int unsigned bank, input int unsigned row);
+    u_store.set_weak(bank, row);
+  endtask
+
+  // open banks are precharged first, as the device requires
+  task automatic enter_self_refresh();
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      if (bank_state[b] != BANK_IDLE) close_bank(b, now);
+    end
+    power = POWER_SELF_REFRESH;
+    u_timing.note_sre(now);
+  endtask
+
+  task automatic enter_power_down();
+    power = POWER_DOWN;
+    u_timing.note_pde(now);
+  endtask
+
+  task automatic poke_burst(input int unsigned bank, input int unsigned row, input int unsigned col,
+                            input logic [BURST_W-1:0] data);
+    u_store.poke(bank, row, col, data, age);
+  endtask
+
+  function automatic logic [BURST_W-1:0] peek_burst(input int unsigned bank, input int unsigned row,
+                                                    input int unsigned col);
+    return u_store.read(bank, row, col);
+  endfunction
+
+  task automatic final_check();
+    u_store.final_check(age);
+  endtask
+
+  function automatic int unsigned violations();
+    return violation_count + u_timing.violation_count + u_store.violation_count;
+  endfunction
+
+  function automatic int unsigned retention_violations();
+    return u_store.violation_count;
+  endfunction
+
+  function automatic int unsigned parity_reports();
+    return parity_failures;
+  endfunction
+
+  function automatic int unsigned injected_parity_errors();
+    return injected_count;
+  endfunction
+
+  function automatic int unsigned busy_overruns();
+    return busy_timeouts;
+  endfunction
+
+  function automatic logic [7:0] mode_register(input int unsigned index);
+    return mode_reg[index%MODE_REGS];
+  endfunction
+
+  function automatic bit ignoring_commands();
+    return ignoring;
+  endfunction
+
+  function automatic bit in_power_down();
+    return power == POWER_DOWN;
+  endfunction
+
+  function automatic bit in_self_refresh();
+    return power == POWER_SELF_REFRESH;
+  endfunction
+
+  // port invariants
+  `BHM_ASSERT_KNOWN(ParClearKnown, par_clear_i, clk_i, 1'b1)
+  `BHM_ASSERT(WriteEnablesKnown, col_cmd_i.op inside {COL_WR, COL_WRA} |-> !$isunknown(wben_i),
+              clk_i, 1'b1)
+  `BHM_ASSERT(ReadDataOnlyValid, !rvalid_o |-> rdata_o == '0, clk_i, 1'b1)
+
+endmodule

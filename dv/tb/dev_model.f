@@ -1,0 +1,3 @@
+dv/tb/bhm_dev_timing.sv
+dv/tb/bhm_dev_store.sv
+dv/tb/bhm_dev_model.sv
