@@ -46,27 +46,34 @@ lint-format:
 # simulation
 
 # one run; used by the test runner
-sim:
+REGS_OFFSETS := $(BUILD)/regs/header_offsets.txt
+
+$(REGS_OFFSETS): include/bhm_regs.h dv/unit/regs/regs_offsets.c
+	@mkdir -p $(dir $@)
+	@cc -std=c99 -Wall -Wextra -Werror -pedantic -Iinclude dv/unit/regs/regs_offsets.c -o $(BUILD)/regs/regs_offsets
+	@$(BUILD)/regs/regs_offsets > $@
+
+sim: $(REGS_OFFSETS)
 	@mkdir -p $(dir $(SIM_LOG))
 	@$(call sim_run,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SEED),$(SIM_ARGS)) > $(SIM_LOG) 2>&1
 
-test:
+test: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --build $(BUILD)/tests --jobs $(JOBS)
 
-test-unit:
+test-unit: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --group unit --build $(BUILD)/tests --jobs $(JOBS)
 
-test-top:
+test-top: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --group top --build $(BUILD)/tests --jobs $(JOBS)
 
 # one unit's tests, and a compile check of its RTL, as the mutant runner uses them
-test-unit-%:
+test-unit-%: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS)
 
 build-test-unit-%:
 	slang -q -Iinclude -f dv/unit/$*/rtl.f
 
-perf:
+perf: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --group perf --build $(BUILD)/tests --jobs $(JOBS)
 
 # elaboration

@@ -15,15 +15,15 @@ def read_list(path, groups, prefix):
             line = line.split("#", 1)[0].strip()
             if not line:
                 continue
-            fields = line.split(None, 5)
-            name, group, status, top, lists = fields[:5]
-            extra = fields[5] if len(fields) > 5 else ""
+            fields = line.split(None, 6)
+            name, group, status, seed, top, lists = fields[:6]
+            extra = fields[6] if len(fields) > 6 else ""
             if groups and group not in groups:
                 continue
             if prefix and not name.startswith(prefix):
                 continue
             tests.append({
-                "name": name, "group": group, "status": status,
+                "name": name, "group": group, "status": status, "seed": seed,
                 "top": top, "lists": lists.replace(",", " "), "extra": extra,
             })
     return tests
@@ -35,6 +35,7 @@ def run_test(test, build, timeout):
         "make", "-s", "sim",
         f"SIM_LISTS={test['lists']}",
         f"SIM_TOP={test['top']}",
+        f"SEED={test['seed']}",
         f"SIM_ARGS={test['extra']}",
         f"SIM_LOG={log}",
     ]
