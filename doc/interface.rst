@@ -724,6 +724,34 @@ the invariants they imply.
   busy mode it appends its refreshes of weak rows to REF and REFpb under
   ``dev_busy_i`` by the same rule. It sends no frames in self-refresh.
 
+Inline ECC
+==========
+
+The inline ECC datapath is not built in this release. Its behaviour is fixed
+here.
+
+Each 64-bit word of a line carries a Hsiao (72,64) check byte in the reserved
+columns of its row. A correctable error returns corrected data and is logged.
+An uncorrectable result is read once more by the same queue entry, and if it
+stays uncorrectable the line returns SLVERR with poison. A write whose strobes
+cover whole 64-bit words writes those words and only their check bytes. A write
+with a partly strobed word becomes a read-modify-write. Because B is returned
+before that read, old words that stay uncorrectable are written with a
+poisoned check byte, the error is logged and raised, and every later read of
+those words answers SLVERR with poison.
+
+Each pseudo channel caches 16 check bursts, each with a valid and a dirty bit
+per byte. A read that misses allocates an entry and issues the fill ahead of
+its data bursts, so the in-order return brings the check burst first. A write
+deposits the check bytes of the words it writes as dirty bytes, allocating an
+entry without a fill if needed. A read that hits an entry but needs a byte that
+is not valid issues a fill on that entry. A fill never overwrites a byte that
+is dirty when it returns or was dirty when it was issued, because a write-back
+acknowledged in between has made that byte clean with its newest value. A
+dirty entry is written back as an internal queue entry whose byte enables
+follow the dirty bytes, and it stays in the cache, still matched by lookups,
+until the write-back is acknowledged.
+
 Retention
 =========
 

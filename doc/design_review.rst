@@ -1,0 +1,180 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the budgets. A second review of the plan added the
+cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2. Each row
+gives the failing case, its severity, the fix, and the test or run that covers
+it. A row whose unit is not built yet names the test that it will get.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Sequential streams on both pseudo channels complete lines in the same
+       cycle and both write the same reorder-buffer lanes through one port.
+     - high
+     - Each pseudo channel assembles whole lines, and the two share one write
+       port through an arbiter with a two-entry skid buffer.
+     - ``unit_rob`` (DR-1 phase), ``top_dr1``
+   * - DR-2
+     - An urgent weak-row entry or a starving miss makes the scheduler pick a
+       PRE and a RD to one bank in one cycle, and a tracker fed from behind the
+       port register allows two ACTs one cycle apart.
+     - high
+     - A bank that gets a row command is left out of that cycle's column pick,
+       and the tracker sees commands as they are chosen.
+     - ``unit_sched`` (DR-2 phase); the weak-row half waits for the retention
+       unit
+   * - DR-3
+     - A read issues, then a later write to its line issues and deposits new
+       check bytes before the read's data returns, so the read decodes against
+       them.
+     - high
+     - A read keeps its place in the queue until its data has returned, so a
+       later write to its line waits.
+     - ``unit_sched`` (same-line order); pipeline model; top-level test with
+       ECC not built yet
+   * - DR-4
+     - A write that strobes only word 0 skips the read but deposits all eight
+       check bytes from stale buffer contents.
+     - high
+     - Only the check bytes of written words are deposited and written back.
+     - pipeline model; top-level test with ECC not built yet
+   * - DR-5
+     - A dirty check burst evicted into a queued write-back is invisible to
+       lookups, and a later read refills it with old bytes.
+     - high
+     - The entry stays in the cache until its write-back is acknowledged, and
+       write-backs are not held by the watermark while a read waits.
+     - pipeline model; top-level test with ECC not built yet
+   * - DR-6
+     - Commands issued after a parity error are ignored by the device, but
+       their clean reports would acknowledge them, so they are never replayed.
+     - high
+     - Reports acknowledge nothing from an error until the clear pulse, and
+       only commands issued after the clear are acknowledged again.
+     - replay model; top-level test with replay not built yet
+   * - DR-7
+     - A retried read inserted as a new entry lands behind a later write to
+       its line, and an uncorrectable read-modify-write answers SLVERR after
+       B was sent.
+     - high
+     - The same entry retries, B stays at queue time, and old words that stay
+       uncorrectable are written poisoned and logged.
+     - pipeline model (same entry); top-level test with ECC not built yet
+   * - DR-8
+     - A change from message mode to table mode stops messages while the 4X
+       sweep and the wheel can reach a weak row 8 ms later.
+     - high
+     - The channel goes to 4X with the old method running for a full 4X
+       sweep, switches, and stays at 4X for a period of the new method.
+     - retention unit not built yet: every mode change under the retention
+       checker, weak row at the worst phase
+   * - DR-9
+     - A PHY update window held for two tREFI with refreshes owed pushes rows
+       past their retention.
+     - high
+     - Owed refreshes and soon-urgent deadline entries are served before the
+       acknowledgement, and the window has a maximum that is logged on
+       overrun.
+     - update handshake not built yet: update request with refreshes owed
+   * - DR-10
+     - At 32 banks of 65,536 rows with 10 % weak rows a one-wire sideband
+       carries 187 % of its capacity, and a table entry needs 33 bits.
+     - high
+     - A four-wire sideband, 39-bit table entries, deadline entries above host
+       misses while the queue is more than half full, and a window bound per
+       geometry in the specification.
+     - retention unit not built yet: message mode at the largest geometry
+   * - DR-11
+     - 10 % weak rows at the default geometry is six times the 8,192-entry
+       table.
+     - high
+     - The specification limits table mode to 8,192 weak rows per channel;
+       larger populations use a device-initiated mode.
+     - retention unit not built yet: table mode with 8,192 entries
+   * - DR-12
+     - At 32 banks per-bank refresh takes 10.2 % of the ACT slots, so random
+       reads cannot reach 90 % of the tFAW bound.
+     - medium
+     - Only the default geometry carries the targets, and random workloads at
+       32 banks use all-bank refresh. No adaptive selection was added.
+     - ``perf_dr12``, figure reported
+   * - DR-13
+     - A one-cycle walk of an ID chain takes about 3 ns, so one ID returns a
+       line every two cycles.
+     - medium
+     - Each chain latches its successor and its data-present bit a cycle
+       ahead.
+     - ``unit_rob`` (DR-13 phase), ``perf_dr13``; host-port synthesis
+   * - DR-14
+     - A frame arriving after self-refresh entry has no rule, and a reset
+       after a parity error leaves the device ignoring commands.
+     - medium
+     - Self-refresh waits for idle receivers and empty deadline queues, and
+       initialization starts with a parity-clear pulse.
+     - ``unit_init`` (clear pulse first); self-refresh not built yet
+   * - RC-1
+     - With RL 8, WL 3 and no read-to-write rule, a WR five cycles after a RD
+       drives the data pins in the same cycle as the read burst.
+     - high
+     - tRTW (default 7, RL - WL + 1 plus a turnaround cycle) in the tracker,
+       the timing table and the device checker; tWR and tWTR count from the
+       end of write data.
+     - ``unit_refresh`` tracker phase, device-model self-test, every
+       top-level test under the device checker
+   * - RC-2
+     - A write waiting for its W data blocks a later read, and a copy engine
+       that drives W from R data hangs.
+     - high
+     - A write enters the order when its data is complete, and reads have a
+       path to the queues that no write waiting for data or a slot can block.
+     - ``unit_host_port`` (copy-engine phase), ``top_copy_engine``
+   * - RC-3
+     - A reset during self-refresh or power-down leaves the device in that
+       state, and initialization issues nothing that wakes it.
+     - high
+     - Initialization issues PDX and SRX after the clear pulse and waits the
+       longer exit time before the programmed steps.
+     - ``unit_init``, ``top_reset_self_refresh``, ``top_reset_power_down``
+   * - RC-4
+     - At 2X or 4X the wheel keeps its slot period and fallback adds nothing at
+       4X, so weak rows decay with every deadline met.
+     - high
+     - The wheel's slot period is divided by the temperature rate, fallback
+       runs at four times the temperature rate, and the device model scales
+       retention with temperature.
+     - refresh engine rate shift in ``unit_refresh``; the wheel waits for the
+       retention unit
+   * - RC-5
+     - A second parity error during recovery loses the list of rows to reopen,
+       and the replayed WR meets a closed bank.
+     - high
+     - The open-row table is updated only by acknowledged commands of the
+       original stream and of replay, never by the recovery's own commands.
+     - replay model (an error on a recovery ACT is explored); RTL replay not
+       built yet
+   * - MC-1
+     - A write allocates a check-burst entry without a fill, and a later read
+       of another line of the group hits it and decodes against bytes that
+       were never filled.
+     - high
+     - A hit whose check bytes are not valid issues a fill, which never
+       overwrites a dirty byte.
+     - pipeline model; ECC datapath not built yet
+   * - MC-2
+     - A fill issued before a write-back's write returns after the write-back
+       was acknowledged and overwrites the now-clean bytes with their old
+       values.
+     - high
+     - A fill also skips every byte that was dirty when the fill was issued.
+     - pipeline model; ECC datapath not built yet
