@@ -1,0 +1,577 @@
+`include "bhm_assert.svh"
+
+module bhm_timing
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 16,
+    parameter int unsigned ROW_BITS  = 14
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input cfg_timing_t        cfg_i,
+    input logic        [15:0] busy_limit_i,
+    input logic               dev_busy_i,
+
+    // commands chosen this cycle
+    input row_cmd_t row_cmd_i,
+    input col_cmd_t col_cmd_i,
+
+    // bank state and readiness
+    output logic [NUM_BANKS-1:0]               bank_open_o,
+    output logic [NUM_BANKS-1:0][ROW_BITS-1:0] open_row_o,
+    output logic [NUM_BANKS-1:0]               act_ok_o,
+    output logic [NUM_BANKS-1:0]               pre_ok_o,
+    output logic [NUM_BANKS-1:0]               rd_ok_o,
+    output logic [NUM_BANKS-1:0]               wr_ok_o,
+    output logic [NUM_BANKS-1:0]               refpb_ok_o,
+    output logic                               prea_ok_o,
+    output logic                               ref_ok_o,
+    output logic                               mrs_ok_o,
+    output logic                               pde_ok_o,
+    output logic                               pdx_ok_o,
+    output logic                               sre_ok_o,
+    output logic                               srx_ok_o,
+
+    // refresh progress
+    output logic                 ref_busy_o,
+    output logic [NUM_BANKS-1:0] refpb_busy_o,
+    output logic                 busy_ext_valid_o,
+    output logic [         15:0] busy_ext_cycles_o,
+    output logic                 busy_timeout_o
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned NUM_GROUPS = NUM_BANKS / BANKS_PER_GROUP;
+  localparam int unsigned GROUP_W = BANK_W - 2;
+  localparam int unsigned TIME_W = 8;
+  localparam int unsigned SUM_W = TIME_W + 1;
+  localparam int unsigned RFC_W = 10;
+  localparam int unsigned XS_W = 10;
+  localparam int unsigned EXT_W = 16;
+  localparam int unsigned FAW_ACTS = 4;
+  localparam int unsigned FAW_PTR_W = 2;
+
+  `BHM_ASSERT_INIT(TimingBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
+  `BHM_ASSERT_INIT(TimingRowBitsLegal, ROW_BITS >= 13 && ROW_BITS <= MAX_ROW_W)
+
+  // command decode
+  logic [BANK_W-1:0] row_bank;
+  logic [BANK_W-1:0] col_bank;
+  logic [GROUP_W-1:0] row_group;
+  logic [GROUP_W-1:0] col_group;
+  logic is_act;
+  logic is_pre;
+  logic is_prea;
+  logic is_ref;
+  logic is_refpb;
+  logic is_mrs;
+  logic is_pde;
+  logic is_pdx;
+  logic is_sre;
+  logic is_srx;
+  logic is_rd;
+  logic is_wr;
+  logic is_auto;
+  logic act_event;
+
+  assign row_bank  = row_cmd_i.bank[BANK_W-1:0];
+  assign col_bank  = col_cmd_i.bank[BANK_W-1:0];
+  assign row_group = row_bank[BANK_W-1:2];
+  assign col_group = col_bank[BANK_W-1:2];
+
+  assign is_act    = row_cmd_i.op == ROW_ACT;
+  assign is_pre    = row_cmd_i.op == ROW_PRE;
+  assign is_prea   = row_cmd_i.op == ROW_PREA;
+  assign is_ref    = row_cmd_i.op == ROW_REF;
+  assign is_refpb  = row_cmd_i.op == ROW_REFPB;
+  assign is_mrs    = row_cmd_i.op == ROW_MRS;
+  assign is_pde    = row_cmd_i.op == ROW_PDE;
+  assign is_pdx    = row_cmd_i.op == ROW_PDX;
+  assign is_sre    = row_cmd_i.op == ROW_SRE;
+  assign is_srx    = row_cmd_i.op == ROW_SRX;
+  assign is_rd     = col_cmd_i.op == COL_RD || col_cmd_i.op == COL_RDA;
+  assign is_wr     = col_cmd_i.op == COL_WR || col_cmd_i.op == COL_WRA;
+  assign is_auto   = col_cmd_i.op == COL_RDA || col_cmd_i.op == COL_WRA;
+  assign act_event = is_act || is_refpb;
+
+  // derived timings
+  logic [SUM_W-1:0] wr_to_pre;
+  logic [SUM_W-1:0] wr_to_rd;
+  logic [SUM_W-1:0] rd_flight;
+  logic [SUM_W-1:0] wr_flight;
+
+  assign wr_to_pre = SUM_W'(cfg_i.wl) + SUM_W'(1) + SUM_W'(cfg_i.twr);
+  assign wr_to_rd  = SUM_W'(cfg_i.wl) + SUM_W'(1) + SUM_W'(cfg_i.twtr);
+  assign rd_flight = SUM_W'(cfg_i.rl) + SUM_W'(1);
+  assign wr_flight = SUM_W'(cfg_i.wl) + SUM_W'(1);
+
+  // bank state
+  logic [NUM_BANKS-1:0] open_q, open_d;
+  logic [NUM_BANKS-1:0] auto_q, auto_d;
+  logic [NUM_BANKS-1:0][ROW_BITS-1:0] row_q, row_d;
+  logic [NUM_BANKS-1:0] row_hit;
+  logic [NUM_BANKS-1:0] col_hit;
+  logic [NUM_BANKS-1:0] precharge;
+  logic [NUM_BANKS-1:0] auto_fire;
+  logic [NUM_BANKS-1:0] rcd_done;
+  logic [NUM_BANKS-1:0] rc_done;
+  logic [NUM_BANKS-1:0] rp_done;
+  logic [NUM_BANKS-1:0] pre_done;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_hit[b]   = row_bank == BANK_W'(b);
+      col_hit[b]   = col_bank == BANK_W'(b);
+      auto_fire[b] = auto_q[b] && pre_done[b];
+      precharge[b] = (is_pre && row_hit[b]) || is_prea || auto_fire[b];
+      open_d[b]    = open_q[b];
+      auto_d[b]    = auto_q[b];
+      row_d[b]     = row_q[b];
+      if (precharge[b]) begin
+        open_d[b] = 1'b0;
+        auto_d[b] = 1'b0;
+      end
+      if (is_act && row_hit[b]) begin
+        open_d[b] = 1'b1;
+        row_d[b]  = row_cmd_i.row[ROW_BITS-1:0];
+      end
+      if (is_auto && col_hit[b]) auto_d[b] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      auto_q <= '0;
+      row_q  <= '0;
+    end else begin
+      open_q <= open_d;
+      auto_q <= auto_d;
+      row_q  <= row_d;
+    end
+  end
+
+  // per-bank timers
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_rcd (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (is_act && row_hit[b]),
+        .cycles_i(cfg_i.trcd),
+        .done_o  (rcd_done[b])
+    );
+
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_rc (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (is_act && row_hit[b]),
+        .cycles_i(cfg_i.trc),
+        .done_o  (rc_done[b])
+    );
+
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_rp (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (precharge[b]),
+        .cycles_i(cfg_i.trp),
+        .done_o  (rp_done[b])
+    );
+
+    bhm_timing_timer #(
+        .WIDTH  (SUM_W),
+        .SOURCES(3)
+    ) u_pre (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  ({is_act && row_hit[b], is_rd && col_hit[b], is_wr && col_hit[b]}),
+        .cycles_i({SUM_W'(cfg_i.tras), SUM_W'(cfg_i.trtp), wr_to_pre}),
+        .done_o  (pre_done[b])
+    );
+  end
+
+  // per-group timers, split by same and other group so each rule is exact
+  logic [NUM_GROUPS-1:0] rrd_l_done;
+  logic [NUM_GROUPS-1:0] rrd_s_done;
+  logic [NUM_GROUPS-1:0] ccd_rd_l_done;
+  logic [NUM_GROUPS-1:0] ccd_rd_s_done;
+  logic [NUM_GROUPS-1:0] ccd_wr_l_done;
+  logic [NUM_GROUPS-1:0] ccd_wr_s_done;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    logic row_in_group;
+    logic col_in_group;
+
+    assign row_in_group = row_group == GROUP_W'(g);
+    assign col_in_group = col_group == GROUP_W'(g);
+
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_rrd_l (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (act_event && row_in_group),
+        .cycles_i(cfg_i.trrd_l),
+        .done_o  (rrd_l_done[g])
+    );
+
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_rrd_s (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (act_event && !row_in_group),
+        .cycles_i(cfg_i.trrd_s),
+        .done_o  (rrd_s_done[g])
+    );
+
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_ccd_rd_l (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (is_rd && col_in_group),
+        .cycles_i(cfg_i.tccd_l),
+        .done_o  (ccd_rd_l_done[g])
+    );
+
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_ccd_rd_s (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (is_rd && !col_in_group),
+        .cycles_i(cfg_i.tccd_s),
+        .done_o  (ccd_rd_s_done[g])
+    );
+
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_ccd_wr_l (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (is_wr && col_in_group),
+        .cycles_i(cfg_i.tccd_l),
+        .done_o  (ccd_wr_l_done[g])
+    );
+
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_ccd_wr_s (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (is_wr && !col_in_group),
+        .cycles_i(cfg_i.tccd_s),
+        .done_o  (ccd_wr_s_done[g])
+    );
+  end
+
+  // four-activation window, one slot per activation in turn
+  logic [FAW_PTR_W-1:0] faw_ptr_q;
+  logic [ FAW_ACTS-1:0] faw_done;
+  logic                 faw_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      faw_ptr_q <= '0;
+    end else if (act_event) begin
+      faw_ptr_q <= faw_ptr_q + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < FAW_ACTS; i++) begin : g_faw
+    bhm_timing_timer #(
+        .WIDTH  (TIME_W),
+        .SOURCES(1)
+    ) u_faw (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (act_event && faw_ptr_q == FAW_PTR_W'(i)),
+        .cycles_i(cfg_i.tfaw),
+        .done_o  (faw_done[i])
+    );
+  end
+
+  assign faw_ok = faw_done[faw_ptr_q];
+
+  // pseudo-channel timers
+  logic wtr_done;
+  logic rtw_done;
+  logic mrd_done;
+  logic flight_done;
+  logic xp_done;
+  logic xs_done;
+  logic pd_done;
+  logic cksre_done;
+
+  bhm_timing_timer #(
+      .WIDTH  (SUM_W),
+      .SOURCES(1)
+  ) u_wtr (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  (is_wr),
+      .cycles_i(wr_to_rd),
+      .done_o  (wtr_done)
+  );
+
+  bhm_timing_timer #(
+      .WIDTH  (TIME_W),
+      .SOURCES(1)
+  ) u_rtw (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  (is_rd),
+      .cycles_i(cfg_i.trtw),
+      .done_o  (rtw_done)
+  );
+
+  bhm_timing_timer #(
+      .WIDTH  (TIME_W),
+      .SOURCES(1)
+  ) u_mrd (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  (is_mrs),
+      .cycles_i(cfg_i.tmrd),
+      .done_o  (mrd_done)
+  );
+
+  bhm_timing_timer #(
+      .WIDTH  (SUM_W),
+      .SOURCES(2)
+  ) u_flight (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  ({is_rd, is_wr}),
+      .cycles_i({rd_flight, wr_flight}),
+      .done_o  (flight_done)
+  );
+
+  bhm_timing_timer #(
+      .WIDTH  (TIME_W),
+      .SOURCES(1)
+  ) u_xp (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  (is_pdx),
+      .cycles_i(cfg_i.txp),
+      .done_o  (xp_done)
+  );
+
+  bhm_timing_timer #(
+      .WIDTH  (XS_W),
+      .SOURCES(1)
+  ) u_xs (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  (is_srx),
+      .cycles_i(cfg_i.txs),
+      .done_o  (xs_done)
+  );
+
+  bhm_timing_timer #(
+      .WIDTH  (TIME_W),
+      .SOURCES(1)
+  ) u_pd (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  (is_pde),
+      .cycles_i(cfg_i.tpd),
+      .done_o  (pd_done)
+  );
+
+  bhm_timing_timer #(
+      .WIDTH  (TIME_W),
+      .SOURCES(1)
+  ) u_cksre (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  (is_sre),
+      .cycles_i(cfg_i.tcksre),
+      .done_o  (cksre_done)
+  );
+
+  // power state
+  logic power_down_q;
+  logic self_refresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_down_q   <= 1'b0;
+      self_refresh_q <= 1'b0;
+    end else begin
+      if (is_pde) power_down_q <= 1'b1;
+      else if (is_pdx) power_down_q <= 1'b0;
+      if (is_sre) self_refresh_q <= 1'b1;
+      else if (is_srx) self_refresh_q <= 1'b0;
+    end
+  end
+
+  // refresh timing with the busy extension
+  logic                            ref_busy_q;
+  logic [    RFC_W-1:0]            rfc_q;
+  logic [NUM_BANKS-1:0]            refpb_busy_q;
+  logic [NUM_BANKS-1:0][RFC_W-1:0] rfcpb_q;
+  logic                            ref_due;
+  logic [NUM_BANKS-1:0]            refpb_due;
+  logic                            any_due;
+  logic                            limit_hit;
+  logic                            refresh_end;
+  logic [    EXT_W-1:0]            ext_q;
+  logic                            ext_valid_q;
+  logic [    EXT_W-1:0]            ext_cycles_q;
+  logic                            timeout_q;
+
+  // a refresh is due one cycle ahead, so that it ends exactly at tRFC when busy is low
+  assign ref_due = ref_busy_q && rfc_q <= RFC_W'(1);
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      refpb_due[b] = refpb_busy_q[b] && rfcpb_q[b] <= RFC_W'(1);
+    end
+  end
+
+  assign any_due     = ref_due || (refpb_due != '0);
+  assign limit_hit   = ext_q >= busy_limit_i;
+  assign refresh_end = any_due && (!dev_busy_i || limit_hit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_busy_q <= 1'b0;
+      rfc_q      <= '0;
+    end else if (is_ref) begin
+      ref_busy_q <= 1'b1;
+      rfc_q      <= cfg_i.trfc - 1'b1;
+    end else begin
+      if (ref_due && refresh_end) ref_busy_q <= 1'b0;
+      if (rfc_q != '0) rfc_q <= rfc_q - 1'b1;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_refpb
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        refpb_busy_q[b] <= 1'b0;
+        rfcpb_q[b]      <= '0;
+      end else if (is_refpb && row_hit[b]) begin
+        refpb_busy_q[b] <= 1'b1;
+        rfcpb_q[b]      <= cfg_i.trfcpb - 1'b1;
+      end else begin
+        if (refpb_due[b] && refresh_end) refpb_busy_q[b] <= 1'b0;
+        if (rfcpb_q[b] != '0) rfcpb_q[b] <= rfcpb_q[b] - 1'b1;
+      end
+    end
+  end
+
+  // every refresh that is due ends together, and the longest extension is reported
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_q        <= '0;
+      ext_valid_q  <= 1'b0;
+      ext_cycles_q <= '0;
+      timeout_q    <= 1'b0;
+    end else begin
+      ext_valid_q <= refresh_end && ext_q != '0;
+      timeout_q   <= refresh_end && dev_busy_i && limit_hit;
+      if (refresh_end) ext_cycles_q <= ext_q;
+      if (!any_due || refresh_end) ext_q <= '0;
+      else ext_q <= ext_q + 1'b1;
+    end
+  end
+
+  // readiness
+  logic                 any_cmd_ok;
+  logic                 refresh_idle;
+  logic                 all_closed;
+  logic [NUM_BANKS-1:0] bank_idle;
+
+  always_comb begin
+    any_cmd_ok = mrd_done && xp_done && xs_done && !power_down_q && !self_refresh_q && !ref_busy_q;
+    refresh_idle = !ref_busy_q && refpb_busy_q == '0;
+    bank_idle = ~open_q & rp_done & ~refpb_busy_q;
+    all_closed = &bank_idle;
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      act_ok_o[b] = any_cmd_ok && bank_idle[b] && rc_done[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
+          rrd_s_done[b/BANKS_PER_GROUP] && faw_ok;
+      refpb_ok_o[b] = any_cmd_ok && bank_idle[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
+          rrd_s_done[b/BANKS_PER_GROUP] && faw_ok;
+      pre_ok_o[b] = any_cmd_ok && open_q[b] && !auto_q[b] && pre_done[b];
+      rd_ok_o[b] = any_cmd_ok && open_q[b] && !auto_q[b] && rcd_done[b] &&
+          ccd_rd_l_done[b/BANKS_PER_GROUP] && ccd_rd_s_done[b/BANKS_PER_GROUP] && wtr_done;
+      wr_ok_o[b] = any_cmd_ok && open_q[b] && !auto_q[b] && rcd_done[b] &&
+          ccd_wr_l_done[b/BANKS_PER_GROUP] && ccd_wr_s_done[b/BANKS_PER_GROUP] && rtw_done;
+    end
+
+    prea_ok_o = any_cmd_ok && &pre_done;
+    ref_ok_o  = any_cmd_ok && all_closed && refresh_idle;
+    mrs_ok_o  = any_cmd_ok && all_closed && refresh_idle;
+    pde_ok_o  = any_cmd_ok && refresh_idle && flight_done && auto_q == '0;
+    sre_ok_o  = any_cmd_ok && refresh_idle && flight_done && all_closed;
+    pdx_ok_o  = power_down_q ? pd_done : any_cmd_ok;
+    srx_ok_o  = self_refresh_q ? cksre_done : any_cmd_ok;
+  end
+
+  assign bank_open_o       = open_q;
+  assign open_row_o        = row_q;
+  assign ref_busy_o        = ref_busy_q;
+  assign refpb_busy_o      = refpb_busy_q;
+  assign busy_ext_valid_o  = ext_valid_q;
+  assign busy_ext_cycles_o = ext_cycles_q;
+  assign busy_timeout_o    = timeout_q;
+
+  logic unused_fields;
+  assign unused_fields = ^{row_cmd_i.bank, row_cmd_i.row, row_cmd_i.par, col_cmd_i.bank,
+                           col_cmd_i.col, col_cmd_i.par, cfg_i.trefi};
+
+  // every command chosen must be legal now
+  `BHM_ASSERT(ActLegal, is_act |-> act_ok_o[row_bank])
+  `BHM_ASSERT(PreLegal, is_pre |-> pre_ok_o[row_bank])
+  `BHM_ASSERT(PreaLegal, is_prea |-> prea_ok_o)
+  `BHM_ASSERT(RefLegal, is_ref |-> ref_ok_o)
+  `BHM_ASSERT(RefpbLegal, is_refpb |-> refpb_ok_o[row_bank])
+  `BHM_ASSERT(MrsLegal, is_mrs |-> mrs_ok_o)
+  `BHM_ASSERT(PdeLegal, is_pde |-> pde_ok_o)
+  `BHM_ASSERT(PdxLegal, is_pdx |-> pdx_ok_o)
+  `BHM_ASSERT(SreLegal, is_sre |-> sre_ok_o)
+  `BHM_ASSERT(SrxLegal, is_srx |-> srx_ok_o)
+  `BHM_ASSERT(RdLegal, is_rd |-> rd_ok_o[col_bank])
+  `BHM_ASSERT(WrLegal, is_wr |-> wr_ok_o[col_bank])
+
+  // bank fields in range, and one bank never gets a row and a column command together
+  if (NUM_BANKS < MAX_BANKS) begin : g_bank_range
+    `BHM_ASSERT(RowBankInRange,
+                (is_act || is_pre || is_refpb) |-> row_cmd_i.bank < MAX_BANK_W'(NUM_BANKS))
+    `BHM_ASSERT(ColBankInRange, (is_rd || is_wr) |-> col_cmd_i.bank < MAX_BANK_W'(NUM_BANKS))
+  end
+  `BHM_ASSERT(RowColSameBank,
+              (is_act || is_pre || is_refpb) && (is_rd || is_wr) |-> row_bank != col_bank)
+  `BHM_ASSERT(RefreshLongEnough, is_ref |-> cfg_i.trfc >= RFC_W'(2))
+  `BHM_ASSERT(RefpbLongEnough, is_refpb |-> cfg_i.trfcpb >= RFC_W'(2))
+
+  // readiness invariants
+  `BHM_ASSERT(ColOkOpen, ((pre_ok_o | rd_ok_o | wr_ok_o) & ~open_q) == '0)
+  `BHM_ASSERT(ActOkClosed, ((act_ok_o | refpb_ok_o) & open_q) == '0)
+  `BHM_ASSERT(RefreshBankClosed, (refpb_busy_q & open_q) == '0)
+  `BHM_ASSERT(AllBankRefreshClosed, ref_busy_q |-> open_q == '0)
+  `BHM_ASSERT(NotBothLowPower, !(power_down_q && self_refresh_q))
+  `BHM_ASSERT_KNOWN(RowOpKnown, row_cmd_i.op)
+  `BHM_ASSERT_KNOWN(ColOpKnown, col_cmd_i.op)
+  `BHM_ASSERT_KNOWN(DevBusyKnown, dev_busy_i)
+
+endmodule
