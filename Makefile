@@ -70,8 +70,12 @@ test-top: $(REGS_OFFSETS)
 test-unit-%: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS)
 
-build-test-unit-%:
-	slang -q -Iinclude -f dv/unit/$*/rtl.f
+build-test-unit-%: $(REGS_OFFSETS)
+	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS) --compile-only
+
+sim-compile:
+	@mkdir -p $(dir $(SIM_LOG))
+	@$(call sim_compile,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SIM_ARGS)) > $(SIM_LOG) 2>&1
 
 perf: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --group perf --build $(BUILD)/tests --jobs $(JOBS)

@@ -36,6 +36,9 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\b(if|case|valid|ready|state|grant|gnt|req|full|empty|ok|hit|busy|last|stall|hold)\b|_valid|_ready|_ok|_gnt|_req"
 )
+# assertions, resets and generate structure are not mutated
+NOT_LOGIC = re.compile(r"\|->|\|=>|rst_ni|: g_|\$")
+ASSIGN_NB = re.compile(r"^\s*[\w\[\]\.:' ]+\s<=\s")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|else\s*$|\)|\(|function|endfunction|assign\s+\w+\s*=\s*'0;)")
 
 
@@ -58,15 +61,20 @@ def read_units(path):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            name, pattern, test = line.split()
-            units.append((name, pattern, test))
+            name, pattern, test, count = line.split()
+            units.append((name, pattern, test, int(count)))
     return units
 
 
 def mutate(text):
+    # a nonblocking assignment keeps its arrow; only the right-hand side is mutated
+    head, body = "", text
+    match = ASSIGN_NB.match(text)
+    if match:
+        head, body = text[: match.end()], text[match.end():]
     for pattern, replacement in OPERATORS:
-        if re.search(pattern, text):
-            return re.sub(pattern, replacement, text, count=1)
+        if re.search(pattern, body):
+            return head + re.sub(pattern, replacement, body, count=1)
     return None
 
 
@@ -76,7 +84,7 @@ def candidates(files):
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 body = text.split("//")[0].rstrip()
-                if not body.strip() or SKIP.match(body) or "BHM_" in body:
+                if not body.strip() or SKIP.match(body) or "BHM_" in body or NOT_LOGIC.search(body):
                     continue
                 if mutate(body) is None:
                     continue
@@ -130,16 +138,16 @@ def draw(args):
     rows = load_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
-    for name, pattern, test in units:
+    for name, pattern, test, count in units:
         if args.unit and name not in args.unit:
             continue
         if any(row["unit"] == name for row in rows):
             continue
         files = unit_files([(name, pattern)])[name]
         control, data = candidates(files)
-        half = args.per_unit // 2
+        half = (count + 1) // 2
         chosen = [("control", e) for e in shuf(control, half, args.seed)]
-        chosen += [("data", e) for e in shuf(data, args.per_unit - len(chosen), args.seed)]
+        chosen += [("data", e) for e in shuf(data, count - len(chosen), args.seed)]
         for kind, entry in chosen:
             path, number = entry.rsplit(":", 1)
             if (path, number) in taken:
@@ -205,7 +213,7 @@ def run_one(row, build):
 
 
 def run(args):
-    units = {name for name, _, _ in read_units(args.units)}
+    units = {unit[0] for unit in read_units(args.units)}
     enabled = set(args.enable.split(",")) if args.enable else units
     rows = [row for row in load_table() if row["unit"] in enabled]
     waived = {}
@@ -240,7 +248,6 @@ def main():
     parser.add_argument("command", choices=["draw", "run"])
     parser.add_argument("--units", default="dv/mutant_units.txt")
     parser.add_argument("--unit", action="append")
-    parser.add_argument("--per-unit", type=int, default=5)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--enable", default="")
     parser.add_argument("--waivers", default="dv/mutant_waivers.tsv")

@@ -29,10 +29,10 @@ def read_list(path, groups, prefix):
     return tests
 
 
-def run_test(test, build, timeout):
+def run_test(test, build, timeout, target):
     log = os.path.join(build, test["name"] + ".log")
     command = [
-        "make", "-s", "sim",
+        "make", "-s", target,
         f"SIM_LISTS={test['lists']}",
         f"SIM_TOP={test['top']}",
         f"SEED={test['seed']}",
@@ -52,6 +52,8 @@ def run_test(test, build, timeout):
         with open(log, errors="replace") as handle:
             text = handle.read() + output
     # a run passes only with exit 0 and its own closing line
+    if target != "sim":
+        return test, code == 0, seconds, [], text
     passed = (code == 0 and re.search(r"\bpass(ed)?\b", text, re.I) is not None
               and re.search(r"\bFAIL(ED)?\b", text) is None)
     figures = [line.strip() for line in text.splitlines() if line.startswith("FIGURE ")]
@@ -66,6 +68,7 @@ def main():
     parser.add_argument("--build", default="build/tests")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--compile-only", action="store_true")
     args = parser.parse_args()
 
     os.makedirs(args.build, exist_ok=True)
@@ -76,7 +79,9 @@ def main():
 
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, test, args.build, args.timeout) for test in tests]
+        target = "sim-compile" if args.compile_only else "sim"
+        futures = [pool.submit(run_test, test, args.build, args.timeout, target)
+                   for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, ok, seconds, figures, text = future.result()
             if ok:
