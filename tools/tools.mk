@@ -6,6 +6,9 @@ SYN_TOOL  := gatesyn
 # $(call sim_run,FILE_LISTS,TOP,SEED,EXTRA) compiles and runs one test, exit 1 on $error
 sim_run = $(SIM_TOOL) sim -I include --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
 
+# $(call sim_compile,FILE_LISTS,TOP,EXTRA) compiles one test without running it
+sim_compile = $(SIM_TOOL) elab -I include --timescale 1ns/1ps $(1) --top $(2) $(filter -G%,$(3))
+
 # random two-state start of the design under test
 sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 
