@@ -273,7 +273,7 @@ the offset shown plus the stride.
      - STATS_PAR_ERR
      - RO
      - 0x00000000
-     - Parity error count of PC0, PC1 at +0x10
+     - Parity error and stray read counts of PC0, PC1 at +0x10
    * - 0x180
      - INIT_CTRL
      - RW
@@ -906,6 +906,11 @@ and are not cleared by software.
      - STATS_PAR_ERR
      - 15:0
      - Parity errors reported
+   * - 0x16C
+     - STATS_PAR_ERR
+     - 31:16
+     - Read bursts that arrived while no read was outstanding and were
+       discarded
 
 Initialization sequence
 -----------------------

@@ -243,6 +243,8 @@
 #define BHM_REG_STATS_WR(pc) (0x168u + 0x10u * (pc))
 #define BHM_REG_STATS_PAR_ERR(pc) (0x16Cu + 0x10u * (pc))
 #define BHM_STATS_PAR_ERR_COUNT_MASK 0x0000FFFFu
+#define BHM_STATS_PAR_ERR_STRAY_RD_SHIFT 16u
+#define BHM_STATS_PAR_ERR_STRAY_RD_MASK 0xFFFF0000u
 #define BHM_STATS_RESET 0x00000000u
 
 /* initialization sequence */

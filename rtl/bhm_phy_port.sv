@@ -129,6 +129,7 @@ module bhm_phy_port
 
   // read return
   rd_tag_t align_tag;
+  logic    rd_stray;
 
   assign align_tag = '{
           fwd: align_fwd,
@@ -151,7 +152,8 @@ module bhm_phy_port
       .rd_done_valid_o (rd_done_valid_o),
       .rd_done_qidx_o  (rd_done_qidx_o),
       .rob_line_valid_o(rob_line_valid_o),
-      .rob_line_o      (rob_line_o)
+      .rob_line_o      (rob_line_o),
+      .stray_o         (rd_stray)
   );
 
   // parity status and clear
@@ -169,11 +171,12 @@ module bhm_phy_port
 
   assign par_err_event_o = par_err_q;
 
-  // saturating event counters
+  // wrapping event counters
   logic [    COUNT_W-1:0] act_count_q;
   logic [    COUNT_W-1:0] rd_count_q;
   logic [    COUNT_W-1:0] wr_count_q;
   logic [PAR_COUNT_W-1:0] par_err_count_q;
+  logic [PAR_COUNT_W-1:0] stray_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,19 +184,13 @@ module bhm_phy_port
       rd_count_q      <= '0;
       wr_count_q      <= '0;
       par_err_count_q <= '0;
+      stray_count_q   <= '0;
     end else begin
-      if ((phy_row_cmd_o.op == ROW_ACT) && !(&act_count_q)) begin
-        act_count_q <= act_count_q + 1'b1;
-      end
-      if (is_device_read(phy_col_cmd_o.op) && !(&rd_count_q)) begin
-        rd_count_q <= rd_count_q + 1'b1;
-      end
-      if (is_write(phy_col_cmd_o.op) && !(&wr_count_q)) begin
-        wr_count_q <= wr_count_q + 1'b1;
-      end
-      if (par_err_q && !(&par_err_count_q)) begin
-        par_err_count_q <= par_err_count_q + 1'b1;
-      end
+      if (phy_row_cmd_o.op == ROW_ACT) act_count_q <= act_count_q + 1'b1;
+      if (is_device_read(phy_col_cmd_o.op)) rd_count_q <= rd_count_q + 1'b1;
+      if (is_write(phy_col_cmd_o.op)) wr_count_q <= wr_count_q + 1'b1;
+      if (par_err_q) par_err_count_q <= par_err_count_q + 1'b1;
+      if (rd_stray) stray_count_q <= stray_count_q + 1'b1;
     end
   end
 
@@ -201,7 +198,8 @@ module bhm_phy_port
           act_count: act_count_q,
           rd_count: rd_count_q,
           wr_count: wr_count_q,
-          par_err_count: par_err_count_q
+          par_err_count: par_err_count_q,
+          stray_rd_count: stray_count_q
       };
 
   // scheduler contract
@@ -209,6 +207,7 @@ module bhm_phy_port
   `BHM_ASSERT(ColOpLegal, col_issue_i.op <= COL_FWD)
   `BHM_ASSERT(ReadWithCredit, is_device_read(col_issue_i.op) |-> rd_credit_ok_o)
   `BHM_ASSERT(WriteDataKnown, align_write |-> !$isunknown({wdb_rd_data_i, wdb_rd_ben_i}))
+  `BHM_ASSERT_KNOWN(ParErrKnown, phy_par_err_i)
   `BHM_ASSERT(ParLatInRange, par_lat_i <= 4'(PAR_LAT_MAX))
 
   // port records

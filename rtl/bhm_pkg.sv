@@ -36,6 +36,50 @@ package bhm_pkg;
   localparam int unsigned INT_ENTRIES = 8;
   localparam int unsigned QIDX_W = 7;
 
+  // queue entries, host pool first and the internal pool on top
+  localparam int unsigned MAX_ENTRIES = MAX_QUEUE_DEPTH + INT_ENTRIES;
+
+  typedef enum logic [2:0] {
+    ENTRY_READ     = 3'd0,
+    ENTRY_WRITE    = 3'd1,
+    ENTRY_RMW      = 3'd2,
+    ENTRY_CHECK_WB = 3'd3,
+    ENTRY_SCRUB    = 3'd4
+  } entry_type_e;
+
+  // next column command of an entry
+  typedef enum logic [1:0] {
+    BURST_CHECK = 2'd0,
+    BURST_DATA0 = 2'd1,
+    BURST_DATA1 = 2'd2,
+    BURST_DONE  = 2'd3
+  } burst_phase_e;
+
+  typedef enum logic [1:0] {
+    RMW_NONE  = 2'd0,
+    RMW_READ  = 2'd1,
+    RMW_MERGE = 2'd2,
+    RMW_WRITE = 2'd3
+  } rmw_state_e;
+
+  // queue entry as the scheduler sees it
+  typedef struct packed {
+    entry_type_e           etype;
+    logic                  write;
+    logic                  fwd;
+    logic                  ready;
+    logic                  row_hit;
+    logic                  starving;
+    logic                  check_shared;
+    burst_phase_e          phase;
+    rmw_state_e            rmw;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+    logic [SLOT_W-1:0]     slot;
+    logic [ROB_IDX_W-1:0]  rob_idx;
+    logic [WDB_IDX_W-1:0]  wdb_idx;
+  } txq_entry_t;
+
   // registers and PHY
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned PAR_LAT_MAX = 8;
@@ -251,6 +295,7 @@ package bhm_pkg;
     logic [31:0] rd_count;
     logic [31:0] wr_count;
     logic [15:0] par_err_count;
+    logic [15:0] stray_rd_count;
   } pc_stats_t;
 
 

@@ -23,7 +23,8 @@ module bhm_rd_return
     output logic                   rd_done_valid_o,
     output logic      [QIDX_W-1:0] rd_done_qidx_o,
     output logic                   rob_line_valid_o,
-    output rob_line_t              rob_line_o
+    output rob_line_t              rob_line_o,
+    output logic                   stray_o
 );
 
   // A tag is held from the push after the alignment stage until its data
@@ -92,6 +93,28 @@ module bhm_rd_return
   assign fwd_credit_ok_o = (fwd_committed <= (FWD_COUNT_W + 1)'(FWD_CREDITS - 2)) &&
                            (tag_committed <= (TAG_COUNT_W + 1)'(TAG_DEPTH - 2));
 
+  // device reads still owed data
+  logic                   rd_push;
+  logic                   rd_accept;
+  logic [TAG_COUNT_W-1:0] rd_pending_q;
+  logic                   rd_issued_q;
+
+  assign rd_push   = tag_push_i && !tag_i.fwd;
+  assign rd_accept = phy_rvalid_i && (rd_pending_q != '0);
+  assign stray_o   = phy_rvalid_i && (rd_pending_q == '0);
+
+  // The PHY is not reset with the controller, so data of reads issued before
+  // a reset can still arrive. It is dropped here and counted by the port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pending_q <= '0;
+      rd_issued_q  <= 1'b0;
+    end else begin
+      rd_pending_q <= rd_pending_q + TAG_COUNT_W'(rd_push) - TAG_COUNT_W'(rd_accept);
+      if (rd_push) rd_issued_q <= 1'b1;
+    end
+  end
+
   // read data register
   logic               rvalid_q;
   logic [BURST_W-1:0] rdata_q;
@@ -100,12 +123,12 @@ module bhm_rd_return
     if (!rst_ni) begin
       rvalid_q <= 1'b0;
     end else begin
-      rvalid_q <= phy_rvalid_i;
+      rvalid_q <= rd_accept;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (phy_rvalid_i) rdata_q <= phy_rdata_i;
+    if (rd_accept) rdata_q <= phy_rdata_i;
   end
 
   // Device data never waits, so a forwarded burst at the head is taken only in
@@ -165,7 +188,10 @@ module bhm_rd_return
   `BHM_ASSERT(FwdNoOverflow, !(fwd_push_i && fwd_full))
   `BHM_ASSERT(FwdOnlyWithTag, fwd_push_i |-> tag_push_i && tag_i.fwd)
   `BHM_ASSERT(RvalidWithTag, rvalid_q |-> !tag_empty && !tag_head.fwd)
-  `BHM_ASSERT(RawRvalidWithTag, phy_rvalid_i |-> (tag_count > TAG_COUNT_W'(rvalid_q)))
+  `BHM_ASSERT(RawRvalidWithTag, rd_accept |-> (tag_count > TAG_COUNT_W'(rvalid_q)))
+  `BHM_ASSERT_KNOWN(RvalidKnown, phy_rvalid_i)
+  `BHM_ASSERT(NoStrayAfterRead, phy_rvalid_i && rd_issued_q |-> rd_pending_q != '0)
+  `BHM_ASSERT(PendingWithinTags, rd_pending_q <= tag_count)
   `BHM_ASSERT(FwdDataWithTag, (!tag_empty && tag_head.fwd) |-> !fwd_empty)
   `BHM_ASSERT(
       SecondHalfSameLine,
@@ -174,6 +200,7 @@ module bhm_rd_return
 
   `BHM_COVER(FwdCreditLow, !fwd_credit_ok_o)
   `BHM_COVER(RdCreditLow, !rd_credit_ok_o)
+  `BHM_COVER(StrayData, stray_o)
   `BHM_COVER(MixedLine, take && half_held_q && (tag_head.fwd != held_tag_q.fwd))
 
 endmodule

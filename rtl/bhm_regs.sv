@@ -194,24 +194,34 @@ module bhm_regs
     return addr_t'(addr - base) < bytes;
   endfunction
 
-  cfg_timing_t timing_q, timing_d;
-  cfg_map_t map_q, map_d;
-  cfg_refresh_t refresh_q, refresh_d;
-  cfg_sched_t sched_q, sched_d;
-  cfg_init_t init_q, init_d;
-  logic [PAR_LAT_W-1:0] par_lat_q, par_lat_d;
-  logic [IRQ_W-1:0] irq_status_q, irq_status_d;
-  logic [IRQ_W-1:0] irq_enable_q, irq_enable_d;
+  cfg_timing_t timing_q;
+  cfg_timing_t timing_d;
+  cfg_map_t map_q;
+  cfg_map_t map_d;
+  cfg_refresh_t refresh_q;
+  cfg_refresh_t refresh_d;
+  cfg_sched_t sched_q;
+  cfg_sched_t sched_d;
+  cfg_init_t init_q;
+  cfg_init_t init_d;
+  logic [PAR_LAT_W-1:0] par_lat_q;
+  logic [PAR_LAT_W-1:0] par_lat_d;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_status_d;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic [IRQ_W-1:0] irq_enable_d;
   logic irq_q;
-  logic commit_q, commit_d;
-  logic [NUM_PC-1:0] pending_q, pending_d;
+  logic commit_q;
+  logic commit_d;
+  logic [NUM_PC-1:0] pending_q;
+  logic [NUM_PC-1:0] pending_d;
 
-  logic  ready_q;
-  logic  setup_q;
-  logic  error_q;
+  logic ready_q;
+  logic setup_q;
+  logic error_q;
   word_t rdata_q;
 
-  logic  unused_prot;
+  logic unused_prot;
   assign unused_prot = ^apb_pprot_i;
 
   // address decode and read mux
@@ -365,7 +375,7 @@ module bhm_regs
             0: read_word = pc_stats_i[pc].act_count;
             1: read_word = pc_stats_i[pc].rd_count;
             2: read_word = pc_stats_i[pc].wr_count;
-            default: read_word[15:0] = pc_stats_i[pc].par_err_count;
+            default: read_word = {pc_stats_i[pc].stray_rd_count, pc_stats_i[pc].par_err_count};
           endcase
         end else if (in_block(reg_addr, RegInitStepBase, StepBlockBytes)) begin
           read_word[15:0]  = init_q.steps[step].wait_cycles;

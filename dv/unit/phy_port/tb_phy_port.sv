@@ -149,6 +149,7 @@ module tb_phy_port;
   longint                      rd_model;
   longint                      wr_model;
   longint                      par_model;
+  longint                      stray_model;
 
   // figures
   int                          read_bursts;
@@ -213,6 +214,7 @@ module tb_phy_port;
     rd_model     = 0;
     wr_model     = 0;
     par_model    = 0;
+    stray_model  = 0;
   endfunction
 
   // write buffer, one-cycle registered read
@@ -537,22 +539,24 @@ module tb_phy_port;
     if (free_q.size() != 0) fail("slot frees still expected after drain");
   endtask
 
-  function automatic longint saturate(longint value, longint limit);
-    return (value > limit) ? limit : value;
-  endfunction
-
+  // the statistics counters wrap
   task automatic check_stats(string where);
-    if (stats_o.act_count != 32'(saturate(act_model, 64'hFFFF_FFFF))) begin
-      fail($sformatf("%s: ACT count %0d, expected %0d", where, stats_o.act_count, act_model));
+    if (stats_o.act_count != 32'(act_model)) begin
+      fail($sformatf("%s: ACT count %0d, expected %0d", where, stats_o.act_count, 32'(act_model)));
     end
-    if (stats_o.rd_count != 32'(saturate(rd_model, 64'hFFFF_FFFF))) begin
-      fail($sformatf("%s: read count %0d, expected %0d", where, stats_o.rd_count, rd_model));
+    if (stats_o.rd_count != 32'(rd_model)) begin
+      fail($sformatf("%s: read count %0d, expected %0d", where, stats_o.rd_count, 32'(rd_model)));
     end
-    if (stats_o.wr_count != 32'(saturate(wr_model, 64'hFFFF_FFFF))) begin
-      fail($sformatf("%s: write count %0d, expected %0d", where, stats_o.wr_count, wr_model));
+    if (stats_o.wr_count != 32'(wr_model)) begin
+      fail($sformatf("%s: write count %0d, expected %0d", where, stats_o.wr_count, 32'(wr_model)));
     end
-    if (stats_o.par_err_count != 16'(saturate(par_model, PAR_COUNT_MAX))) begin
-      fail($sformatf("%s: parity count %0d, expected %0d", where, stats_o.par_err_count, par_model
+    if (stats_o.par_err_count != 16'(par_model)) begin
+      fail($sformatf(
+           "%s: parity count %0d, expected %0d", where, stats_o.par_err_count, 16'(par_model)));
+    end
+    if (stats_o.stray_rd_count != 16'(stray_model)) begin
+      fail($sformatf(
+           "%s: stray read count %0d, expected %0d", where, stats_o.stray_rd_count, 16'(stray_model)
            ));
     end
   endtask
@@ -581,8 +585,42 @@ module tb_phy_port;
     rst_ni = 1'b1;
   endtask
 
+  // Reset the controller while the PHY keeps returning the bursts of reads
+  // issued before the reset. They come back at their old spacing, and every
+  // one must be dropped and counted without producing a line.
+  task automatic reset_with_reads_in_flight();
+    dev_ret_t stale[$];
+    int       base;
+    stale = dev_q;
+    base  = cyc;
+    apply_reset();
+    foreach (stale[i]) begin
+      dev_ret_t ret;
+      ret.cycle = cyc + 2 + (stale[i].cycle - base);
+      ret.data  = stale[i].data;
+      dev_q.push_back(ret);
+      stray_model++;
+    end
+    while (dev_q.size() != 0) step(1'b1);
+    if (stray_model == 0) fail("no read data in flight at the reset");
+    repeat (4) step(1'b1);
+    check_stats("stray data");
+    // stray data without any read in flight at all
+    repeat (3) begin
+      dev_ret_t ret;
+      ret.cycle = cyc + 2;
+      ret.data  = rand_burst();
+      dev_q.push_back(ret);
+      stray_model++;
+      step(1'b1);
+      step(1'b1);
+    end
+    repeat (4) step(1'b1);
+    check_stats("stray data, idle");
+  endtask
+
   // counters near the top, loaded through the hierarchy
-  task automatic saturate_counters();
+  task automatic preload_counters();
     step(1'b1);
     force dut.act_count_q = 32'hFFFF_FFFD;
     force dut.rd_count_q = 32'hFFFF_FFFD;
@@ -628,6 +666,17 @@ module tb_phy_port;
     drain();
     check_stats("after reset");
 
+    // reset with reads in flight, the PHY keeps running
+    p_line  = 100;
+    p_write = 20;
+    run(300);
+    reset_with_reads_in_flight();
+    p_line  = 40;
+    p_write = 40;
+    run(3000);
+    drain();
+    check_stats("after stray data");
+
     // read stream at the largest RL the tag fifo is sized for
     rl              = RL_MAX;
     p_line          = 100;
@@ -672,16 +721,16 @@ module tb_phy_port;
     drain();
     check_stats("forward pile-up");
 
-    // counter saturation
+    // counters wrap
     p_line    = 50;
     p_write   = 50;
     p_fwd     = 20;
     p_par_err = 100;
-    saturate_counters();
+    preload_counters();
     run(PAR_COUNT_MAX + 100);
     p_par_err = 2;
     drain();
-    check_stats("saturation");
+    check_stats("wrap");
 
     $display("FIGURE read_bursts %0d fwd_bursts %0d write_bursts %0d lines %0d frees %0d",
              read_bursts, fwd_bursts, write_bursts, lines_seen, frees_seen);

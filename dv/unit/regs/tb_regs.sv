@@ -434,7 +434,8 @@ module tb_regs;
     end else if (name.substr(0, 7) == "STATS_WR") begin
       value = pc_stats[pc].wr_count;
     end else if (name.substr(0, 12) == "STATS_PAR_ERR") begin
-      value[15:0] = pc_stats[pc].par_err_count;
+      value[15:0]  = pc_stats[pc].par_err_count;
+      value[31:16] = pc_stats[pc].stray_rd_count;
     end else begin
       $fatal(1, "no live value for %s", name);
     end
