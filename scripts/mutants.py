@@ -187,7 +187,7 @@ def run_one(row, build):
     root = os.path.join(build, f"m{row['id']}")
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
-    for item in ["Makefile", "tools", "rtl", "include", "dv", "lint"]:
+    for item in ["Makefile", "tools", "rtl", "include", "dv", "lint", "scripts"]:
         source = item
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(root, item))
