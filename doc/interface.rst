@@ -935,7 +935,7 @@ of the tFAW bound, so random-read workloads there use all-bank refresh.
      - 1,301
      - 0.20 %
 
-The idle row-hit read takes RL plus 10 to 11 cycles from the AR handshake to
+The idle row-hit read takes RL plus 11 to 12 cycles from the AR handshake to
 the first R beat, against a target of RL + 14.
 
 .. list-table::
@@ -949,8 +949,8 @@ the first R beat, against a target of RL + 14.
      - 1
    * - scheduler stages
      - 2
-   * - PHY port alignment and output register
-     - 2
+   * - PHY port launch register, write-buffer read, output register
+     - 3
    * - second data burst
      - 1
    * - device read latency

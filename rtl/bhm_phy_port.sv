@@ -60,10 +60,31 @@ module bhm_phy_port
     return (op != ROW_NOP) && (op <= ROW_SRX);
   endfunction
 
-  // write buffer read in the cycle of choice
-  assign wdb_rd_en_o   = is_write(col_issue_i.op) || (col_issue_i.op == COL_FWD);
-  assign wdb_rd_idx_o  = col_issue_i.wdb_idx;
-  assign wdb_rd_half_o = col_issue_i.half;
+  // launch stage: the choice is registered before it addresses the write
+  // buffer, because the scheduler's pick settles too late for the RAM setup
+  row_cmd_t   row_launch_q;
+  col_issue_t col_launch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_launch_q <= '0;
+      col_launch_q <= '0;
+    end else begin
+      row_launch_q <= row_cmd_i;
+      col_launch_q <= col_issue_i;
+    end
+  end
+
+  logic launch_fwd;
+  logic launch_device_read;
+
+  assign launch_fwd         = (col_launch_q.op == COL_FWD);
+  assign launch_device_read = is_device_read(col_launch_q.op);
+
+  // write buffer read
+  assign wdb_rd_en_o        = is_write(col_launch_q.op) || launch_fwd;
+  assign wdb_rd_idx_o       = col_launch_q.wdb_idx;
+  assign wdb_rd_half_o      = col_launch_q.half;
 
   // alignment stage, level with the write buffer data
   row_cmd_t   row_align_q;
@@ -74,8 +95,8 @@ module bhm_phy_port
       row_align_q <= '0;
       col_align_q <= '0;
     end else begin
-      row_align_q <= row_cmd_i;
-      col_align_q <= col_issue_i;
+      row_align_q <= row_launch_q;
+      col_align_q <= col_launch_q;
     end
   end
 
@@ -141,6 +162,8 @@ module bhm_phy_port
   bhm_rd_return u_rd_return (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .tag_launch_i    (launch_device_read || launch_fwd),
+      .fwd_launch_i    (launch_fwd),
       .tag_push_i      (align_device_read || align_fwd),
       .tag_i           (align_tag),
       .fwd_push_i      (align_fwd),

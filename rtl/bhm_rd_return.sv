@@ -8,7 +8,9 @@ module bhm_rd_return
     input logic clk_i,
     input logic rst_ni,
 
-    // bursts leaving the alignment stage
+    // bursts in the launch stage, and leaving the alignment stage
+    input logic                  tag_launch_i,
+    input logic                  fwd_launch_i,
     input logic                  tag_push_i,
     input rd_tag_t               tag_i,
     input logic                  fwd_push_i,
@@ -28,9 +30,9 @@ module bhm_rd_return
 );
 
   // A tag is held from the push after the alignment stage until its data
-  // leaves the read data register, RL + 2 cycles. Two more entries cover the
-  // burst in the alignment stage and the one being chosen.
-  localparam int unsigned TAG_PIPE = 4;
+  // leaves the read data register, RL + 2 cycles. Three more entries cover the
+  // bursts in the launch and alignment stages and the one being chosen.
+  localparam int unsigned TAG_PIPE = 5;
   localparam int unsigned TAG_DEPTH = RL_MAX + TAG_PIPE;
   localparam int unsigned TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned FWD_COUNT_W = $clog2(FWD_CREDITS + 1);
@@ -86,8 +88,10 @@ module bhm_rd_return
   logic [TAG_COUNT_W:0] tag_committed;
   logic [FWD_COUNT_W:0] fwd_committed;
 
-  assign tag_committed = (TAG_COUNT_W + 1)'(tag_count) + (TAG_COUNT_W + 1)'(tag_push_i);
-  assign fwd_committed = (FWD_COUNT_W + 1)'(fwd_count) + (FWD_COUNT_W + 1)'(fwd_push_i);
+  assign tag_committed = (TAG_COUNT_W + 1)'(tag_count) + (TAG_COUNT_W + 1)'(tag_push_i) +
+                         (TAG_COUNT_W + 1)'(tag_launch_i);
+  assign fwd_committed = (FWD_COUNT_W + 1)'(fwd_count) + (FWD_COUNT_W + 1)'(fwd_push_i) +
+                         (FWD_COUNT_W + 1)'(fwd_launch_i);
 
   assign rd_credit_ok_o = tag_committed <= (TAG_COUNT_W + 1)'(TAG_DEPTH - 1);
   assign fwd_credit_ok_o = (fwd_committed <= (FWD_COUNT_W + 1)'(FWD_CREDITS - 2)) &&

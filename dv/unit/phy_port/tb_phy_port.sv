@@ -6,8 +6,8 @@ module tb_phy_port;
   timeunit 1ns; timeprecision 1ps;
 
   // choice to port, and last burst choice to line out beyond RL
-  localparam int PORT_LAT = 2;
-  localparam int LINE_LAT = 4;
+  localparam int PORT_LAT = 3;
+  localparam int LINE_LAT = 5;
   localparam int RL_MAX = 16;
   localparam int RL_DEEP = 40;
   localparam int SLOTS = WDB_DEPTH;
