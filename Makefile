@@ -1,3 +1,4 @@
+SHELL := /bin/bash
 BUILD ?= build
 SEED  ?= 1
 JOBS  ?= $(shell nproc)
@@ -46,6 +47,9 @@ lint-format:
 # simulation
 
 # one run; used by the test runner
+# a run that prints more than this is cut off and fails
+SIM_LOG_LIMIT := 20000000
+
 REGS_OFFSETS := $(BUILD)/regs/header_offsets.txt
 
 $(REGS_OFFSETS): include/bhm_regs.h dv/unit/regs/regs_offsets.c
@@ -55,7 +59,8 @@ $(REGS_OFFSETS): include/bhm_regs.h dv/unit/regs/regs_offsets.c
 
 sim: $(REGS_OFFSETS)
 	@mkdir -p $(dir $(SIM_LOG))
-	@$(call sim_run,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SEED),$(SIM_ARGS)) > $(SIM_LOG) 2>&1
+	@set -o pipefail; $(call sim_run,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SEED),$(SIM_ARGS)) 2>&1 \
+	  | head -c $(SIM_LOG_LIMIT) > $(SIM_LOG)
 
 test: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --build $(BUILD)/tests --jobs $(JOBS)

@@ -49,8 +49,9 @@ def run_test(test, build, timeout, target):
     seconds = time.time() - start
     text = output
     if os.path.exists(log):
-        with open(log, errors="replace") as handle:
-            text = handle.read() + output
+        with open(log, "rb") as handle:
+            handle.seek(max(0, os.path.getsize(log) - 200000))
+            text = handle.read().decode(errors="replace") + output
     # a run passes only with exit 0 and its own closing line
     if target != "sim":
         return test, code == 0, seconds, [], text

@@ -230,6 +230,13 @@ module tb_phy_port;
 
   always @(posedge clk_i) cyc <= cyc + 1;
 
+  // cycle watchdog: a passing run takes about 105,000 cycles
+  localparam int WATCHDOG_CYCLES = 1_000_000;
+
+  always @(posedge clk_i) begin
+    if (cyc > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cyc);
+  end
+
   `BHM_ASSERT(FreeIndexKnown, wdb_free_valid_o |-> !$isunknown(wdb_free_idx_o))
   `BHM_ASSERT(LineKnown, rob_line_valid_o |-> !$isunknown(rob_line_o))
 
@@ -579,7 +586,9 @@ module tb_phy_port;
     repeat (3) @(negedge clk_i);
     if (phy_row_cmd_o != '0 || phy_col_cmd_o != '0) fail("records not NOP in reset");
     if (phy_wdata_o != '0 || phy_wben_o != '0) fail("write data not zero in reset");
-    if (rob_line_valid_o || wdb_free_valid_o || par_err_event_o) fail("pulse in reset");
+    if (rob_line_valid_o || wdb_free_valid_o || par_err_event_o || phy_par_clear_o) begin
+      fail("pulse in reset");
+    end
     if (!rd_credit_ok_o || !fwd_credit_ok_o) fail("credits low in reset");
     if (stats_o != '0) fail("counters not cleared by reset");
     rst_ni = 1'b1;
