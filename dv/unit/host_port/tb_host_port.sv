@@ -1,0 +1,1096 @@
+`include "bhm_assert.svh"
+
+module tb_host_port
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 16,
+    parameter int unsigned ROW_BITS  = 14
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned ROB_ENTRIES = 128;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned DRAIN_LIMIT = 20000;
+  localparam int unsigned RANDOM_BURSTS = 400;
+  localparam int unsigned MAP_BURSTS = 200;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // cycle watchdog: a passing run takes about 15,000 cycles
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  // dut ports
+  cfg_map_t                                    cfg_map;
+  logic      [  AXI_ID_W-1:0]                  awid;
+  logic      [AXI_ADDR_W-1:0]                  awaddr;
+  logic      [           7:0]                  awlen;
+  logic      [           2:0]                  awsize;
+  logic      [           1:0]                  awburst;
+  logic                                        awvalid;
+  logic                                        awready;
+  logic      [AXI_DATA_W-1:0]                  wdata;
+  logic      [AXI_STRB_W-1:0]                  wstrb;
+  logic                                        wlast;
+  logic                                        wvalid;
+  logic                                        wready;
+  logic      [  AXI_ID_W-1:0]                  bid;
+  logic      [           1:0]                  bresp;
+  logic                                        bvalid;
+  logic                                        bready;
+  logic      [  AXI_ID_W-1:0]                  arid;
+  logic      [AXI_ADDR_W-1:0]                  araddr;
+  logic      [           7:0]                  arlen;
+  logic      [           2:0]                  arsize;
+  logic      [           1:0]                  arburst;
+  logic                                        arvalid;
+  logic                                        arready;
+  logic                                        rob_valid;
+  logic                                        rob_ready;
+  logic      [  AXI_ID_W-1:0]                  rob_id;
+  logic      [           8:0]                  rob_beats;
+  logic                                        rob_last;
+  logic                                        rob_decerr;
+  logic      [ ROB_IDX_W-1:0]                  rob_idx;
+  logic      [    NUM_PC-1:0]                  ins_valid;
+  line_req_t [    NUM_PC-1:0]                  ins_req;
+  logic      [    NUM_PC-1:0]                  ins_ready;
+  logic      [    NUM_PC-1:0]                  rd_en;
+  logic      [    NUM_PC-1:0][  WDB_IDX_W-1:0] rd_idx;
+  logic      [    NUM_PC-1:0]                  rd_half;
+  logic      [    NUM_PC-1:0][    BURST_W-1:0] rd_data;
+  logic      [    NUM_PC-1:0][BURST_BYTES-1:0] rd_ben;
+  logic      [    NUM_PC-1:0]                  free_valid;
+  logic      [    NUM_PC-1:0][  WDB_IDX_W-1:0] free_idx;
+
+  bhm_host_port #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_map_i         (cfg_map),
+      .s_axi_awid_i      (awid),
+      .s_axi_awaddr_i    (awaddr),
+      .s_axi_awlen_i     (awlen),
+      .s_axi_awsize_i    (awsize),
+      .s_axi_awburst_i   (awburst),
+      .s_axi_awlock_i    (1'b0),
+      .s_axi_awvalid_i   (awvalid),
+      .s_axi_awready_o   (awready),
+      .s_axi_wdata_i     (wdata),
+      .s_axi_wstrb_i     (wstrb),
+      .s_axi_wlast_i     (wlast),
+      .s_axi_wvalid_i    (wvalid),
+      .s_axi_wready_o    (wready),
+      .s_axi_bid_o       (bid),
+      .s_axi_bresp_o     (bresp),
+      .s_axi_bvalid_o    (bvalid),
+      .s_axi_bready_i    (bready),
+      .s_axi_arid_i      (arid),
+      .s_axi_araddr_i    (araddr),
+      .s_axi_arlen_i     (arlen),
+      .s_axi_arsize_i    (arsize),
+      .s_axi_arburst_i   (arburst),
+      .s_axi_arlock_i    (1'b1),
+      .s_axi_arvalid_i   (arvalid),
+      .s_axi_arready_o   (arready),
+      .rob_alloc_valid_o (rob_valid),
+      .rob_alloc_ready_i (rob_ready),
+      .rob_alloc_id_o    (rob_id),
+      .rob_alloc_beats_o (rob_beats),
+      .rob_alloc_last_o  (rob_last),
+      .rob_alloc_decerr_o(rob_decerr),
+      .rob_alloc_idx_i   (rob_idx),
+      .ins_valid_o       (ins_valid),
+      .ins_req_o         (ins_req),
+      .ins_ready_i       (ins_ready),
+      .wdb_rd_en_i       (rd_en),
+      .wdb_rd_idx_i      (rd_idx),
+      .wdb_rd_half_i     (rd_half),
+      .wdb_rd_data_o     (rd_data),
+      .wdb_rd_ben_o      (rd_ben),
+      .wdb_free_valid_i  (free_valid),
+      .wdb_free_idx_i    (free_idx)
+  );
+
+  // model records
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    int                    seq;
+  } ax_t;
+
+  typedef struct {
+    logic                  pc;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+    logic [SLOT_W-1:0]     slot;
+    logic                  decerr;
+  } loc_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]  id;
+    int                   beats;
+    logic                 last;
+    loc_t                 loc;
+    int                   seq;
+    logic [ROB_IDX_W-1:0] idx;
+  } rd_line_t;
+
+  typedef struct {
+    loc_t                  loc;
+    logic [LINE_W-1:0]     data;
+    logic [LINE_BYTES-1:0] strb;
+    int                    seq;
+  } wr_line_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    axi_resp_e           resp;
+    int                  lines_through;
+  } b_exp_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } beat_t;
+
+  typedef struct {
+    logic [WDB_IDX_W-1:0]  slot;
+    logic [LINE_W-1:0]     data;
+    logic [LINE_BYTES-1:0] strb;
+  } readback_t;
+
+  typedef struct {
+    logic      valid;
+    logic      half;
+    readback_t item;
+  } rd_pipe_t;
+
+  typedef struct {
+    int unsigned          due;
+    logic [ROB_IDX_W-1:0] idx;
+  } release_t;
+
+  typedef struct {
+    int unsigned          due;
+    logic [WDB_IDX_W-1:0] slot;
+  } free_t;
+
+  // stimulus and expectation queues
+  ax_t                         ar_q           [     $];
+  ax_t                         aw_q           [     $];
+  beat_t                       w_q            [     $];
+  rd_line_t                    exp_rob        [     $];
+  rd_line_t                    exp_rd_ins     [     $];
+  wr_line_t                    exp_wr         [     $];
+  b_exp_t                      exp_b          [     $];
+  readback_t                   readback_q     [NUM_PC] [$];
+  free_t                       free_q         [NUM_PC] [$];
+  free_t                       held_free      [     $];
+  release_t                    rob_release    [     $];
+  logic        [ROB_IDX_W-1:0] rob_pool       [     $];
+  int                          ar_snapshot    [int];
+
+  // knobs
+  int unsigned                 ax_gap_pct;
+  int unsigned                 w_gap_pct;
+  int unsigned                 b_ready_pct;
+  int unsigned                 rob_ready_pct;
+  int unsigned                 ins_ready_pct;
+  int unsigned                 rob_hold_max;
+  int unsigned                 free_hold_max;
+  bit                          w_hold;
+  bit                          hold_frees;
+  bit                          narrow_strobes;
+
+  // progress counters
+  int unsigned                 seq_next;
+  int unsigned                 wr_lines_total;
+  int unsigned                 wr_ins_count;
+  int unsigned                 rd_ins_count;
+  int unsigned                 b_lines_done;
+  int unsigned                 w_beat_count;
+  int unsigned                 last_ar_hs;
+  int unsigned                 last_rob_hs;
+  int unsigned                 last_rd_ins;
+  int unsigned                 first_rd_ins;
+  int unsigned                 first_w_beat;
+  int unsigned                 last_w_beat;
+
+  function automatic int unsigned urand(int unsigned n);
+    return (n == 0) ? 0 : $urandom % n;
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return urand(100) < pct;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] rand_line();
+    logic [AXI_DATA_W-1:0] v;
+    for (int i = 0; i < AXI_DATA_W / 32; i++) v[32*i+:32] = $urandom;
+    return v;
+  endfunction
+
+  // reference address map
+  function automatic logic [LINE_ADDR_W-1:0] map_used(cfg_map_t m);
+    logic [LINE_ADDR_W-1:0] used;
+    int sels[$];
+    used = '0;
+    sels.push_back(int'(m.pc_sel));
+    for (int i = 0; i < BANK_W; i++) sels.push_back(int'(m.bank_sel[i]));
+    for (int i = 0; i < ROW_BITS; i++) sels.push_back(int'(m.row_sel[i]));
+    for (int i = 0; i < SLOT_W; i++) sels.push_back(int'(m.slot_sel[i]));
+    foreach (sels[k]) if (sels[k] < LINE_ADDR_W) used[sels[k]] = 1'b1;
+    return used;
+  endfunction
+
+  function automatic logic take(logic [LINE_ADDR_W-1:0] la, logic [MAP_SEL_W-1:0] sel);
+    if (int'(sel) >= LINE_ADDR_W) return 1'b0;
+    return la[sel];
+  endfunction
+
+  function automatic loc_t ref_map(logic [LINE_ADDR_W-1:0] la, cfg_map_t m);
+    loc_t loc;
+    logic parity;
+    loc = '{default: '0};
+    loc.pc = take(la, m.pc_sel);
+    for (int i = 0; i < ROW_BITS; i++) loc.row[i] = take(la, m.row_sel[i]);
+    for (int i = 0; i < SLOT_W; i++) loc.slot[i] = take(la, m.slot_sel[i]);
+    for (int i = 0; i < BANK_W; i++) begin
+      parity = 1'b0;
+      for (int j = 0; j < MAX_ROW_W; j++) parity ^= loc.row[j] & m.bank_xor[i][j];
+      loc.bank[i] = take(la, m.bank_sel[i]) ^ parity;
+    end
+    loc.decerr = (int'(loc.slot) >= DATA_SLOTS) || ((la & ~map_used(m)) != '0);
+    return loc;
+  endfunction
+
+  // beat addresses and byte lanes as the AXI specification defines them
+  task automatic beat_lanes(input ax_t a, input int n, output logic [AXI_ADDR_W-1:0] addr_n,
+                            output int lower, output int upper);
+    longint nb, bl, aligned, wrap_base, an;
+    nb = longint'(1) << a.size;
+    bl = longint'(a.len) + 1;
+    aligned = (longint'(a.addr) / nb) * nb;
+    if (a.burst == AXI_BURST_FIXED || n == 0) begin
+      an = longint'(a.addr);
+      lower = int'(an % longint'(LINE_BYTES));
+      upper = int'(aligned % longint'(LINE_BYTES)) + int'(nb) - 1;
+    end else begin
+      an = aligned + longint'(n) * nb;
+      if (a.burst == AXI_BURST_WRAP) begin
+        wrap_base = (longint'(a.addr) / (nb * bl)) * (nb * bl);
+        if (an >= wrap_base + nb * bl) an -= nb * bl;
+      end
+      lower = int'(an % longint'(LINE_BYTES));
+      upper = lower + int'(nb) - 1;
+    end
+    addr_n = AXI_ADDR_W'(an);
+  endtask
+
+  // expected lines of a read burst
+  task automatic expect_read(input ax_t a);
+    logic [AXI_ADDR_W-1:0] an;
+    logic [LINE_ADDR_W-1:0] line, prev;
+    int lower, upper;
+    rd_line_t cur;
+    bit open;
+    open = 0;
+    for (int n = 0; n <= int'(a.len); n++) begin
+      beat_lanes(a, n, an, lower, upper);
+      line = an[AXI_ADDR_W-1:LINE_OFFSET_W];
+      if (open && line == prev) begin
+        cur.beats++;
+      end else begin
+        if (open) exp_rob.push_back(cur);
+        cur.id = a.id;
+        cur.beats = 1;
+        cur.last = 1'b0;
+        cur.loc = ref_map(line, cfg_map);
+        cur.seq = a.seq;
+        cur.idx = '0;
+        open = 1;
+      end
+      prev = line;
+    end
+    cur.last = 1'b1;
+    exp_rob.push_back(cur);
+  endtask
+
+  // expected lines, W beats and response of a write burst
+  task automatic expect_write(input ax_t a);
+    logic [AXI_ADDR_W-1:0] an;
+    logic [LINE_ADDR_W-1:0] line, prev;
+    int lower, upper;
+    wr_line_t cur;
+    beat_t beat;
+    b_exp_t b;
+    bit open;
+    bit dropped;
+    logic [AXI_STRB_W-1:0] lanes;
+    logic [AXI_DATA_W-1:0] mask;
+    open = 0;
+    dropped = 0;
+    for (int n = 0; n <= int'(a.len); n++) begin
+      beat_lanes(a, n, an, lower, upper);
+      line  = an[AXI_ADDR_W-1:LINE_OFFSET_W];
+      lanes = '0;
+      for (int k = lower; k <= upper; k++) lanes[k] = 1'b1;
+      beat.data = rand_line();
+      mask = rand_line();
+      beat.strb = (narrow_strobes && chance(30)) ? (lanes & mask[AXI_STRB_W-1:0]) : lanes;
+      beat.last = (n == int'(a.len));
+      w_q.push_back(beat);
+      if (!(open && line == prev)) begin
+        if (open) begin
+          if (cur.loc.decerr) dropped = 1;
+          else begin
+            exp_wr.push_back(cur);
+            wr_lines_total++;
+          end
+        end
+        cur.loc = ref_map(line, cfg_map);
+        cur.data = 'x;
+        cur.strb = '0;
+        cur.seq = a.seq;
+        open = 1;
+      end
+      for (int k = 0; k < AXI_STRB_W; k++) begin
+        if (beat.strb[k]) begin
+          cur.data[8*k+:8] = beat.data[8*k+:8];
+          cur.strb[k] = 1'b1;
+        end
+      end
+      prev = line;
+    end
+    if (cur.loc.decerr) dropped = 1;
+    else begin
+      exp_wr.push_back(cur);
+      wr_lines_total++;
+    end
+    b.id = a.id;
+    b.resp = dropped ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+    b.lines_through = wr_lines_total;
+    exp_b.push_back(b);
+  endtask
+
+  // random legal burst
+  function automatic ax_t rand_burst(int unsigned hole_pct);
+    ax_t a;
+    logic [LINE_ADDR_W-1:0] la, used;
+    int unsigned nb, max_beats, beats, pick;
+    used = map_used(cfg_map);
+    for (int i = 0; i < LINE_ADDR_W; i++) la[i] = 1'($urandom_range(0, 1));
+    la &= used;
+    if (chance(hole_pct)) la[urand(LINE_ADDR_W)] = 1'b1;
+    a.id = chance(80) ? AXI_ID_W'(urand(8)) : AXI_ID_W'($urandom);
+    a.size = chance(60) ? 3'd6 : 3'(urand(7));
+    nb = 1 << a.size;
+    a.addr = {la, 6'(urand(LINE_BYTES))};
+    pick = urand(100);
+    a.seq = 0;
+    if (pick < 10) begin
+      a.burst = AXI_BURST_FIXED;
+      a.len   = 8'(urand(16));
+    end else if (pick < 30) begin
+      a.burst = AXI_BURST_WRAP;
+      a.len   = 8'((2 << urand(4)) - 1);
+      a.addr  = a.addr & ~AXI_ADDR_W'(nb - 1);
+    end else begin
+      a.burst = AXI_BURST_INCR;
+      if (chance(50)) a.addr = a.addr & ~AXI_ADDR_W'(nb - 1);
+      max_beats = (PAGE_BYTES - (int'(a.addr[11:0]) / nb) * nb) / nb;
+      pick = urand(100);
+      beats = (pick < 60) ? 1 + urand(4) : (pick < 90) ? 1 + urand(64) : 1 + urand(256);
+      if (beats > max_beats) beats = max_beats;
+      a.len = 8'(beats - 1);
+    end
+    return a;
+  endfunction
+
+  task automatic queue_read(input ax_t a);
+    a.seq = int'(seq_next++);
+    expect_read(a);
+    ar_q.push_back(a);
+  endtask
+
+  task automatic queue_write(input ax_t a);
+    a.seq = int'(seq_next++);
+    expect_write(a);
+    aw_q.push_back(a);
+  endtask
+
+  task automatic tb_error(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic bit loc_match(line_req_t r, loc_t e);
+    return r.bank == e.bank && r.row == e.row && r.slot == e.slot;
+  endfunction
+
+  // AR, AW and W masters
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (arvalid && arready) begin
+        last_ar_hs <= cycle;
+        ar_snapshot[ar_q[0].seq] = int'(b_lines_done);
+        void'(ar_q.pop_front());
+      end
+      if (!arvalid || arready) begin
+        arvalid <= 1'b0;
+        if (ar_q.size() > 0 && !chance(ax_gap_pct)) begin
+          arvalid <= 1'b1;
+          arid    <= ar_q[0].id;
+          araddr  <= ar_q[0].addr;
+          arlen   <= ar_q[0].len;
+          arsize  <= ar_q[0].size;
+          arburst <= ar_q[0].burst;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid && awready) void'(aw_q.pop_front());
+      if (!awvalid || awready) begin
+        awvalid <= 1'b0;
+        if (aw_q.size() > 0 && !chance(ax_gap_pct)) begin
+          awvalid <= 1'b1;
+          awid    <= aw_q[0].id;
+          awaddr  <= aw_q[0].addr;
+          awlen   <= aw_q[0].len;
+          awsize  <= aw_q[0].size;
+          awburst <= aw_q[0].burst;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wvalid && wready) begin
+        void'(w_q.pop_front());
+        w_beat_count <= w_beat_count + 1;
+        if (w_beat_count == 0) first_w_beat <= cycle;
+        last_w_beat <= cycle;
+      end
+      if (!wvalid || wready) begin
+        wvalid <= 1'b0;
+        if (w_q.size() > 0 && !w_hold && !chance(w_gap_pct)) begin
+          wvalid <= 1'b1;
+          wdata  <= w_q[0].data;
+          wstrb  <= w_q[0].strb;
+          wlast  <= w_q[0].last;
+        end
+      end
+    end
+  end
+
+  // B slave side
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready <= 1'b0;
+    end else begin
+      if (bvalid && bready) begin
+        if (exp_b.size() == 0) begin
+          tb_error("unexpected B");
+        end else begin
+          if (bid !== exp_b[0].id || bresp !== exp_b[0].resp) begin
+            tb_error(
+                $sformatf(
+                "B id %h resp %0d, expected id %h resp %0d", bid, bresp, exp_b[0].id, exp_b[0].resp
+                ));
+          end
+          if (wr_ins_count < exp_b[0].lines_through) begin
+            tb_error(
+                $sformatf(
+                "B before its lines were queued (%0d of %0d)", wr_ins_count, exp_b[0].lines_through
+                ));
+          end
+          b_lines_done <= exp_b[0].lines_through;
+          void'(exp_b.pop_front());
+        end
+      end
+      bready <= chance(b_ready_pct);
+    end
+  end
+
+  // reorder buffer model
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_ready <= 1'b0;
+    end else begin
+      if (rob_valid && rob_ready) begin
+        last_rob_hs <= cycle;
+        if (exp_rob.size() == 0) begin
+          tb_error("unexpected reorder buffer allocation");
+        end else begin
+          rd_line_t e;
+          e = exp_rob.pop_front();
+          if (rob_id !== e.id || int'(rob_beats) != e.beats || rob_last !== e.last ||
+              rob_decerr !== e.loc.decerr) begin
+            tb_error($sformatf(
+                     "alloc id %h beats %0d last %0b decerr %0b, expected %h %0d %0b %0b",
+                     rob_id,
+                     rob_beats,
+                     rob_last,
+                     rob_decerr,
+                     e.id,
+                     e.beats,
+                     e.last,
+                     e.loc.decerr
+                     ));
+          end
+          e.idx = rob_pool.pop_front();
+          if (e.loc.decerr) rob_release.push_back('{cycle + urand(rob_hold_max + 1), e.idx});
+          else exp_rd_ins.push_back(e);
+        end
+      end
+      for (int i = rob_release.size() - 1; i >= 0; i--) begin
+        if (rob_release[i].due <= cycle) begin
+          rob_pool.push_back(rob_release[i].idx);
+          rob_release.delete(i);
+        end
+      end
+      rob_ready <= chance(rob_ready_pct) && rob_pool.size() > 0;
+      rob_idx   <= (rob_pool.size() > 0) ? rob_pool[0] : '0;
+    end
+  end
+
+  // queue models
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ins_ready <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PC; p++) begin
+        if (ins_valid[p] && ins_ready[p]) begin
+          if (ins_req[p].write) begin
+            if (exp_wr.size() == 0) begin
+              tb_error("unexpected write line");
+            end else begin
+              wr_line_t e;
+              e = exp_wr.pop_front();
+              if (!loc_match(ins_req[p], e.loc) || e.loc.pc != 1'(p)) begin
+                tb_error($sformatf(
+                         "write line pc %0d bank %0d row %0d slot %0d, expected %0d %0d %0d %0d",
+                         p,
+                         ins_req[p].bank,
+                         ins_req[p].row,
+                         ins_req[p].slot,
+                         e.loc.pc,
+                         e.loc.bank,
+                         e.loc.row,
+                         e.loc.slot
+                         ));
+              end
+              for (int w = 0; w < WORDS_PER_LINE; w++) begin
+                if (ins_req[p].word_full[w] !== (&e.strb[8*w+:8]) ||
+                    ins_req[p].word_part[w] !== (|e.strb[8*w+:8] && !(&e.strb[8*w+:8]))) begin
+                  tb_error($sformatf(
+                           "word %0d full/part %0b%0b for strobes %h",
+                           w,
+                           ins_req[p].word_full[w],
+                           ins_req[p].word_part[w],
+                           e.strb[8*w+:8]
+                           ));
+                end
+              end
+              readback_q[p].push_back('{ins_req[p].wdb_idx, e.data, e.strb});
+              wr_ins_count++;
+            end
+          end else begin
+            if (exp_rd_ins.size() == 0) begin
+              tb_error("unexpected read line");
+            end else begin
+              rd_line_t e;
+              e = exp_rd_ins.pop_front();
+              if (!loc_match(
+                      ins_req[p], e.loc
+                  ) || e.loc.pc != 1'(p) || ins_req[p].rob_idx !== e.idx) begin
+                tb_error($sformatf(
+                         "read line pc %0d bank %0d row %0d slot %0d idx %0d, expected %0d %0d %0d %0d %0d",
+                         p,
+                         ins_req[p].bank,
+                         ins_req[p].row,
+                         ins_req[p].slot,
+                         ins_req[p].rob_idx,
+                         e.loc.pc,
+                         e.loc.bank,
+                         e.loc.row,
+                         e.loc.slot,
+                         e.idx
+                         ));
+              end
+              if (ar_snapshot.exists(e.seq) && int'(wr_ins_count) < ar_snapshot[e.seq]) begin
+                tb_error("read overtook a write that had been answered before its AR");
+              end
+              rob_release.push_back('{cycle + 1 + urand(rob_hold_max), e.idx});
+              rd_ins_count++;
+              if (rd_ins_count == 1) first_rd_ins = cycle;
+              last_rd_ins = cycle;
+            end
+          end
+        end
+        ins_ready[p] <= chance(ins_ready_pct);
+      end
+    end
+  end
+
+  // write buffer reads, checked one cycle after the read
+  rd_pipe_t rd_pipe_a[NUM_PC];
+  rd_pipe_t rd_pipe_b[NUM_PC];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_en <= '0;
+      free_valid <= '0;
+      for (int p = 0; p < NUM_PC; p++) begin
+        rd_pipe_a[p].valid = 1'b0;
+        rd_pipe_b[p].valid = 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PC; p++) begin
+        rd_pipe_t issue;
+        if (rd_pipe_b[p].valid) begin
+          logic [BURST_W-1:0] exp_data;
+          logic [BURST_BYTES-1:0] exp_ben;
+          int h;
+          h = int'(rd_pipe_b[p].half);
+          exp_data = rd_pipe_b[p].item.data[BURST_W*h+:BURST_W];
+          exp_ben = rd_pipe_b[p].item.strb[BURST_BYTES*h+:BURST_BYTES];
+          if (rd_ben[p] !== exp_ben) begin
+            tb_error($sformatf(
+                     "pc %0d slot %0d half %0d ben %h, expected %h",
+                     p,
+                     rd_pipe_b[p].item.slot,
+                     h,
+                     rd_ben[p],
+                     exp_ben
+                     ));
+          end
+          for (int k = 0; k < BURST_BYTES; k++) begin
+            if (exp_ben[k] && rd_data[p][8*k+:8] !== exp_data[8*k+:8]) begin
+              tb_error($sformatf(
+                       "pc %0d slot %0d half %0d byte %0d is %h, expected %h",
+                       p,
+                       rd_pipe_b[p].item.slot,
+                       h,
+                       k,
+                       rd_data[p][8*k+:8],
+                       exp_data[8*k+:8]
+                       ));
+            end
+          end
+          if (h == 1) begin
+            if (hold_frees) held_free.push_back('{0, rd_pipe_b[p].item.slot});
+            else free_q[p].push_back('{cycle + urand(free_hold_max + 1), rd_pipe_b[p].item.slot});
+          end
+        end
+        rd_pipe_b[p] = rd_pipe_a[p];
+
+        issue.valid  = 1'b0;
+        issue.half   = 1'b0;
+        issue.item   = '{default: '0};
+        if (rd_pipe_a[p].valid && rd_pipe_a[p].half == 1'b0) begin
+          issue = rd_pipe_a[p];
+          issue.half = 1'b1;
+        end else if (readback_q[p].size() > 0 && chance(70)) begin
+          issue.valid = 1'b1;
+          issue.half  = 1'b0;
+          issue.item  = readback_q[p].pop_front();
+        end
+        rd_pipe_a[p] = issue;
+        rd_en[p] <= issue.valid;
+        rd_idx[p] <= issue.item.slot;
+        rd_half[p] <= issue.half;
+
+        free_valid[p] <= 1'b0;
+        if (free_q[p].size() > 0 && free_q[p][0].due <= cycle) begin
+          free_valid[p] <= 1'b1;
+          free_idx[p]   <= free_q[p][0].slot;
+          void'(free_q[p].pop_front());
+        end
+      end
+    end
+  end
+
+  // test control
+  task automatic reset_models();
+    ar_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    exp_rob.delete();
+    exp_rd_ins.delete();
+    exp_wr.delete();
+    exp_b.delete();
+    held_free.delete();
+    rob_release.delete();
+    ar_snapshot.delete();
+    for (int p = 0; p < NUM_PC; p++) begin
+      readback_q[p].delete();
+      free_q[p].delete();
+    end
+    rob_pool.delete();
+    for (int i = 0; i < ROB_ENTRIES; i++) rob_pool.push_back(ROB_IDX_W'(i));
+    wr_lines_total = 0;
+    wr_ins_count   = 0;
+    rd_ins_count   = 0;
+    b_lines_done   = 0;
+    w_beat_count   = 0;
+  endtask
+
+  task automatic set_knobs(input int unsigned gap, input int unsigned ready);
+    ax_gap_pct = gap;
+    w_gap_pct = gap;
+    b_ready_pct = ready;
+    rob_ready_pct = ready;
+    ins_ready_pct = ready;
+  endtask
+
+  function automatic bit idle();
+    return ar_q.size() == 0 && aw_q.size() == 0 && w_q.size() == 0 && exp_rob.size() == 0 &&
+        exp_rd_ins.size() == 0 && exp_wr.size() == 0 && exp_b.size() == 0 &&
+        readback_q[0].size() == 0 && readback_q[1].size() == 0 && !rd_pipe_a[0].valid &&
+        !rd_pipe_a[1].valid && !rd_pipe_b[0].valid && !rd_pipe_b[1].valid &&
+        free_q[0].size() == 0 && free_q[1].size() == 0 && !arvalid && !awvalid && !wvalid;
+  endfunction
+
+  task automatic drain(input string name);
+    int unsigned waited;
+    waited = 0;
+    while (!idle() && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!idle()) begin
+      tb_error($sformatf(
+               "%s did not drain: ar %0d aw %0d w %0d rob %0d rd %0d wr %0d b %0d",
+               name,
+               ar_q.size(),
+               aw_q.size(),
+               w_q.size(),
+               exp_rob.size(),
+               exp_rd_ins.size(),
+               exp_wr.size(),
+               exp_b.size()
+               ));
+    end
+    repeat (20) @(posedge clk);
+    if (ins_valid != '0 || rob_valid || bvalid) tb_error($sformatf("%s left traffic behind", name));
+    $display("%s done at cycle %0d: %0d read lines, %0d write lines", name, cycle, rd_ins_count,
+             wr_ins_count);
+  endtask
+
+  function automatic ax_t make_ax(logic [AXI_ID_W-1:0] id, logic [AXI_ADDR_W-1:0] addr, int len,
+                                  int size, axi_burst_e burst);
+    ax_t a;
+    a.id = id;
+    a.addr = addr;
+    a.len = 8'(len);
+    a.size = 3'(size);
+    a.burst = burst;
+    a.seq = 0;
+    return a;
+  endfunction
+
+  task automatic random_map();
+    int unsigned order[LINE_ADDR_W];
+    int unsigned k;
+    for (int i = 0; i < LINE_ADDR_W; i++) order[i] = i;
+    for (int i = LINE_ADDR_W - 1; i > 0; i--) begin
+      int unsigned j, t;
+      j = urand(i + 1);
+      t = order[i];
+      order[i] = order[j];
+      order[j] = t;
+    end
+    // keep one low line-address bit unmapped so that bursts cross into dropped lines
+    for (int i = 0; i < 1 + BANK_W + ROW_BITS + SLOT_W; i++) begin
+      if (order[i] < 6) begin
+        int unsigned t;
+        t = order[i];
+        order[i] = order[LINE_ADDR_W-1];
+        order[LINE_ADDR_W-1] = t;
+        break;
+      end
+    end
+    cfg_map = '0;
+    k = 0;
+    cfg_map.pc_sel = MAP_SEL_W'(order[k++]);
+    for (int i = 0; i < BANK_W; i++) cfg_map.bank_sel[i] = MAP_SEL_W'(order[k++]);
+    for (int i = 0; i < ROW_BITS; i++) cfg_map.row_sel[i] = MAP_SEL_W'(order[k++]);
+    for (int i = 0; i < SLOT_W; i++) cfg_map.slot_sel[i] = MAP_SEL_W'(order[k++]);
+    // a select past the line address reads zero
+    if (chance(50)) cfg_map.row_sel[ROW_BITS-1] = MAP_SEL_W'(LINE_ADDR_W + urand(30));
+    for (int i = 0; i < BANK_W; i++) begin
+      for (int j = 0; j < ROW_BITS; j++) cfg_map.bank_xor[i][j] = chance(30);
+    end
+  endtask
+
+  // phases
+  task automatic phase_latency();
+    int unsigned hs;
+    set_knobs(0, 100);
+    narrow_strobes = 0;
+    queue_read(make_ax(16'h1, 40'h0000_0000, 0, 6, AXI_BURST_INCR));
+    drain("latency");
+    hs = last_ar_hs;
+    if (last_rob_hs != hs + 1)
+      tb_error($sformatf("allocation %0d cycles after AR", last_rob_hs - hs));
+    if (last_rd_ins != hs + 2) tb_error($sformatf("insert %0d cycles after AR", last_rd_ins - hs));
+
+    rd_ins_count = 0;
+    queue_read(make_ax(16'h2, 40'h0000_1000, 63, 6, AXI_BURST_INCR));
+    drain("read stream");
+    if (rd_ins_count != 64 || last_rd_ins - first_rd_ins != 63) begin
+      tb_error(
+          $sformatf(
+          "read stream took %0d cycles for %0d lines", last_rd_ins - first_rd_ins + 1, rd_ins_count
+          ));
+    end
+
+    w_beat_count = 0;
+    queue_write(make_ax(16'h3, 40'h0000_2000, 63, 6, AXI_BURST_INCR));
+    drain("write stream");
+    if (w_beat_count != 64 || last_w_beat - first_w_beat != 63) begin
+      tb_error(
+          $sformatf(
+          "write stream took %0d cycles for %0d beats", last_w_beat - first_w_beat + 1, w_beat_count
+          ));
+    end
+  endtask
+
+  task automatic phase_directed();
+    set_knobs(20, 70);
+    narrow_strobes = 1;
+    for (int size = 0; size <= 6; size++) begin
+      for (int len = 0; len < 16; len++) begin
+        logic [AXI_ADDR_W-1:0] base;
+        base = AXI_ADDR_W'(urand(1 << 16)) << 12;
+        queue_read(make_ax(16'(len), base + 40'(urand(64)), len, size, AXI_BURST_FIXED));
+        queue_write(make_ax(16'(len), base + 40'(urand(64)), len, size, AXI_BURST_FIXED));
+        queue_read(make_ax(16'(len), base + 40'(urand(64)), len, size, AXI_BURST_INCR));
+        queue_write(make_ax(16'(len), base + 40'(urand(64)), len, size, AXI_BURST_INCR));
+        if (len == 1 || len == 3 || len == 7 || len == 15) begin
+          logic [AXI_ADDR_W-1:0] wrap_addr;
+          wrap_addr = (base + 40'(urand(1024))) & ~AXI_ADDR_W'((1 << size) - 1);
+          queue_read(make_ax(16'(len), wrap_addr, len, size, AXI_BURST_WRAP));
+          queue_write(make_ax(16'(len), wrap_addr, len, size, AXI_BURST_WRAP));
+        end
+      end
+    end
+    queue_read(make_ax(16'h7, 40'h0000_5000, 255, 4, AXI_BURST_INCR));
+    queue_write(make_ax(16'h7, 40'h0000_1000, 255, 4, AXI_BURST_INCR));
+    queue_read(make_ax(16'h8, 40'h0000_3000, 255, 3, AXI_BURST_INCR));
+    drain("directed bursts");
+  endtask
+
+  task automatic phase_errors();
+    logic [LINE_ADDR_W-1:0] used;
+    used = map_used(cfg_map);
+    set_knobs(10, 80);
+    // lines in the reserved slots of one row, then bits the map does not use
+    for (int s = 24; s < 32; s++) begin
+      logic [LINE_ADDR_W-1:0] la;
+      la = '0;
+      for (int i = 0; i < SLOT_W; i++) la[cfg_map.slot_sel[i]] = s[i];
+      queue_read(make_ax(16'h10, {la, 6'h0}, 0, 6, AXI_BURST_INCR));
+      queue_write(make_ax(16'h11, {la, 6'h0}, 0, 6, AXI_BURST_INCR));
+    end
+    for (int i = 0; i < LINE_ADDR_W; i++) begin
+      if (!used[i]) begin
+        logic [LINE_ADDR_W-1:0] la;
+        la = LINE_ADDR_W'(1) << i;
+        queue_read(make_ax(16'h12, {la, 6'h0}, 0, 6, AXI_BURST_INCR));
+        queue_write(make_ax(16'h13, {la, 6'h0}, 1, 6, AXI_BURST_INCR));
+      end
+    end
+    // bursts whose lines are partly dropped, in either order
+    for (int tries = 0, found = 0; tries < 2000 && found < 8; tries++) begin
+      logic [LINE_ADDR_W-1:0] la;
+      for (int i = 0; i < LINE_ADDR_W; i++) la[i] = 1'($urandom_range(0, 1));
+      la &= used | LINE_ADDR_W'(6'h3f);
+      if (la[5:0] != 6'h3f && ref_map(
+              la, cfg_map
+          ).decerr != ref_map(
+              la + 1'b1, cfg_map
+          ).decerr) begin
+        queue_write(make_ax(16'h14, {la, 6'h0}, 1, 6, AXI_BURST_INCR));
+        queue_read(make_ax(16'h15, {la, 6'h0}, 1, 6, AXI_BURST_INCR));
+        found++;
+      end
+    end
+    drain("holes and range");
+  endtask
+
+  task automatic phase_random(input string name, input int unsigned count);
+    for (int i = 0; i < int'(count); i++) begin
+      if (i % 50 == 0) begin
+        set_knobs(urand(60), 30 + urand(71));
+        rob_hold_max   = chance(20) ? 200 : 20;
+        free_hold_max  = urand(40);
+        narrow_strobes = chance(70);
+      end
+      if (chance(50)) queue_read(rand_burst(5));
+      else queue_write(rand_burst(5));
+    end
+    drain(name);
+    rob_hold_max  = 20;
+    free_hold_max = 10;
+  endtask
+
+  task automatic phase_full_buffer();
+    int unsigned reads_before;
+    int unsigned writes_before;
+    logic [LINE_ADDR_W-1:0] hole;
+    set_knobs(0, 100);
+    writes_before = wr_ins_count;
+    narrow_strobes = 0;
+    hold_frees = 1;
+    for (int i = 0; i < 64; i++) begin
+      queue_write(make_ax(16'(i), 40'(i) << 6, 0, 6, AXI_BURST_INCR));
+    end
+    // a dropped line needs no slot, so its W and B pass a full buffer
+    hole = '0;
+    for (int i = 0; i < SLOT_W; i++) hole[cfg_map.slot_sel[i]] = 1'b1;
+    queue_write(make_ax(16'h40, {hole, 6'h0}, 0, 6, AXI_BURST_INCR));
+    for (int i = 64; i < 72; i++) begin
+      queue_write(make_ax(16'(i), 40'(i) << 6, 0, 6, AXI_BURST_INCR));
+    end
+    repeat (200) @(posedge clk);
+    if (exp_b.size() != 8)
+      tb_error($sformatf("%0d responses missing with a full buffer", exp_b.size()));
+    if (wr_ins_count - writes_before != WDB_DEPTH) begin
+      tb_error($sformatf(
+               "%0d write lines queued with %0d slots", wr_ins_count - writes_before, WDB_DEPTH));
+    end
+    if (wready || w_q.size() != 8) tb_error("W was not held with the write buffer full");
+    reads_before = rd_ins_count;
+    for (int i = 0; i < 16; i++) queue_read(make_ax(16'h20, 40'(i) << 8, 1, 6, AXI_BURST_INCR));
+    repeat (100) @(posedge clk);
+    if (rd_ins_count != reads_before + 32 || exp_rob.size() != 0) begin
+      tb_error("reads were blocked by a full write buffer");
+    end
+    if (wr_ins_count - writes_before != WDB_DEPTH)
+      tb_error("write lines went on without free slots");
+    hold_frees = 0;
+    foreach (held_free[i]) free_q[i%NUM_PC].push_back('{cycle + urand(20), held_free[i].slot});
+    held_free.delete();
+    drain("full write buffer");
+  endtask
+
+  task automatic phase_copy_engine();
+    int unsigned reads_before;
+    set_knobs(10, 90);
+    narrow_strobes = 1;
+    for (int round = 0; round < 8; round++) begin
+      w_hold = 1;
+      reads_before = rd_ins_count;
+      queue_write(make_ax(16'h30, 40'h0001_0000 + 40'(round) * 40'h400, 3, 6, AXI_BURST_INCR));
+      while (aw_q.size() != 0) @(posedge clk);
+      queue_read(make_ax(16'h31, 40'h0002_0000 + 40'(round) * 40'h400, 3, 6, AXI_BURST_INCR));
+      repeat (60) @(posedge clk);
+      if (rd_ins_count != reads_before + 4) tb_error("reads waited for withheld W data");
+      w_hold = 0;
+      drain("copy engine");
+    end
+  endtask
+
+  task automatic phase_reset();
+    ax_t first;
+    set_knobs(0, 100);
+    ins_ready_pct = 0;
+    for (int i = 0; i < 12; i++) begin
+      queue_write(rand_burst(0));
+      queue_read(rand_burst(0));
+    end
+    repeat (60) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      if (awready || wready || arready) tb_error("ready asserted in reset");
+    end
+    reset_models();
+    {arvalid, awvalid, wvalid} = '0;
+    set_knobs(0, 100);
+    first = make_ax(16'h55, 40'h0000_0080, 0, 6, AXI_BURST_INCR);
+    arvalid = 1'b1;
+    arid = first.id;
+    araddr = first.addr;
+    arlen = first.len;
+    arsize = first.size;
+    arburst = first.burst;
+    first.seq = int'(seq_next++);
+    expect_read(first);
+    ar_q.push_back(first);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (!arready) tb_error("AR not accepted in the first cycle after reset");
+    drain("reset");
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    seq_next = 0;
+    rst_n = 1'b0;
+    w_hold = 0;
+    hold_frees = 0;
+    rob_hold_max = 20;
+    free_hold_max = 10;
+    narrow_strobes = 0;
+    set_knobs(0, 100);
+    reset_models();
+    cfg_map = map_default(BANK_W, ROW_BITS);
+    {arvalid, awvalid, wvalid} = '0;
+    $display("tb_host_port: %0d banks, %0d row bits", NUM_BANKS, ROW_BITS);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    phase_latency();
+    phase_directed();
+    phase_errors();
+    phase_random("random traffic", RANDOM_BURSTS);
+    phase_full_buffer();
+    phase_copy_engine();
+    phase_reset();
+
+    repeat (4) @(posedge clk);
+    random_map();
+    phase_errors();
+    phase_random("random map", MAP_BURSTS);
+
+    if (errors == 0) $display("PASS tb_host_port");
+    else $error("FAIL tb_host_port with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * 400000);
+    $error("timeout");
+    $finish;
+  end
+
+endmodule

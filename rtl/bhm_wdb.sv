@@ -1,0 +1,228 @@
+`include "bhm_assert.svh"
+
+module bhm_wdb
+  import bhm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // next write line waiting for data
+    input  logic            line_valid_i,
+    output logic            line_pop_o,
+    input  line_req_t       line_req_i,
+    input  logic            line_pc_i,
+    input  logic            line_drop_i,
+    input  logic      [8:0] line_beats_i,
+    input  logic            line_last_i,
+
+    // AXI write data
+    input  logic [AXI_DATA_W-1:0] w_data_i,
+    input  logic [AXI_STRB_W-1:0] w_strb_i,
+    input  logic                  w_last_i,
+    input  logic                  w_valid_i,
+    output logic                  w_ready_o,
+
+    // line with all its data
+    input  logic      done_ready_i,
+    output logic      done_valid_o,
+    output line_req_t done_req_o,
+    output logic      done_pc_o,
+    output logic      done_drop_o,
+    output logic      done_last_o,
+
+    // read-modify-write merge, takes the write port and holds W
+    input logic                  merge_valid_i,
+    input logic [ WDB_IDX_W-1:0] merge_idx_i,
+    input logic [AXI_DATA_W-1:0] merge_data_i,
+    input logic [AXI_STRB_W-1:0] merge_ben_i,
+
+    // burst reads, one copy per pseudo channel
+    input  logic [NUM_PC-1:0]                  rd_en_i,
+    input  logic [NUM_PC-1:0][  WDB_IDX_W-1:0] rd_idx_i,
+    input  logic [NUM_PC-1:0]                  rd_half_i,
+    output logic [NUM_PC-1:0][    BURST_W-1:0] rd_data_o,
+    output logic [NUM_PC-1:0][BURST_BYTES-1:0] rd_ben_o,
+
+    // slot release
+    input logic [NUM_PC-1:0]                free_valid_i,
+    input logic [NUM_PC-1:0][WDB_IDX_W-1:0] free_idx_i
+);
+
+  localparam int unsigned BEATS_W = 9;
+  localparam int unsigned ENTRY_W = AXI_DATA_W + AXI_STRB_W;
+  localparam int unsigned WORD_BYTES = 8;
+
+  typedef struct packed {
+    logic [AXI_STRB_W-1:0] strb;
+    logic [AXI_DATA_W-1:0] data;
+  } entry_t;
+
+  `BHM_ASSERT_INIT(EntryWidth, $bits(entry_t) == ENTRY_W)
+  `BHM_ASSERT_INIT(TwoHalves, 2 * BURST_W == AXI_DATA_W)
+
+  function automatic logic [AXI_DATA_W-1:0] byte_mask(logic [AXI_STRB_W-1:0] strb);
+    logic [AXI_DATA_W-1:0] mask;
+    for (int unsigned b = 0; b < AXI_STRB_W; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // free slot map
+  logic [WDB_DEPTH-1:0] free_q;
+  logic [WDB_DEPTH-1:0] free_d;
+  logic [WDB_IDX_W-1:0] alloc_idx;
+  logic slot_avail;
+  logic alloc;
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int i = WDB_DEPTH - 1; i >= 0; i--) begin
+      if (free_q[i]) alloc_idx = WDB_IDX_W'(i);
+    end
+  end
+
+  assign slot_avail = |free_q;
+
+  // beat tracking within the current line
+  logic [BEATS_W-1:0] beat_count_q;
+  logic [BEATS_W-1:0] beat_count_d;
+  logic [WDB_IDX_W-1:0] cur_slot_q;
+  logic [WDB_IDX_W-1:0] cur_slot_d;
+  logic [AXI_STRB_W-1:0] strb_acc_q;
+  logic [AXI_STRB_W-1:0] strb_acc_d;
+  logic first_beat;
+  logic line_end;
+  logic w_fire;
+  logic [WDB_IDX_W-1:0] line_slot;
+  logic [AXI_STRB_W-1:0] line_strb;
+
+  assign first_beat = (beat_count_q == '0);
+  assign line_end = (beat_count_q + 1'b1 == line_beats_i);
+  assign w_ready_o  = rst_ni && line_valid_i && done_ready_i && !merge_valid_i &&
+                      (!first_beat || line_drop_i || slot_avail);
+  assign w_fire = w_valid_i && w_ready_o;
+  assign alloc = w_fire && first_beat && !line_drop_i;
+  assign line_slot = first_beat ? alloc_idx : cur_slot_q;
+  assign line_strb = first_beat ? w_strb_i : (strb_acc_q | w_strb_i);
+  assign line_pop_o = w_fire && line_end;
+
+  always_comb begin
+    beat_count_d = beat_count_q;
+    cur_slot_d   = cur_slot_q;
+    strb_acc_d   = strb_acc_q;
+    if (w_fire) begin
+      beat_count_d = line_end ? '0 : beat_count_q + 1'b1;
+      cur_slot_d   = line_slot;
+      strb_acc_d   = line_strb;
+    end
+  end
+
+  always_comb begin
+    free_d = free_q;
+    if (alloc) free_d[alloc_idx] = 1'b0;
+    for (int unsigned p = 0; p < NUM_PC; p++) begin
+      if (free_valid_i[p]) free_d[free_idx_i[p]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q       <= '1;
+      beat_count_q <= '0;
+      cur_slot_q   <= '0;
+      strb_acc_q   <= '0;
+    end else begin
+      free_q       <= free_d;
+      beat_count_q <= beat_count_d;
+      cur_slot_q   <= cur_slot_d;
+      strb_acc_q   <= strb_acc_d;
+    end
+  end
+
+  // completed line
+  always_comb begin
+    done_req_o         = line_req_i;
+    done_req_o.write   = 1'b1;
+    done_req_o.rob_idx = '0;
+    done_req_o.wdb_idx = line_drop_i ? '0 : line_slot;
+    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
+      done_req_o.word_full[w] = &line_strb[WORD_BYTES*w+:WORD_BYTES];
+      done_req_o.word_part[w] = |line_strb[WORD_BYTES*w+:WORD_BYTES] && !done_req_o.word_full[w];
+    end
+  end
+
+  assign done_valid_o = w_fire && line_end;
+  assign done_pc_o    = line_pc_i;
+  assign done_drop_o  = line_drop_i;
+  assign done_last_o  = line_last_i;
+
+  // shared write port, the merge wins and W waits
+  logic ram_wr_en;
+  logic [WDB_IDX_W-1:0] ram_wr_addr;
+  entry_t ram_wr_data;
+  entry_t ram_wr_mask;
+
+  always_comb begin
+    ram_wr_en        = w_fire && !line_drop_i;
+    ram_wr_addr      = line_slot;
+    ram_wr_data.data = w_data_i;
+    ram_wr_data.strb = w_strb_i;
+    ram_wr_mask.data = byte_mask(w_strb_i);
+    ram_wr_mask.strb = first_beat ? '1 : w_strb_i;
+    if (merge_valid_i) begin
+      ram_wr_en        = 1'b1;
+      ram_wr_addr      = merge_idx_i;
+      ram_wr_data.data = merge_data_i;
+      ram_wr_data.strb = merge_ben_i;
+      ram_wr_mask.data = byte_mask(merge_ben_i);
+      ram_wr_mask.strb = merge_ben_i;
+    end
+  end
+
+  // one copy per pseudo channel
+  logic [NUM_PC-1:0] half_q;
+
+  for (genvar p = 0; p < NUM_PC; p++) begin : g_copy
+    entry_t rd_entry;
+
+    bhm_ram_1r1w #(
+        .DEPTH(WDB_DEPTH),
+        .WIDTH(ENTRY_W)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (ram_wr_en),
+        .wr_addr_i(ram_wr_addr),
+        .wr_data_i(ram_wr_data),
+        .wr_mask_i(ram_wr_mask),
+        .rd_en_i  (rd_en_i[p]),
+        .rd_addr_i(rd_idx_i[p]),
+        .rd_data_o(rd_entry)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) half_q[p] <= 1'b0;
+      else if (rd_en_i[p]) half_q[p] <= rd_half_i[p];
+    end
+
+    assign rd_data_o[p] = half_q[p] ? rd_entry.data[BURST_W+:BURST_W] : rd_entry.data[0+:BURST_W];
+    assign rd_ben_o[p]  = half_q[p] ? rd_entry.strb[BURST_BYTES+:BURST_BYTES] :
+                                      rd_entry.strb[0+:BURST_BYTES];
+
+    `BHM_ASSERT(ReadAllocatedSlot, rd_en_i[p] |-> !free_q[rd_idx_i[p]])
+    `BHM_ASSERT(NoReadDuringWrite, !(rd_en_i[p] && ram_wr_en && rd_idx_i[p] == ram_wr_addr))
+    `BHM_ASSERT(NoDoubleFree, free_valid_i[p] |-> !free_q[free_idx_i[p]])
+  end
+
+  // W channel
+  `BHM_ASSERT(WValidHeld, w_valid_i && !w_ready_o |=> w_valid_i)
+  `BHM_ASSERT(WPayloadStable, w_valid_i && !w_ready_o |=> $stable({w_data_i, w_strb_i, w_last_i}))
+  `BHM_ASSERT(WLastMatchesBurst, w_fire |-> w_last_i == (line_end && line_last_i))
+  `BHM_ASSERT_KNOWN(WReadyKnown, w_ready_o)
+
+  // slot map invariants
+  `BHM_ASSERT(AllocFromFree, alloc |-> free_q[alloc_idx])
+  `BHM_ASSERT(FreesDistinct, &free_valid_i |-> free_idx_i[0] != free_idx_i[1])
+  `BHM_ASSERT(BeatsInLine, line_valid_i |-> beat_count_q < line_beats_i)
+  `BHM_ASSERT(DoneHasRoom, done_valid_o |-> done_ready_i)
+  `BHM_COVER(BufferFull, free_q == '0)
+
+endmodule
