@@ -27,10 +27,11 @@ module bhm_rr_arb #(
     valid_o     = (req_i != '0);
   end
 
+  // the grant is one-hot, so an OR of the granted indices encodes it
   always_comb begin
     gnt_idx_o = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (gnt_o[i]) gnt_idx_o = IDX_W'(i);
+      gnt_idx_o = gnt_idx_o | (gnt_o[i] ? IDX_W'(i) : '0);
     end
   end
 
