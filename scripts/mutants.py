@@ -82,8 +82,16 @@ def candidates(files):
     control, data = [], []
     for path in files:
         with open(path) as handle:
+            simulation_only = 0
             for number, text in enumerate(handle, 1):
                 body = text.split("//")[0].rstrip()
+                # checking code under ifndef SYNTHESIS is not design logic
+                if body.strip().startswith("`ifndef SYNTHESIS"):
+                    simulation_only += 1
+                elif body.strip().startswith("`endif") and simulation_only:
+                    simulation_only -= 1
+                if simulation_only:
+                    continue
                 if not body.strip() or SKIP.match(body) or "BHM_" in body or NOT_LOGIC.search(body):
                     continue
                 if mutate(body) is None:

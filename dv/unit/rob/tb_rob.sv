@@ -128,6 +128,13 @@ module tb_rob;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // cycle watchdog: the longest passing test takes about 250,000 cycles
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL watchdog: no end after %0d cycles", cycle);
+  end
+
   // watchdog on a stalled R channel
   int unsigned idle_cycles;
 
