@@ -27,12 +27,12 @@ ci: lint test elab mutants
 
 lint: lint-verilator lint-slang lint-format
 
-lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "verilator -Wall ($$b)"; \
-	  verilator --lint-only -Wall -Iinclude lint/verilator.vlt -f $(MACRO_LIST) -f $(RTL_LIST) \
-	    --top-module bhm_top $(PARAMS_$$b) || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+
+lint-verilator-%:
+	@echo "verilator -Wall ($*)"
+	@verilator --lint-only -Wall -Iinclude lint/verilator.vlt -f $(MACRO_LIST) -f $(RTL_LIST) \
+	  --top-module bhm_top $(PARAMS_$*)
 
 lint-slang:
 	@for b in $(BUILDS); do \
@@ -42,7 +42,7 @@ lint-slang:
 
 lint-format:
 	@echo "verible format check"
-	@verible-verilog-format --verify $(SV_SOURCES)
+	@verible-verilog-format --verify --inplace $(SV_SOURCES)
 
 # simulation
 

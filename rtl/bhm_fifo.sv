@@ -1,9 +1,9 @@
 `include "bhm_assert.svh"
 
 module bhm_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
-    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk_i,
@@ -24,13 +24,13 @@ module bhm_fifo #(
   logic [COUNT_W-1:0] count_q, count_d;
   logic push, pop;
 
-  assign full_o  = (count_q == COUNT_W'(DEPTH));
+  assign full_o = (count_q == COUNT_W'(DEPTH));
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
-  assign data_o  = mem_q[rd_ptr_q];
+  assign data_o = mem_q[rd_ptr_q];
 
   assign push = push_i && !full_o;
-  assign pop  = pop_i && !empty_o;
+  assign pop = pop_i && !empty_o;
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;

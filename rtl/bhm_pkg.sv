@@ -142,14 +142,14 @@ package bhm_pkg;
 
   // line request from the host port to a pseudo channel queue
   typedef struct packed {
-    logic                  write;
+    logic                      write;
     logic [WORDS_PER_LINE-1:0] word_full;
     logic [WORDS_PER_LINE-1:0] word_part;
-    logic [MAX_BANK_W-1:0] bank;
-    logic [MAX_ROW_W-1:0]  row;
-    logic [SLOT_W-1:0]     slot;
-    logic [ROB_IDX_W-1:0]  rob_idx;
-    logic [WDB_IDX_W-1:0]  wdb_idx;
+    logic [MAX_BANK_W-1:0]     bank;
+    logic [MAX_ROW_W-1:0]      row;
+    logic [SLOT_W-1:0]         slot;
+    logic [ROB_IDX_W-1:0]      rob_idx;
+    logic [WDB_IDX_W-1:0]      wdb_idx;
   } line_req_t;
 
   // column command chosen by the scheduler, with what the PHY port needs
@@ -234,11 +234,11 @@ package bhm_pkg;
 
   // address map: select registers name the line-address bit of each field bit
   typedef struct packed {
-    logic [MAP_SEL_W-1:0]                    pc_sel;
-    logic [MAX_BANK_W-1:0][MAP_SEL_W-1:0]    bank_sel;
-    logic [MAX_ROW_W-1:0][MAP_SEL_W-1:0]     row_sel;
-    logic [SLOT_W-1:0][MAP_SEL_W-1:0]        slot_sel;
-    logic [MAX_BANK_W-1:0][MAX_ROW_W-1:0]    bank_xor;
+    logic [MAP_SEL_W-1:0]                 pc_sel;
+    logic [MAX_BANK_W-1:0][MAP_SEL_W-1:0] bank_sel;
+    logic [MAX_ROW_W-1:0][MAP_SEL_W-1:0]  row_sel;
+    logic [SLOT_W-1:0][MAP_SEL_W-1:0]     slot_sel;
+    logic [MAX_BANK_W-1:0][MAX_ROW_W-1:0] bank_xor;
   } cfg_map_t;
 
   typedef struct packed {
@@ -267,15 +267,15 @@ package bhm_pkg;
   } init_op_e;
 
   typedef struct packed {
-    init_op_e   op;
+    init_op_e op;
     logic [3:0] mr;
     logic [7:0] value;
     logic [15:0] wait_cycles;
   } init_step_t;
 
   typedef struct packed {
-    logic [4:0]                        step_count;
-    init_step_t [INIT_STEPS-1:0]       steps;
+    logic [4:0]                  step_count;
+    init_step_t [INIT_STEPS-1:0] steps;
   } cfg_init_t;
 
   // refresh engine status, per pseudo channel

@@ -71,15 +71,15 @@ module bhm_top
     output logic                  apb_pslverr_o,
 
     // PHY command interface, one lane per pseudo channel
-    output row_cmd_t [NUM_PC-1:0]                 phy_row_cmd_o,
-    output col_cmd_t [NUM_PC-1:0]                 phy_col_cmd_o,
-    output logic     [NUM_PC-1:0][   BURST_W-1:0] phy_wdata_o,
+    output row_cmd_t [NUM_PC-1:0]                  phy_row_cmd_o,
+    output col_cmd_t [NUM_PC-1:0]                  phy_col_cmd_o,
+    output logic     [NUM_PC-1:0][    BURST_W-1:0] phy_wdata_o,
     output logic     [NUM_PC-1:0][BURST_BYTES-1:0] phy_wben_o,
-    input  logic     [NUM_PC-1:0][   BURST_W-1:0] phy_rdata_i,
-    input  logic     [NUM_PC-1:0]                 phy_rvalid_i,
-    input  logic     [NUM_PC-1:0]                 phy_par_err_i,
-    output logic     [NUM_PC-1:0]                 phy_par_clear_o,
-    input  logic                                  phy_init_done_i,
+    input  logic     [NUM_PC-1:0][    BURST_W-1:0] phy_rdata_i,
+    input  logic     [NUM_PC-1:0]                  phy_rvalid_i,
+    input  logic     [NUM_PC-1:0]                  phy_par_err_i,
+    output logic     [NUM_PC-1:0]                  phy_par_clear_o,
+    input  logic                                   phy_init_done_i,
 
     // PHY and controller update handshakes
     input  logic phy_upd_req_i,
@@ -103,124 +103,124 @@ module bhm_top
   `BHM_ASSERT_INIT(QueueDepthLegal, QUEUE_DEPTH == 32 || QUEUE_DEPTH == 64)
 
   // configuration from the register block
-  cfg_timing_t  cfg_timing;
-  logic         tim_commit;
-  logic [NUM_PC-1:0] tim_commit_done;
-  cfg_map_t     cfg_map;
-  cfg_refresh_t cfg_refresh;
-  cfg_sched_t   cfg_sched;
-  cfg_init_t    cfg_init;
-  logic [3:0]   par_lat;
+  cfg_timing_t                                   cfg_timing;
+  logic                                          tim_commit;
+  logic         [   NUM_PC-1:0]                  tim_commit_done;
+  cfg_map_t                                      cfg_map;
+  cfg_refresh_t                                  cfg_refresh;
+  cfg_sched_t                                    cfg_sched;
+  cfg_init_t                                     cfg_init;
+  logic         [          3:0]                  par_lat;
 
   // channel status
-  ref_status_t [NUM_PC-1:0] ref_status;
-  pc_stats_t   [NUM_PC-1:0] pc_stats;
-  logic        [NUM_PC-1:0] par_err_event;
-  logic        [NUM_PC-1:0] busy_timeout_event;
-  logic                     init_done;
-  logic [1:0]               temp_shift;
+  ref_status_t  [   NUM_PC-1:0]                  ref_status;
+  pc_stats_t    [   NUM_PC-1:0]                  pc_stats;
+  logic         [   NUM_PC-1:0]                  par_err_event;
+  logic         [   NUM_PC-1:0]                  busy_timeout_event;
+  logic                                          init_done;
+  logic         [          1:0]                  temp_shift;
 
   // host port to pseudo channels
-  logic      [NUM_PC-1:0]                 ins_valid;
-  line_req_t [NUM_PC-1:0]                 ins_req;
-  logic      [NUM_PC-1:0]                 ins_ready;
-  logic      [NUM_PC-1:0]                 wdb_rd_en;
-  logic      [NUM_PC-1:0][ WDB_IDX_W-1:0] wdb_rd_idx;
-  logic      [NUM_PC-1:0]                 wdb_rd_half;
-  logic      [NUM_PC-1:0][   BURST_W-1:0] wdb_rd_data;
-  logic      [NUM_PC-1:0][BURST_BYTES-1:0] wdb_rd_ben;
-  logic      [NUM_PC-1:0]                 wdb_free_valid;
-  logic      [NUM_PC-1:0][ WDB_IDX_W-1:0] wdb_free_idx;
+  logic         [   NUM_PC-1:0]                  ins_valid;
+  line_req_t    [   NUM_PC-1:0]                  ins_req;
+  logic         [   NUM_PC-1:0]                  ins_ready;
+  logic         [   NUM_PC-1:0]                  wdb_rd_en;
+  logic         [   NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_rd_idx;
+  logic         [   NUM_PC-1:0]                  wdb_rd_half;
+  logic         [   NUM_PC-1:0][    BURST_W-1:0] wdb_rd_data;
+  logic         [   NUM_PC-1:0][BURST_BYTES-1:0] wdb_rd_ben;
+  logic         [   NUM_PC-1:0]                  wdb_free_valid;
+  logic         [   NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_free_idx;
 
   // splitter to reorder buffer
-  logic                  rob_alloc_valid;
-  logic                  rob_alloc_ready;
-  logic [  AXI_ID_W-1:0] rob_alloc_id;
-  logic [           8:0] rob_alloc_beats;
-  logic                  rob_alloc_last;
-  logic                  rob_alloc_decerr;
-  logic [ ROB_IDX_W-1:0] rob_alloc_idx;
+  logic                                          rob_alloc_valid;
+  logic                                          rob_alloc_ready;
+  logic         [ AXI_ID_W-1:0]                  rob_alloc_id;
+  logic         [          8:0]                  rob_alloc_beats;
+  logic                                          rob_alloc_last;
+  logic                                          rob_alloc_decerr;
+  logic         [ROB_IDX_W-1:0]                  rob_alloc_idx;
 
   // decoded lines into the reorder buffer
-  logic      [NUM_PC-1:0] rob_line_valid;
-  rob_line_t [NUM_PC-1:0] rob_line;
+  logic         [   NUM_PC-1:0]                  rob_line_valid;
+  rob_line_t    [   NUM_PC-1:0]                  rob_line;
 
   // initialization
-  logic     [NUM_PC-1:0] init_cmd_valid;
-  row_cmd_t [NUM_PC-1:0] init_cmd;
-  logic     [NUM_PC-1:0] init_cmd_ready;
-  logic                  init_par_clear;
+  logic         [   NUM_PC-1:0]                  init_cmd_valid;
+  row_cmd_t     [   NUM_PC-1:0]                  init_cmd;
+  logic         [   NUM_PC-1:0]                  init_cmd_ready;
+  logic                                          init_par_clear;
 
   bhm_host_port #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
   ) u_host_port (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cfg_map_i        (cfg_map),
-      .s_axi_awid_i     (s_axi_awid_i),
-      .s_axi_awaddr_i   (s_axi_awaddr_i),
-      .s_axi_awlen_i    (s_axi_awlen_i),
-      .s_axi_awsize_i   (s_axi_awsize_i),
-      .s_axi_awburst_i  (s_axi_awburst_i),
-      .s_axi_awlock_i   (s_axi_awlock_i),
-      .s_axi_awvalid_i  (s_axi_awvalid_i),
-      .s_axi_awready_o  (s_axi_awready_o),
-      .s_axi_wdata_i    (s_axi_wdata_i),
-      .s_axi_wstrb_i    (s_axi_wstrb_i),
-      .s_axi_wlast_i    (s_axi_wlast_i),
-      .s_axi_wvalid_i   (s_axi_wvalid_i),
-      .s_axi_wready_o   (s_axi_wready_o),
-      .s_axi_bid_o      (s_axi_bid_o),
-      .s_axi_bresp_o    (s_axi_bresp_o),
-      .s_axi_bvalid_o   (s_axi_bvalid_o),
-      .s_axi_bready_i   (s_axi_bready_i),
-      .s_axi_arid_i     (s_axi_arid_i),
-      .s_axi_araddr_i   (s_axi_araddr_i),
-      .s_axi_arlen_i    (s_axi_arlen_i),
-      .s_axi_arsize_i   (s_axi_arsize_i),
-      .s_axi_arburst_i  (s_axi_arburst_i),
-      .s_axi_arlock_i   (s_axi_arlock_i),
-      .s_axi_arvalid_i  (s_axi_arvalid_i),
-      .s_axi_arready_o  (s_axi_arready_o),
-      .rob_alloc_valid_o(rob_alloc_valid),
-      .rob_alloc_ready_i(rob_alloc_ready),
-      .rob_alloc_id_o   (rob_alloc_id),
-      .rob_alloc_beats_o(rob_alloc_beats),
-      .rob_alloc_last_o (rob_alloc_last),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_map_i         (cfg_map),
+      .s_axi_awid_i      (s_axi_awid_i),
+      .s_axi_awaddr_i    (s_axi_awaddr_i),
+      .s_axi_awlen_i     (s_axi_awlen_i),
+      .s_axi_awsize_i    (s_axi_awsize_i),
+      .s_axi_awburst_i   (s_axi_awburst_i),
+      .s_axi_awlock_i    (s_axi_awlock_i),
+      .s_axi_awvalid_i   (s_axi_awvalid_i),
+      .s_axi_awready_o   (s_axi_awready_o),
+      .s_axi_wdata_i     (s_axi_wdata_i),
+      .s_axi_wstrb_i     (s_axi_wstrb_i),
+      .s_axi_wlast_i     (s_axi_wlast_i),
+      .s_axi_wvalid_i    (s_axi_wvalid_i),
+      .s_axi_wready_o    (s_axi_wready_o),
+      .s_axi_bid_o       (s_axi_bid_o),
+      .s_axi_bresp_o     (s_axi_bresp_o),
+      .s_axi_bvalid_o    (s_axi_bvalid_o),
+      .s_axi_bready_i    (s_axi_bready_i),
+      .s_axi_arid_i      (s_axi_arid_i),
+      .s_axi_araddr_i    (s_axi_araddr_i),
+      .s_axi_arlen_i     (s_axi_arlen_i),
+      .s_axi_arsize_i    (s_axi_arsize_i),
+      .s_axi_arburst_i   (s_axi_arburst_i),
+      .s_axi_arlock_i    (s_axi_arlock_i),
+      .s_axi_arvalid_i   (s_axi_arvalid_i),
+      .s_axi_arready_o   (s_axi_arready_o),
+      .rob_alloc_valid_o (rob_alloc_valid),
+      .rob_alloc_ready_i (rob_alloc_ready),
+      .rob_alloc_id_o    (rob_alloc_id),
+      .rob_alloc_beats_o (rob_alloc_beats),
+      .rob_alloc_last_o  (rob_alloc_last),
       .rob_alloc_decerr_o(rob_alloc_decerr),
-      .rob_alloc_idx_i  (rob_alloc_idx),
-      .ins_valid_o      (ins_valid),
-      .ins_req_o        (ins_req),
-      .ins_ready_i      (ins_ready),
-      .wdb_rd_en_i      (wdb_rd_en),
-      .wdb_rd_idx_i     (wdb_rd_idx),
-      .wdb_rd_half_i    (wdb_rd_half),
-      .wdb_rd_data_o    (wdb_rd_data),
-      .wdb_rd_ben_o     (wdb_rd_ben),
-      .wdb_free_valid_i (wdb_free_valid),
-      .wdb_free_idx_i   (wdb_free_idx)
+      .rob_alloc_idx_i   (rob_alloc_idx),
+      .ins_valid_o       (ins_valid),
+      .ins_req_o         (ins_req),
+      .ins_ready_i       (ins_ready),
+      .wdb_rd_en_i       (wdb_rd_en),
+      .wdb_rd_idx_i      (wdb_rd_idx),
+      .wdb_rd_half_i     (wdb_rd_half),
+      .wdb_rd_data_o     (wdb_rd_data),
+      .wdb_rd_ben_o      (wdb_rd_ben),
+      .wdb_free_valid_i  (wdb_free_valid),
+      .wdb_free_idx_i    (wdb_free_idx)
   );
 
   bhm_rob u_rob (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .alloc_valid_i  (rob_alloc_valid),
-      .alloc_ready_o  (rob_alloc_ready),
-      .alloc_id_i     (rob_alloc_id),
-      .alloc_beats_i  (rob_alloc_beats),
-      .alloc_last_i   (rob_alloc_last),
-      .alloc_decerr_i (rob_alloc_decerr),
-      .alloc_idx_o    (rob_alloc_idx),
-      .line_valid_i   (rob_line_valid),
-      .line_i         (rob_line),
-      .s_axi_rid_o    (s_axi_rid_o),
-      .s_axi_rdata_o  (s_axi_rdata_o),
-      .s_axi_rresp_o  (s_axi_rresp_o),
-      .s_axi_rlast_o  (s_axi_rlast_o),
-      .s_axi_ruser_o  (s_axi_ruser_o),
-      .s_axi_rvalid_o (s_axi_rvalid_o),
-      .s_axi_rready_i (s_axi_rready_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (rob_alloc_valid),
+      .alloc_ready_o (rob_alloc_ready),
+      .alloc_id_i    (rob_alloc_id),
+      .alloc_beats_i (rob_alloc_beats),
+      .alloc_last_i  (rob_alloc_last),
+      .alloc_decerr_i(rob_alloc_decerr),
+      .alloc_idx_o   (rob_alloc_idx),
+      .line_valid_i  (rob_line_valid),
+      .line_i        (rob_line),
+      .s_axi_rid_o   (s_axi_rid_o),
+      .s_axi_rdata_o (s_axi_rdata_o),
+      .s_axi_rresp_o (s_axi_rresp_o),
+      .s_axi_rlast_o (s_axi_rlast_o),
+      .s_axi_ruser_o (s_axi_ruser_o),
+      .s_axi_rvalid_o(s_axi_rvalid_o),
+      .s_axi_rready_i(s_axi_rready_i)
   );
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
@@ -273,11 +273,11 @@ module bhm_top
   end
 
   bhm_temp_filter u_temp_filter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .temp_rate_i  (temp_rate_i),
-      .stable_i     (cfg_refresh.temp_stable),
-      .temp_shift_o (temp_shift)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .temp_rate_i (temp_rate_i),
+      .stable_i    (cfg_refresh.temp_stable),
+      .temp_shift_o(temp_shift)
   );
 
   bhm_init u_init (
