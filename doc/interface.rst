@@ -500,7 +500,8 @@ Data
 ----
 
 Write data and byte enables are on ``phy_wdata_o`` and ``phy_wben_o`` in the
-cycle of the WR or WRA record, and zero in every other cycle. The device puts
+cycle of the WR or WRA record, and zero in every other cycle. Bytes whose
+enable is low are zero. The device puts
 the burst on its pins from WL cycles after the record for one cycle, so write
 data ends WL + 1 cycles after the record.
 

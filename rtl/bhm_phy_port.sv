@@ -112,6 +112,13 @@ module bhm_phy_port
   assign wdb_free_valid_o  = align_write && col_align_q.last;
   assign wdb_free_idx_o    = col_align_q.wdb_idx;
 
+  // bytes without an enable were never written into the buffer, so they go out as zero
+  logic [BURST_W-1:0] align_byte_mask;
+
+  always_comb begin
+    for (int i = 0; i < BURST_BYTES; i++) align_byte_mask[i*8+:8] = {8{wdb_rd_ben_i[i]}};
+  end
+
   // output records
   row_cmd_t row_out_d;
   col_cmd_t col_out_d;
@@ -143,7 +150,7 @@ module bhm_phy_port
     end else begin
       phy_row_cmd_o <= row_out_d;
       phy_col_cmd_o <= col_out_d;
-      phy_wdata_o   <= align_write ? wdb_rd_data_i : '0;
+      phy_wdata_o   <= align_write ? (wdb_rd_data_i & align_byte_mask) : '0;
       phy_wben_o    <= align_write ? wdb_rd_ben_i : '0;
     end
   end
@@ -229,7 +236,8 @@ module bhm_phy_port
   `BHM_ASSERT(RowOpLegal, row_cmd_i.op <= ROW_SRX)
   `BHM_ASSERT(ColOpLegal, col_issue_i.op <= COL_FWD)
   `BHM_ASSERT(ReadWithCredit, is_device_read(col_issue_i.op) |-> rd_credit_ok_o)
-  `BHM_ASSERT(WriteDataKnown, align_write |-> !$isunknown({wdb_rd_data_i, wdb_rd_ben_i}))
+  `BHM_ASSERT(WriteDataKnown, align_write |-> !$isunknown({wdb_rd_data_i & align_byte_mask,
+                                                           wdb_rd_ben_i}))
   `BHM_ASSERT_KNOWN(ParErrKnown, phy_par_err_i)
   `BHM_ASSERT(ParLatInRange, par_lat_i <= 4'(PAR_LAT_MAX))
 

@@ -509,6 +509,9 @@ module tb_phy_port;
     if (col.op inside {COL_WR, COL_WRA}) begin
       exp.wdata = wdb_data_mem[col.wdb_idx][col.half];
       exp.wben  = wdb_ben_mem[col.wdb_idx][col.half];
+      for (int i = 0; i < BURST_BYTES; i++) begin
+        if (!exp.wben[i]) exp.wdata[i*8+:8] = '0;
+      end
     end
     port_q.push_back(exp);
 
