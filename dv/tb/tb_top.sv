@@ -1,0 +1,607 @@
+`include "bhm_assert.svh"
+
+module tb_top
+  import bhm_pkg::*;
+  import bhm_tb_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS   = 16,
+    parameter int unsigned ROW_BITS    = 14,
+    parameter int unsigned QUEUE_DEPTH = 64
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam realtime CLK_HALF = 1.25ns;
+  localparam longint HANG_CYCLES = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #(CLK_HALF) clk = ~clk;
+
+  // AXI
+  logic     [  AXI_ID_W-1:0]                  awid;
+  logic     [AXI_ADDR_W-1:0]                  awaddr;
+  logic     [           7:0]                  awlen;
+  logic     [           2:0]                  awsize;
+  logic     [           1:0]                  awburst;
+  logic                                       awlock;
+  logic     [           3:0]                  awcache;
+  logic     [           2:0]                  awprot;
+  logic     [           3:0]                  awqos;
+  logic                                       awvalid;
+  logic                                       awready;
+  logic     [AXI_DATA_W-1:0]                  wdata;
+  logic     [AXI_STRB_W-1:0]                  wstrb;
+  logic                                       wlast;
+  logic                                       wvalid;
+  logic                                       wready;
+  logic     [  AXI_ID_W-1:0]                  bid;
+  logic     [           1:0]                  bresp;
+  logic                                       bvalid;
+  logic                                       bready;
+  logic     [  AXI_ID_W-1:0]                  arid;
+  logic     [AXI_ADDR_W-1:0]                  araddr;
+  logic     [           7:0]                  arlen;
+  logic     [           2:0]                  arsize;
+  logic     [           1:0]                  arburst;
+  logic                                       arlock;
+  logic     [           3:0]                  arcache;
+  logic     [           2:0]                  arprot;
+  logic     [           3:0]                  arqos;
+  logic                                       arvalid;
+  logic                                       arready;
+  logic     [  AXI_ID_W-1:0]                  rid;
+  logic     [AXI_DATA_W-1:0]                  rdata;
+  logic     [           1:0]                  rresp;
+  logic                                       rlast;
+  logic                                       ruser;
+  logic                                       rvalid;
+  logic                                       rready;
+
+  // APB
+  logic     [APB_ADDR_W-1:0]                  paddr;
+  logic     [           2:0]                  pprot;
+  logic                                       psel;
+  logic                                       penable;
+  logic                                       pwrite;
+  logic     [          31:0]                  pwdata;
+  logic     [           3:0]                  pstrb;
+  logic                                       pready;
+  logic     [          31:0]                  prdata;
+  logic                                       pslverr;
+
+  // PHY and base die
+  row_cmd_t [    NUM_PC-1:0]                  phy_row_cmd;
+  col_cmd_t [    NUM_PC-1:0]                  phy_col_cmd;
+  logic     [    NUM_PC-1:0][    BURST_W-1:0] phy_wdata;
+  logic     [    NUM_PC-1:0][BURST_BYTES-1:0] phy_wben;
+  logic     [    NUM_PC-1:0][    BURST_W-1:0] phy_rdata;
+  logic     [    NUM_PC-1:0]                  phy_rvalid;
+  logic     [    NUM_PC-1:0]                  phy_par_err;
+  logic     [    NUM_PC-1:0]                  phy_par_clear;
+  logic                                       phy_init_done;
+  logic                                       phy_upd_ack;
+  logic                                       ctl_upd_req;
+  logic     [    NUM_PC-1:0][            3:0] sb_data;
+  logic     [    NUM_PC-1:0]                  sb_strobe;
+  logic     [    NUM_PC-1:0]                  dev_busy;
+  logic     [           1:0]                  temp_rate = 2'd0;
+  logic                                       irq;
+
+  bhm_top #(
+      .NUM_BANKS  (NUM_BANKS),
+      .ROW_BITS   (ROW_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axi_awid_i   (awid),
+      .s_axi_awaddr_i (awaddr),
+      .s_axi_awlen_i  (awlen),
+      .s_axi_awsize_i (awsize),
+      .s_axi_awburst_i(awburst),
+      .s_axi_awlock_i (awlock),
+      .s_axi_awcache_i(awcache),
+      .s_axi_awprot_i (awprot),
+      .s_axi_awqos_i  (awqos),
+      .s_axi_awvalid_i(awvalid),
+      .s_axi_awready_o(awready),
+      .s_axi_wdata_i  (wdata),
+      .s_axi_wstrb_i  (wstrb),
+      .s_axi_wlast_i  (wlast),
+      .s_axi_wvalid_i (wvalid),
+      .s_axi_wready_o (wready),
+      .s_axi_bid_o    (bid),
+      .s_axi_bresp_o  (bresp),
+      .s_axi_bvalid_o (bvalid),
+      .s_axi_bready_i (bready),
+      .s_axi_arid_i   (arid),
+      .s_axi_araddr_i (araddr),
+      .s_axi_arlen_i  (arlen),
+      .s_axi_arsize_i (arsize),
+      .s_axi_arburst_i(arburst),
+      .s_axi_arlock_i (arlock),
+      .s_axi_arcache_i(arcache),
+      .s_axi_arprot_i (arprot),
+      .s_axi_arqos_i  (arqos),
+      .s_axi_arvalid_i(arvalid),
+      .s_axi_arready_o(arready),
+      .s_axi_rid_o    (rid),
+      .s_axi_rdata_o  (rdata),
+      .s_axi_rresp_o  (rresp),
+      .s_axi_rlast_o  (rlast),
+      .s_axi_ruser_o  (ruser),
+      .s_axi_rvalid_o (rvalid),
+      .s_axi_rready_i (rready),
+      .apb_paddr_i    (paddr),
+      .apb_pprot_i    (pprot),
+      .apb_psel_i     (psel),
+      .apb_penable_i  (penable),
+      .apb_pwrite_i   (pwrite),
+      .apb_pwdata_i   (pwdata),
+      .apb_pstrb_i    (pstrb),
+      .apb_pready_o   (pready),
+      .apb_prdata_o   (prdata),
+      .apb_pslverr_o  (pslverr),
+      .phy_row_cmd_o  (phy_row_cmd),
+      .phy_col_cmd_o  (phy_col_cmd),
+      .phy_wdata_o    (phy_wdata),
+      .phy_wben_o     (phy_wben),
+      .phy_rdata_i    (phy_rdata),
+      .phy_rvalid_i   (phy_rvalid),
+      .phy_par_err_i  (phy_par_err),
+      .phy_par_clear_o(phy_par_clear),
+      .phy_init_done_i(phy_init_done),
+      .phy_upd_req_i  (1'b0),
+      .phy_upd_ack_o  (phy_upd_ack),
+      .ctl_upd_req_o  (ctl_upd_req),
+      .ctl_upd_ack_i  (1'b0),
+      .sb_data_i      (sb_data),
+      .sb_strobe_i    (sb_strobe),
+      .dev_busy_i     (dev_busy),
+      .temp_rate_i    (temp_rate),
+      .irq_o          (irq)
+  );
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_dev
+    bhm_dev_model #(
+        .NUM_BANKS(NUM_BANKS),
+        .ROW_BITS (ROW_BITS),
+        .PC       (pc)
+    ) u_dev (
+        .clk_i      (clk),
+        .row_cmd_i  (phy_row_cmd[pc]),
+        .col_cmd_i  (phy_col_cmd[pc]),
+        .wdata_i    (phy_wdata[pc]),
+        .wben_i     (phy_wben[pc]),
+        .rdata_o    (phy_rdata[pc]),
+        .rvalid_o   (phy_rvalid[pc]),
+        .par_err_o  (phy_par_err[pc]),
+        .par_clear_i(phy_par_clear[pc]),
+        .busy_o     (dev_busy[pc]),
+        .sb_data_o  (sb_data[pc]),
+        .sb_strobe_o(sb_strobe[pc])
+    );
+  end
+
+  bhm_axi_bfm u_axi (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_o   (awid),
+      .awaddr_o (awaddr),
+      .awlen_o  (awlen),
+      .awsize_o (awsize),
+      .awburst_o(awburst),
+      .awlock_o (awlock),
+      .awcache_o(awcache),
+      .awprot_o (awprot),
+      .awqos_o  (awqos),
+      .awvalid_o(awvalid),
+      .awready_i(awready),
+      .wdata_o  (wdata),
+      .wstrb_o  (wstrb),
+      .wlast_o  (wlast),
+      .wvalid_o (wvalid),
+      .wready_i (wready),
+      .bid_i    (bid),
+      .bresp_i  (bresp),
+      .bvalid_i (bvalid),
+      .bready_o (bready),
+      .arid_o   (arid),
+      .araddr_o (araddr),
+      .arlen_o  (arlen),
+      .arsize_o (arsize),
+      .arburst_o(arburst),
+      .arlock_o (arlock),
+      .arcache_o(arcache),
+      .arprot_o (arprot),
+      .arqos_o  (arqos),
+      .arvalid_o(arvalid),
+      .arready_i(arready),
+      .rid_i    (rid),
+      .rdata_i  (rdata),
+      .rresp_i  (rresp),
+      .rlast_i  (rlast),
+      .ruser_i  (ruser),
+      .rvalid_i (rvalid),
+      .rready_o (rready)
+  );
+
+  bhm_axi_checker u_axi_checker (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awlock_i (awlock),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_i (wready),
+      .bid_i    (bid),
+      .bresp_i  (bresp),
+      .bvalid_i (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arlock_i (arlock),
+      .arvalid_i(arvalid),
+      .arready_i(arready),
+      .rid_i    (rid),
+      .rdata_i  (rdata),
+      .rresp_i  (rresp),
+      .rlast_i  (rlast),
+      .ruser_i  (ruser),
+      .rvalid_i (rvalid),
+      .rready_i (rready)
+  );
+
+  bhm_apb_bfm u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .paddr_o  (paddr),
+      .pprot_o  (pprot),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .pslverr_i(pslverr)
+  );
+
+  bhm_apb_checker u_apb_checker (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .paddr_i  (paddr),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .pwdata_i (pwdata),
+      .pstrb_i  (pstrb),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .pslverr_i(pslverr)
+  );
+
+  cfg_map_t cfg_map;
+  assign cfg_map = map_default(BANK_W, ROW_BITS);
+
+  bhm_scoreboard #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) u_sb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cfg_map_i(cfg_map),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awlock_i (awlock),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_i (wready),
+      .bid_i    (bid),
+      .bresp_i  (bresp),
+      .bvalid_i (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arlock_i (arlock),
+      .arvalid_i(arvalid),
+      .arready_i(arready),
+      .rid_i    (rid),
+      .rdata_i  (rdata),
+      .rresp_i  (rresp),
+      .rlast_i  (rlast),
+      .ruser_i  (ruser),
+      .rvalid_i (rvalid),
+      .rready_i (rready)
+  );
+
+  // PHY port records
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_phy_check
+    `BHM_ASSERT(RowParity, ^phy_row_cmd[pc] == 1'b0, clk, rst_n)
+    `BHM_ASSERT(ColParity, ^phy_col_cmd[pc] == 1'b0, clk, rst_n)
+    `BHM_ASSERT(NoForwardOnPort, phy_col_cmd[pc].op != COL_FWD, clk, rst_n)
+    `BHM_ASSERT(
+        WriteDataOnlyWithWrite,
+        !(phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) |-> {phy_wdata[pc], phy_wben[pc]} == '0, clk,
+        rst_n)
+    `BHM_ASSERT_KNOWN(RecordsKnown, {phy_row_cmd[pc], phy_col_cmd[pc], phy_par_clear[pc]}, clk,
+                      rst_n)
+
+    PhyQuietInReset :
+    assert property (@(posedge clk) !rst_n |-> phy_row_cmd[pc].op == ROW_NOP &&
+        phy_col_cmd[pc].op == COL_NOP)
+    else $error("%m: command issued during reset");
+  end
+
+  // cycle and throughput counters
+  longint cycle;
+  longint r_beats;
+  longint r_lines_pc[NUM_PC];
+  longint act_count[NUM_PC];
+  longint rd_count[NUM_PC];
+  longint wr_count[NUM_PC];
+  longint rvalid_count[NUM_PC];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rvalid && rready) r_beats <= r_beats + 1;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (phy_row_cmd[pc].op == ROW_ACT) act_count[pc] <= act_count[pc] + 1;
+      if (phy_col_cmd[pc].op inside {COL_RD, COL_RDA}) rd_count[pc] <= rd_count[pc] + 1;
+      if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) wr_count[pc] <= wr_count[pc] + 1;
+      if (phy_rvalid[pc]) rvalid_count[pc] <= rvalid_count[pc] + 1;
+    end
+  end
+
+  initial begin
+    cycle   = 0;
+    r_beats = 0;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      act_count[pc] = 0;
+      rd_count[pc] = 0;
+      wr_count[pc] = 0;
+      rvalid_count[pc] = 0;
+    end
+  end
+
+  // write lines accepted on W and not yet written on the PHY, full-line writes only
+  longint write_backlog_max;
+  longint write_backlog_cycle;
+
+  always @(posedge clk) begin
+    longint backlog;
+    backlog = u_sb.lines_written - (wr_count[0] + wr_count[1]) / 2;
+    if (backlog > write_backlog_max) begin
+      write_backlog_max   <= backlog;
+      write_backlog_cycle <= cycle;
+    end
+  end
+
+  // command trace with +TRACE
+  bit trace;
+  initial trace = $test$plusargs("TRACE");
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (phy_row_cmd[pc].op != ROW_NOP) begin
+          $display("%0d pc%0d %s bank %0d row %0d", cycle, pc, phy_row_cmd[pc].op.name(),
+                   phy_row_cmd[pc].bank, phy_row_cmd[pc].row);
+        end
+        if (phy_col_cmd[pc].op != COL_NOP) begin
+          $display("%0d pc%0d %s bank %0d col %0d", cycle, pc, phy_col_cmd[pc].op.name(),
+                   phy_col_cmd[pc].bank, phy_col_cmd[pc].col);
+        end
+      end
+    end
+  end
+
+  // the PHY finishes training some cycles after every reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_init_done <= 1'b0;
+    end else if (!phy_init_done) begin
+      phy_init_done <= ($urandom_range(15) == 0);
+    end
+  end
+
+  string test_name;
+  int unsigned seed;
+
+  // hang watchdog, restarted by every handshake and whenever nothing is open
+  longint stall_start = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || u_sb.outstanding() + u_axi.pending() == 0 || (awvalid && awready) ||
+        (wvalid && wready) || (bvalid && bready) || (arvalid && arready) || (rvalid && rready)) begin
+      stall_start <= cycle;
+    end else if (cycle - stall_start > HANG_CYCLES) begin
+      $error("watchdog: no AXI progress for %0d cycles with %0d transactions open", HANG_CYCLES,
+             u_sb.outstanding());
+      $display("channels: aw %0b/%0b w %0b/%0b b %0b/%0b ar %0b/%0b r %0b/%0b, master queue %0d",
+               awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready,
+               u_axi.pending());
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        $display("pc%0d: %0d ACT, %0d RD, %0d WR, %0d read bursts returned", pc, act_count[pc],
+                 rd_count[pc], wr_count[pc], rvalid_count[pc]);
+      end
+      u_sb.dump();
+      u_sb.report();
+      g_dev[0].u_dev.final_check();
+      g_dev[1].u_dev.final_check();
+      $display("device model: %0d violations",
+               g_dev[0].u_dev.violations() + g_dev[1].u_dev.violations());
+      $error("TEST %s FAILED", test_name);
+      $finish;
+    end
+  end
+
+
+  int failures = 0;
+
+  function automatic void test_fail(string msg);
+    failures++;
+    $error("%s", msg);
+  endfunction
+
+  // common steps
+  task automatic apply_reset(int unsigned cycles);
+    #($urandom_range(2000) * 1ps);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_cycles(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_idle(longint timeout = 200000);
+    longint start;
+    start = cycle;
+    while ((u_axi.pending() != 0 || u_sb.outstanding() != 0) && cycle - start < timeout) begin
+      @(posedge clk);
+    end
+    if (u_axi.pending() != 0 || u_sb.outstanding() != 0) begin
+      test_fail($sformatf(
+                "traffic did not drain in %0d cycles: %0d queued in the master, %0d open",
+                timeout,
+                u_axi.pending(),
+                u_sb.outstanding()
+                ));
+    end
+  endtask
+
+  task automatic wait_init();
+    while (!phy_init_done) @(posedge clk);
+    wait_cycles(200);
+  endtask
+
+  function automatic logic [AXI_ADDR_W-1:0] line_addr(int unsigned pc, int unsigned bank,
+                                                      int unsigned row, int unsigned slot);
+    return {u_sb.u_mem.default_line(pc, bank, row, slot), 6'b0};
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] random_line();
+    return line_addr(
+        $urandom_range(
+            1
+        ),
+        $urandom_range(
+            NUM_BANKS - 1
+        ),
+        $urandom_range(
+            (1 << ROW_BITS) - 1
+        ),
+        $urandom_range(
+            DATA_SLOTS - 1)
+    );
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] hole_addr();
+    return line_addr(
+        $urandom_range(
+            1
+        ),
+        $urandom_range(
+            NUM_BANKS - 1
+        ),
+        $urandom_range(
+            (1 << ROW_BITS) - 1
+        ),
+        $urandom_range(
+            31, DATA_SLOTS)
+    ) + AXI_ADDR_W'($urandom_range(
+        63
+    ));
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] range_addr();
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned top;
+    top = LINE_OFFSET_W + 6 + BANK_W + ROW_BITS;
+    addr = AXI_ADDR_W'({$urandom(), $urandom()});
+    addr[$urandom_range(AXI_ADDR_W-1, top)] = 1'b1;
+    return addr;
+  endfunction
+
+  function automatic logic [AXI_ID_W-1:0] random_id(int unsigned ids);
+    return AXI_ID_W'($urandom_range(ids - 1) * 977);
+  endfunction
+
+  task automatic set_device_timing(cfg_timing_t timing);
+    g_dev[0].u_dev.set_timing(timing);
+    g_dev[1].u_dev.set_timing(timing);
+  endtask
+
+  task automatic set_device_rate(logic [1:0] code);
+    int unsigned rate;
+    rate = (code == 2'd0) ? 1 : (code == 2'd1) ? 2 : 4;
+    g_dev[0].u_dev.set_temp_rate(rate);
+    g_dev[1].u_dev.set_temp_rate(rate);
+  endtask
+
+  function automatic void figure(string name, real value, string unit, string target);
+    $display("FIGURE %s %0.1f %s target %s", name, value, unit, target);
+  endfunction
+
+  `include "bhm_top_tests.svh"
+
+  // closing checks
+  task automatic finish_test();
+    int unsigned device_violations;
+    wait_idle();
+    wait_cycles(100);
+    u_sb.final_check();
+    u_sb.report();
+    g_dev[0].u_dev.final_check();
+    g_dev[1].u_dev.final_check();
+    device_violations = g_dev[0].u_dev.violations() + g_dev[1].u_dev.violations();
+    if (device_violations != 0) $error("device model reports %0d violations", device_violations);
+    if (u_sb.errors != 0 || device_violations != 0 || failures != 0) begin
+      $error("TEST %s FAILED", test_name);
+    end else begin
+      $display("TEST %s PASSED", test_name);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    $display("tb_top: test %s NUM_BANKS %0d ROW_BITS %0d QUEUE_DEPTH %0d", test_name, NUM_BANKS,
+             ROW_BITS, QUEUE_DEPTH);
+    // a zero delay lets every flop reach its event control first, so the reset edge is seen
+    #0;
+    rst_n = 1'b0;
+    set_device_timing(TIMING_DEFAULT);
+    g_dev[0].u_dev.set_unwritten_zero(1'b1);
+    g_dev[1].u_dev.set_unwritten_zero(1'b1);
+    apply_reset(10);
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule
