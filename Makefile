@@ -59,7 +59,8 @@ $(REGS_OFFSETS): include/bhm_regs.h dv/unit/regs/regs_offsets.c
 
 sim: $(REGS_OFFSETS)
 	@mkdir -p $(dir $(SIM_LOG))
-	@set -o pipefail; $(call sim_run,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SEED),$(SIM_ARGS)) 2>&1 \
+	@set -o pipefail; $(call sim_run,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SEED),$(SIM_ARGS) \
+	  $(if $(filter +RANDOM_START,$(SIM_ARGS)),$(call sim_random_start,$(SEED),bhm_top))) 2>&1 \
 	  | head -c $(SIM_LOG_LIMIT) > $(SIM_LOG)
 
 test: $(REGS_OFFSETS)
