@@ -11,15 +11,15 @@ module bhm_pc
     input logic rst_ni,
 
     // configuration
-    input  cfg_timing_t  cfg_timing_i,
-    input  logic         tim_commit_i,
-    output logic         tim_commit_done_o,
-    input  cfg_refresh_t cfg_refresh_i,
-    input  cfg_sched_t   cfg_sched_i,
-    input  logic [3:0]   par_lat_i,
-    input  logic [1:0]   temp_shift_i,
-    input  logic         fallback_i,
-    input  logic         sched_enable_i,
+    input  cfg_timing_t        cfg_timing_i,
+    input  logic               tim_commit_i,
+    output logic               tim_commit_done_o,
+    input  cfg_refresh_t       cfg_refresh_i,
+    input  cfg_sched_t         cfg_sched_i,
+    input  logic         [3:0] par_lat_i,
+    input  logic         [1:0] temp_shift_i,
+    input  logic               fallback_i,
+    input  logic               sched_enable_i,
 
     // initialization commands
     input  logic     init_cmd_valid_i,
@@ -46,15 +46,15 @@ module bhm_pc
     output rob_line_t rob_line_o,
 
     // PHY
-    output row_cmd_t               phy_row_cmd_o,
-    output col_cmd_t               phy_col_cmd_o,
-    output logic [    BURST_W-1:0] phy_wdata_o,
-    output logic [BURST_BYTES-1:0] phy_wben_o,
-    input  logic [    BURST_W-1:0] phy_rdata_i,
-    input  logic                   phy_rvalid_i,
-    input  logic                   phy_par_err_i,
-    output logic                   phy_par_clear_o,
-    input  logic                   dev_busy_i,
+    output row_cmd_t                   phy_row_cmd_o,
+    output col_cmd_t                   phy_col_cmd_o,
+    output logic     [    BURST_W-1:0] phy_wdata_o,
+    output logic     [BURST_BYTES-1:0] phy_wben_o,
+    input  logic     [    BURST_W-1:0] phy_rdata_i,
+    input  logic                       phy_rvalid_i,
+    input  logic                       phy_par_err_i,
+    output logic                       phy_par_clear_o,
+    input  logic                       dev_busy_i,
 
     // status
     output ref_status_t ref_status_o,
@@ -71,67 +71,85 @@ module bhm_pc
   assign col_cmd = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
 
   // tracker readiness
-  cfg_timing_t                          cfg_timing_active;
-  logic        [NUM_BANKS-1:0]          bank_open;
-  logic        [NUM_BANKS-1:0][ROW_BITS-1:0] open_row;
-  logic        [NUM_BANKS-1:0]          act_ok;
-  logic        [NUM_BANKS-1:0]          pre_ok;
-  logic        [NUM_BANKS-1:0]          rd_ok;
-  logic        [NUM_BANKS-1:0]          wr_ok;
-  logic        [NUM_BANKS-1:0]          refpb_ok;
-  logic                                 prea_ok;
-  logic                                 ref_ok;
-  logic                                 mrs_ok;
-  logic                                 pde_ok;
-  logic                                 pdx_ok;
-  logic                                 sre_ok;
-  logic                                 srx_ok;
-  logic                                 ref_busy;
-  logic        [NUM_BANKS-1:0]          refpb_busy;
-  logic                                 busy_ext_valid;
-  logic        [15:0]                   busy_ext_cycles;
-  logic                                 busy_timeout;
+  cfg_timing_t                                                            cfg_timing_active;
+  logic        [              NUM_BANKS-1:0]                              bank_open;
+  logic        [              NUM_BANKS-1:0][               ROW_BITS-1:0] open_row;
+  logic        [              NUM_BANKS-1:0]                              act_ok;
+  logic        [              NUM_BANKS-1:0]                              pre_ok;
+  logic        [              NUM_BANKS-1:0]                              rd_ok;
+  logic        [              NUM_BANKS-1:0]                              wr_ok;
+  logic        [              NUM_BANKS-1:0]                              refpb_ok;
+  logic                                                                   prea_ok;
+  logic                                                                   ref_ok;
+  logic                                                                   mrs_ok;
+  logic                                                                   pde_ok;
+  logic                                                                   pdx_ok;
+  logic                                                                   sre_ok;
+  logic                                                                   srx_ok;
+  logic                                                                   ref_busy;
+  logic        [              NUM_BANKS-1:0]                              refpb_busy;
+  logic                                                                   busy_ext_valid;
+  logic        [                       15:0]                              busy_ext_cycles;
+  logic                                                                   busy_timeout;
 
   // queue summaries for refresh steering
-  logic [NUM_BANKS-1:0] queued_hits;
-  logic [NUM_BANKS-1:0] queued_any;
+  logic        [              NUM_BANKS-1:0]                              queued_hits;
+  logic        [              NUM_BANKS-1:0]                              queued_any;
 
   // refresh requests for the row slot
-  logic                 ref_req_valid;
-  row_cmd_t             ref_req_cmd;
-  logic                 ref_req_urgent;
-  logic                 ref_req_gnt;
-  logic [NUM_BANKS-1:0] ref_hold;
+  logic                                                                   ref_req_valid;
+  row_cmd_t                                                               ref_req_cmd;
+  logic                                                                   ref_req_urgent;
+  logic                                                                   ref_req_gnt;
+  logic        [              NUM_BANKS-1:0]                              ref_hold;
 
   // read return and credits
-  logic              rd_credit_ok;
-  logic              fwd_credit_ok;
-  logic              rd_done_valid;
-  logic [QIDX_W-1:0] rd_done_qidx;
+  logic                                                                   rd_credit_ok;
+  logic                                                                   fwd_credit_ok;
+  logic                                                                   rd_done_valid;
+  logic        [                 QIDX_W-1:0]                              rd_done_qidx;
 
   // queue to scheduler, stage 1 state
-  sched_view_t sched_view;
+  logic        [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_valid;
+  txq_entry_t  [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_entries;
+  logic        [QUEUE_DEPTH+INT_ENTRIES-1:0][QUEUE_DEPTH+INT_ENTRIES-1:0] txq_older;
+  logic        [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_head;
+  logic        [                 QIDX_W-1:0]                              txq_wr_pending;
+  logic                                                                   txq_ins_valid;
+  logic        [             MAX_BANK_W-1:0]                              txq_ins_bank;
+  logic        [              MAX_ROW_W-1:0]                              txq_ins_row;
+  logic                                                                   txq_ins_conflict;
+  logic        [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_issue;
 
   bhm_txq #(
       .NUM_BANKS  (NUM_BANKS),
       .ROW_BITS   (ROW_BITS),
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_txq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_sched_i    (cfg_sched_i),
-      .ins_valid_i    (ins_valid_i),
-      .ins_req_i      (ins_req_i),
-      .ins_ready_o    (ins_ready_o),
-      .row_cmd_i      (row_cmd),
-      .col_issue_i    (col_issue),
-      .bank_open_i    (bank_open),
-      .open_row_i     (open_row),
-      .rd_done_valid_i(rd_done_valid),
-      .rd_done_qidx_i (rd_done_qidx),
-      .queued_hits_o  (queued_hits),
-      .queued_any_o   (queued_any),
-      .view_o         (sched_view)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_sched_i         (cfg_sched_i),
+      .ins_valid_i         (ins_valid_i),
+      .ins_req_i           (ins_req_i),
+      .ins_ready_o         (ins_ready_o),
+      .row_cmd_i           (row_cmd),
+      .col_issue_i         (col_issue),
+      .issue_entry_i       (txq_issue),
+      .bank_open_i         (bank_open),
+      .open_row_i          (open_row),
+      .rd_done_valid_i     (rd_done_valid),
+      .rd_done_qidx_i      (rd_done_qidx),
+      .queued_hits_o       (queued_hits),
+      .queued_any_o        (queued_any),
+      .valid_o             (txq_valid),
+      .entries_o           (txq_entries),
+      .older_o             (txq_older),
+      .head_o              (txq_head),
+      .wr_pending_o        (txq_wr_pending),
+      .ins_event_valid_o   (txq_ins_valid),
+      .ins_event_bank_o    (txq_ins_bank),
+      .ins_event_row_o     (txq_ins_row),
+      .ins_event_conflict_o(txq_ins_conflict)
   );
 
   bhm_sched #(
@@ -139,34 +157,44 @@ module bhm_pc
       .ROW_BITS   (ROW_BITS),
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_sched (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .enable_i        (sched_enable_i),
-      .cfg_sched_i     (cfg_sched_i),
-      .view_i          (sched_view),
-      .bank_open_i     (bank_open),
-      .act_ok_i        (act_ok),
-      .pre_ok_i        (pre_ok),
-      .rd_ok_i         (rd_ok),
-      .wr_ok_i         (wr_ok),
-      .prea_ok_i       (prea_ok),
-      .ref_ok_i        (ref_ok),
-      .mrs_ok_i        (mrs_ok),
-      .refpb_ok_i      (refpb_ok),
-      .pdx_ok_i        (pdx_ok),
-      .srx_ok_i        (srx_ok),
-      .init_cmd_valid_i(init_cmd_valid_i),
-      .init_cmd_i      (init_cmd_i),
-      .init_cmd_ready_o(init_cmd_ready_o),
-      .ref_req_valid_i (ref_req_valid),
-      .ref_req_cmd_i   (ref_req_cmd),
-      .ref_req_urgent_i(ref_req_urgent),
-      .ref_req_gnt_o   (ref_req_gnt),
-      .ref_hold_i      (ref_hold),
-      .rd_credit_ok_i  (rd_credit_ok),
-      .fwd_credit_ok_i (fwd_credit_ok),
-      .row_cmd_o       (row_cmd),
-      .col_issue_o     (col_issue)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .enable_i            (sched_enable_i),
+      .cfg_sched_i         (cfg_sched_i),
+      .valid_i             (txq_valid),
+      .entries_i           (txq_entries),
+      .older_i             (txq_older),
+      .head_i              (txq_head),
+      .wr_pending_i        (txq_wr_pending),
+      .ins_event_valid_i   (txq_ins_valid),
+      .ins_event_bank_i    (txq_ins_bank),
+      .ins_event_row_i     (txq_ins_row),
+      .ins_event_conflict_i(txq_ins_conflict),
+      .open_row_i          (open_row),
+      .bank_open_i         (bank_open),
+      .act_ok_i            (act_ok),
+      .pre_ok_i            (pre_ok),
+      .rd_ok_i             (rd_ok),
+      .wr_ok_i             (wr_ok),
+      .prea_ok_i           (prea_ok),
+      .ref_ok_i            (ref_ok),
+      .mrs_ok_i            (mrs_ok),
+      .refpb_ok_i          (refpb_ok),
+      .pdx_ok_i            (pdx_ok),
+      .srx_ok_i            (srx_ok),
+      .init_cmd_valid_i    (init_cmd_valid_i),
+      .init_cmd_i          (init_cmd_i),
+      .init_cmd_ready_o    (init_cmd_ready_o),
+      .ref_req_valid_i     (ref_req_valid),
+      .ref_req_cmd_i       (ref_req_cmd),
+      .ref_req_urgent_i    (ref_req_urgent),
+      .ref_req_gnt_o       (ref_req_gnt),
+      .ref_hold_i          (ref_hold),
+      .rd_credit_ok_i      (rd_credit_ok),
+      .fwd_credit_ok_i     (fwd_credit_ok),
+      .row_cmd_o           (row_cmd),
+      .col_issue_o         (col_issue),
+      .issue_entry_o       (txq_issue)
   );
 
   bhm_timing #(
@@ -204,35 +232,35 @@ module bhm_pc
   bhm_refresh #(
       .NUM_BANKS(NUM_BANKS)
   ) u_refresh (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .enable_i          (sched_enable_i),
-      .cfg_i             (cfg_refresh_i),
-      .cfg_timing_i      (cfg_timing_i),
-      .tim_commit_i      (tim_commit_i),
-      .tim_commit_done_o (tim_commit_done_o),
-      .cfg_timing_o      (cfg_timing_active),
-      .temp_shift_i      (temp_shift_i),
-      .fallback_i        (fallback_i),
-      .bank_open_i       (bank_open),
-      .pre_ok_i          (pre_ok),
-      .refpb_ok_i        (refpb_ok),
-      .prea_ok_i         (prea_ok),
-      .ref_ok_i          (ref_ok),
-      .ref_busy_i        (ref_busy),
-      .refpb_busy_i      (refpb_busy),
-      .queued_hits_i     (queued_hits),
-      .queued_any_i      (queued_any),
-      .row_cmd_i         (row_cmd),
-      .req_valid_o       (ref_req_valid),
-      .req_cmd_o         (ref_req_cmd),
-      .req_urgent_o      (ref_req_urgent),
-      .req_gnt_i         (ref_req_gnt),
-      .hold_o            (ref_hold),
-      .busy_ext_valid_i  (busy_ext_valid),
-      .busy_ext_cycles_i (busy_ext_cycles),
-      .busy_timeout_i    (busy_timeout),
-      .status_o          (ref_status_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (sched_enable_i),
+      .cfg_i            (cfg_refresh_i),
+      .cfg_timing_i     (cfg_timing_i),
+      .tim_commit_i     (tim_commit_i),
+      .tim_commit_done_o(tim_commit_done_o),
+      .cfg_timing_o     (cfg_timing_active),
+      .temp_shift_i     (temp_shift_i),
+      .fallback_i       (fallback_i),
+      .bank_open_i      (bank_open),
+      .pre_ok_i         (pre_ok),
+      .refpb_ok_i       (refpb_ok),
+      .prea_ok_i        (prea_ok),
+      .ref_ok_i         (ref_ok),
+      .ref_busy_i       (ref_busy),
+      .refpb_busy_i     (refpb_busy),
+      .queued_hits_i    (queued_hits),
+      .queued_any_i     (queued_any),
+      .row_cmd_i        (row_cmd),
+      .req_valid_o      (ref_req_valid),
+      .req_cmd_o        (ref_req_cmd),
+      .req_urgent_o     (ref_req_urgent),
+      .req_gnt_i        (ref_req_gnt),
+      .hold_o           (ref_hold),
+      .busy_ext_valid_i (busy_ext_valid),
+      .busy_ext_cycles_i(busy_ext_cycles),
+      .busy_timeout_i   (busy_timeout),
+      .status_o         (ref_status_o)
   );
 
   assign busy_timeout_event_o = busy_timeout;

@@ -1,0 +1,1122 @@
+`timescale 1ns / 1ps
+
+module tb_sched;
+  import bhm_pkg::*;
+
+  parameter int unsigned NUM_BANKS = 16;
+  parameter int unsigned ROW_BITS = 14;
+  parameter int unsigned QUEUE_DEPTH = 64;
+  parameter int unsigned RANDOM_CYCLES = 20000;
+
+  localparam int unsigned NUM_ENTRIES = QUEUE_DEPTH + INT_ENTRIES;
+  localparam int NUM_TAGS = 128;
+  localparam int NUM_WDB = 64;
+  localparam int NONE = -1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.25 clk = ~clk;
+
+  // stimulus
+  cfg_timing_t                 cfg_timing;
+  cfg_sched_t                  cfg_sched;
+  logic                        enable;
+  logic                        init_valid;
+  row_cmd_t                    init_cmd;
+  logic                        init_ready;
+  logic                        ins_valid;
+  line_req_t                   ins_req;
+  logic                        ins_ready;
+  logic                        ref_valid;
+  row_cmd_t                    ref_cmd;
+  logic                        ref_urgent;
+  logic                        ref_gnt;
+  logic        [NUM_BANKS-1:0] ref_hold;
+  logic                        rd_credit_ok;
+  logic                        fwd_credit_ok;
+  logic                        rd_done_valid;
+  logic        [   QIDX_W-1:0] rd_done_qidx;
+
+  // design outputs
+  row_cmd_t                    row_cmd;
+  col_issue_t                  col_issue;
+  col_cmd_t                    col_cmd;
+
+  assign col_cmd = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
+
+  logic       [  NUM_BANKS-1:0]                  bank_open;
+  logic       [  NUM_BANKS-1:0][   ROW_BITS-1:0] open_row;
+  logic       [  NUM_BANKS-1:0]                  act_ok;
+  logic       [  NUM_BANKS-1:0]                  pre_ok;
+  logic       [  NUM_BANKS-1:0]                  rd_ok;
+  logic       [  NUM_BANKS-1:0]                  wr_ok;
+  logic       [  NUM_BANKS-1:0]                  refpb_ok;
+  logic                                          prea_ok;
+  logic                                          ref_ok;
+  logic                                          mrs_ok;
+  logic                                          pde_ok;
+  logic                                          pdx_ok;
+  logic                                          sre_ok;
+  logic                                          srx_ok;
+  logic                                          ref_busy;
+  logic       [  NUM_BANKS-1:0]                  refpb_busy;
+  logic                                          busy_ext_valid;
+  logic       [           15:0]                  busy_ext_cycles;
+  logic                                          busy_timeout;
+  logic       [  NUM_BANKS-1:0]                  queued_hits;
+  logic       [  NUM_BANKS-1:0]                  queued_any;
+  logic       [NUM_ENTRIES-1:0]                  txq_valid;
+  txq_entry_t [NUM_ENTRIES-1:0]                  txq_entries;
+  logic       [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] txq_older;
+  logic       [NUM_ENTRIES-1:0]                  txq_head;
+  logic       [     QIDX_W-1:0]                  txq_wr_pending;
+  logic                                          txq_ins_valid;
+  logic       [ MAX_BANK_W-1:0]                  txq_ins_bank;
+  logic       [  MAX_ROW_W-1:0]                  txq_ins_row;
+  logic                                          txq_ins_conflict;
+  logic       [NUM_ENTRIES-1:0]                  txq_issue;
+
+  bhm_txq #(
+      .NUM_BANKS  (NUM_BANKS),
+      .ROW_BITS   (ROW_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_txq (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_sched_i         (cfg_sched),
+      .ins_valid_i         (ins_valid),
+      .ins_req_i           (ins_req),
+      .ins_ready_o         (ins_ready),
+      .row_cmd_i           (row_cmd),
+      .col_issue_i         (col_issue),
+      .issue_entry_i       (txq_issue),
+      .bank_open_i         (bank_open),
+      .open_row_i          (open_row),
+      .rd_done_valid_i     (rd_done_valid),
+      .rd_done_qidx_i      (rd_done_qidx),
+      .queued_hits_o       (queued_hits),
+      .queued_any_o        (queued_any),
+      .valid_o             (txq_valid),
+      .entries_o           (txq_entries),
+      .older_o             (txq_older),
+      .head_o              (txq_head),
+      .wr_pending_o        (txq_wr_pending),
+      .ins_event_valid_o   (txq_ins_valid),
+      .ins_event_bank_o    (txq_ins_bank),
+      .ins_event_row_o     (txq_ins_row),
+      .ins_event_conflict_o(txq_ins_conflict)
+  );
+
+  bhm_sched #(
+      .NUM_BANKS  (NUM_BANKS),
+      .ROW_BITS   (ROW_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_sched (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .enable_i            (enable),
+      .cfg_sched_i         (cfg_sched),
+      .valid_i             (txq_valid),
+      .entries_i           (txq_entries),
+      .older_i             (txq_older),
+      .head_i              (txq_head),
+      .wr_pending_i        (txq_wr_pending),
+      .ins_event_valid_i   (txq_ins_valid),
+      .ins_event_bank_i    (txq_ins_bank),
+      .ins_event_row_i     (txq_ins_row),
+      .ins_event_conflict_i(txq_ins_conflict),
+      .open_row_i          (open_row),
+      .bank_open_i         (bank_open),
+      .act_ok_i            (act_ok),
+      .pre_ok_i            (pre_ok),
+      .rd_ok_i             (rd_ok),
+      .wr_ok_i             (wr_ok),
+      .prea_ok_i           (prea_ok),
+      .ref_ok_i            (ref_ok),
+      .mrs_ok_i            (mrs_ok),
+      .refpb_ok_i          (refpb_ok),
+      .pdx_ok_i            (pdx_ok),
+      .srx_ok_i            (srx_ok),
+      .init_cmd_valid_i    (init_valid),
+      .init_cmd_i          (init_cmd),
+      .init_cmd_ready_o    (init_ready),
+      .ref_req_valid_i     (ref_valid),
+      .ref_req_cmd_i       (ref_cmd),
+      .ref_req_urgent_i    (ref_urgent),
+      .ref_req_gnt_o       (ref_gnt),
+      .ref_hold_i          (ref_hold),
+      .rd_credit_ok_i      (rd_credit_ok),
+      .fwd_credit_ok_i     (fwd_credit_ok),
+      .row_cmd_o           (row_cmd),
+      .col_issue_o         (col_issue),
+      .issue_entry_o       (txq_issue)
+  );
+
+  bhm_timing #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) u_timing (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg_timing),
+      .busy_limit_i     (16'd400),
+      .dev_busy_i       (1'b0),
+      .row_cmd_i        (row_cmd),
+      .col_cmd_i        (col_cmd),
+      .bank_open_o      (bank_open),
+      .open_row_o       (open_row),
+      .act_ok_o         (act_ok),
+      .pre_ok_o         (pre_ok),
+      .rd_ok_o          (rd_ok),
+      .wr_ok_o          (wr_ok),
+      .refpb_ok_o       (refpb_ok),
+      .prea_ok_o        (prea_ok),
+      .ref_ok_o         (ref_ok),
+      .mrs_ok_o         (mrs_ok),
+      .pde_ok_o         (pde_ok),
+      .pdx_ok_o         (pdx_ok),
+      .sre_ok_o         (sre_ok),
+      .srx_ok_o         (srx_ok),
+      .ref_busy_o       (ref_busy),
+      .refpb_busy_o     (refpb_busy),
+      .busy_ext_valid_o (busy_ext_valid),
+      .busy_ext_cycles_o(busy_ext_cycles),
+      .busy_timeout_o   (busy_timeout)
+  );
+
+  sched_timing_checker #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_checker (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cfg_i    (cfg_timing),
+      .row_cmd_i(row_cmd),
+      .col_cmd_i(col_cmd)
+  );
+
+  // request bookkeeping, in insertion order
+
+  typedef struct {
+    bit write;
+    bit full;
+    int bank;
+    int row;
+    int slot;
+    int tag;
+    int wdb;
+    int writer;
+    int t_ins;
+    int t_first;
+    int t_last;
+    int qidx;
+    bit half_done[2];
+    bit fwd;
+    bit done;
+  } req_t;
+
+  req_t reqs[int];
+  int next_id;
+  int tag_owner[NUM_TAGS];
+  int wdb_owner[NUM_WDB];
+  int last_writer[int];
+  int dev_data[int];
+  int line_reqs[int][$];
+  int cycle;
+  int errors;
+  int fwd_count;
+
+  // request wanted at the insert port
+  typedef struct {
+    bit write;
+    bit full;
+    int bank;
+    int row;
+    int slot;
+  } want_t;
+
+  want_t ins_fifo[$];
+
+  function automatic int line_key(int bank, int row, int slot);
+    return (bank << 21) | (row << 5) | slot;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("tb: %s at cycle %0d", msg, cycle);
+  endfunction
+
+  function automatic int free_tag();
+    for (int t = 0; t < NUM_TAGS; t++) if (tag_owner[t] == NONE) return t;
+    return NONE;
+  endfunction
+
+  function automatic int free_wdb();
+    for (int w = 0; w < NUM_WDB; w++) if (wdb_owner[w] == NONE) return w;
+    return NONE;
+  endfunction
+
+  function automatic bit complete(int id);
+    return reqs[id].write ? reqs[id].half_done[1] : reqs[id].done;
+  endfunction
+
+  // every line request of the run has finished
+  function automatic int outstanding();
+    int n;
+    n = 0;
+    foreach (reqs[id]) if (!complete(id)) n++;
+    return n;
+  endfunction
+
+  // insert driver
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ins_valid <= 1'b0;
+    end else begin
+      bit fired;
+      fired = ins_valid && ins_ready;
+      if (fired) begin
+        req_t r;
+        int   key;
+        r.write = ins_req.write;
+        r.full = &ins_req.word_full;
+        r.bank = int'(ins_req.bank);
+        r.row = int'(ins_req.row);
+        r.slot = int'(ins_req.slot);
+        r.tag = int'(ins_req.rob_idx);
+        r.wdb = ins_req.write ? int'(ins_req.wdb_idx) : NONE;
+        key = line_key(r.bank, r.row, r.slot);
+        r.writer = last_writer.exists(key) ? last_writer[key] : NONE;
+        r.t_ins = cycle;
+        r.t_first = NONE;
+        r.t_last = NONE;
+        r.qidx = NONE;
+        r.half_done[0] = 0;
+        r.half_done[1] = 0;
+        r.fwd = 0;
+        r.done = 0;
+        reqs[next_id] = r;
+        tag_owner[r.tag] = next_id;
+        if (r.write) begin
+          wdb_owner[r.wdb] = next_id;
+          last_writer[key] = next_id;
+        end
+        line_reqs[key].push_back(next_id);
+        next_id++;
+        void'(ins_fifo.pop_front());
+      end
+
+      // hold a line until it is taken, then present the next one
+      if (!ins_valid || fired) begin
+        ins_valid <= 1'b0;
+        if (ins_fifo.size() > 0) begin
+          want_t w;
+          int tag;
+          int wdb;
+          w   = ins_fifo[0];
+          tag = free_tag();
+          wdb = free_wdb();
+          if (tag != NONE && (!w.write || wdb != NONE)) begin
+            ins_valid <= 1'b1;
+            ins_req.write <= w.write;
+            ins_req.word_full <= w.full ? '1 : 8'h0f;
+            ins_req.word_part <= w.full ? '0 : 8'h10;
+            ins_req.bank <= MAX_BANK_W'(w.bank);
+            ins_req.row <= MAX_ROW_W'(w.row);
+            ins_req.slot <= SLOT_W'(w.slot);
+            ins_req.rob_idx <= ROB_IDX_W'(tag);
+            ins_req.wdb_idx <= w.write ? WDB_IDX_W'(wdb) : WDB_IDX_W'($urandom_range(0, 63));
+            tag_owner[tag] = -2;
+            if (w.write) wdb_owner[wdb] = -2;
+          end
+        end
+      end
+    end
+  end
+
+  // read return and credits
+
+  typedef struct {
+    int qidx;
+    int due;
+    bit fwd;
+  } ret_t;
+
+  ret_t ret_fifo[$];
+  int rd_outstanding;
+  int fwd_outstanding;
+  int rd_credit_limit;
+  int credit_stall_pct;
+  int ret_extra_max;
+  bit credit_stall;
+  int last_due;
+
+  assign rd_credit_ok  = rd_outstanding < rd_credit_limit && !credit_stall;
+  assign fwd_credit_ok = fwd_outstanding + 2 <= FWD_CREDITS && !credit_stall;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_done_valid <= 1'b0;
+      credit_stall  <= 1'b0;
+    end else begin
+      rd_done_valid <= 1'b0;
+      if (ret_fifo.size() > 0 && ret_fifo[0].due <= cycle) begin
+        ret_t r;
+        r = ret_fifo.pop_front();
+        rd_done_valid <= 1'b1;
+        rd_done_qidx  <= QIDX_W'(r.qidx);
+        if (r.fwd) fwd_outstanding -= 2;
+        else rd_outstanding -= 2;
+      end
+      credit_stall <= credit_stall_pct > 0 && $urandom_range(0, 99) < credit_stall_pct;
+    end
+  end
+
+  // command monitor: order, data source, each burst once
+
+  int open_bank_row[NUM_BANKS];
+  int read_half0_id;
+  int col_log_t[$];
+  bit col_log_write[$];
+  col_op_e col_log_op[$];
+  int col_log_id[$];
+  int row_log_t[$];
+  row_cmd_t row_log_cmd[$];
+  int row_log_hits[$];
+
+  function automatic int queued_row_hits(int bank, int row);
+    int n;
+    n = 0;
+    foreach (reqs[id]) begin
+      if (!reqs[id].half_done[0] && reqs[id].bank == bank && reqs[id].row == row) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic void check_column(col_issue_t c);
+    int id;
+    int key;
+    int h;
+    bit is_write;
+    bit is_fwd;
+    if (c.op == COL_NOP) return;
+    is_write = c.op == COL_WR || c.op == COL_WRA;
+    is_fwd = c.op == COL_FWD;
+    h = int'(c.half);
+    if (tag_owner[c.rob_idx] < 0) begin
+      fail($sformatf("column command for unknown tag %0d", c.rob_idx));
+      return;
+    end
+    id  = tag_owner[c.rob_idx];
+    key = line_key(reqs[id].bank, reqs[id].row, reqs[id].slot);
+
+    // burst identity
+    if (reqs[id].half_done[h]) fail($sformatf("request %0d half %0d issued twice", id, h));
+    if (h == 1 && !reqs[id].half_done[0]) fail($sformatf("request %0d half 1 before half 0", id));
+    if (reqs[id].write != is_write)
+      fail($sformatf("request %0d issued in the wrong direction", id));
+    if (int'(c.bank) != reqs[id].bank || int'(c.col) != 2 * reqs[id].slot + h)
+      fail($sformatf("request %0d issued to the wrong bank or column", id));
+    if (c.last != (h == 1)) fail($sformatf("request %0d last flag wrong", id));
+    if (h == 0) reqs[id].qidx = int'(c.qidx);
+    else if (reqs[id].qidx != int'(c.qidx)) fail($sformatf("request %0d changed entry", id));
+    if (h == 1 && reqs[id].fwd != is_fwd) fail($sformatf("request %0d mixes forward and read", id));
+    if (!is_fwd && open_bank_row[reqs[id].bank] != reqs[id].row)
+      fail($sformatf("request %0d issued to a bank without its row open", id));
+
+    // two read halves back to back, nothing read in between
+    if (!is_write) begin
+      if (read_half0_id != NONE && read_half0_id != id)
+        fail($sformatf("read burst of %0d between the halves of %0d", id, read_half0_id));
+      read_half0_id = (h == 0) ? id : NONE;
+    end
+
+    if (is_write) begin
+      if (h == 0) begin
+        foreach (line_reqs[key][k]) begin
+          int older;
+          older = line_reqs[key][k];
+          if (older < id && !complete(older))
+            fail($sformatf("write %0d overtakes older request %0d of its line", id, older));
+        end
+      end
+      if (c.wdb_idx != WDB_IDX_W'(reqs[id].wdb)) fail($sformatf("write %0d wrong buffer slot", id));
+      dev_data[2*key+h] = id;
+    end else if (is_fwd) begin
+      int w;
+      w = reqs[id].writer;
+      if (w == NONE || !reqs[w].full) begin
+        fail($sformatf("read %0d forwarded without a full older write", id));
+      end else begin
+        if (c.wdb_idx != WDB_IDX_W'(reqs[w].wdb))
+          fail($sformatf("read %0d forwarded from slot %0d, wanted %0d", id, c.wdb_idx, reqs[w].wdb
+               ));
+        if (reqs[w].half_done[0]) fail($sformatf("read %0d forwarded from a started write", id));
+      end
+      reqs[id].fwd = 1;
+    end else begin
+      int seen;
+      seen = dev_data.exists(2 * key + h) ? dev_data[2*key+h] : NONE;
+      if (seen != reqs[id].writer)
+        fail($sformatf("read %0d half %0d sees write %0d, wanted %0d", id, h, seen, reqs[id].writer
+             ));
+    end
+
+    reqs[id].half_done[h] = 1;
+    if (h == 0) reqs[id].t_first = cycle;
+    else reqs[id].t_last = cycle;
+    if (!is_write && h == 1) begin
+      ret_t r;
+      r.qidx = int'(c.qidx);
+      r.fwd  = is_fwd;
+      r.due  = cycle + (is_fwd ? 2 : int'(cfg_timing.rl) + 2) + $urandom_range(0, ret_extra_max);
+      if (r.due <= last_due) r.due = last_due + 1;
+      last_due = r.due;
+      ret_fifo.push_back(r);
+    end
+    if (is_write && h == 1) begin
+      wdb_owner[reqs[id].wdb] = NONE;
+      tag_owner[reqs[id].tag] = NONE;
+    end
+    if (is_fwd && h == 0) fwd_count++;
+    col_log_t.push_back(cycle);
+    col_log_write.push_back(is_write);
+    col_log_op.push_back(c.op);
+    col_log_id.push_back(id);
+  endfunction
+
+  function automatic void check_row(row_cmd_t r);
+    if (r.op == ROW_NOP) return;
+    if (r.par != 1'b0) fail("row command parity not zero");
+    row_log_t.push_back(cycle);
+    row_log_cmd.push_back(r);
+    row_log_hits.push_back(r.op == ROW_PRE && open_bank_row[r.bank] != NONE ? queued_row_hits(
+                           int'(r.bank), open_bank_row[r.bank]) : 0);
+    unique case (r.op)
+      ROW_ACT: open_bank_row[r.bank] = int'(r.row);
+      ROW_PRE: open_bank_row[r.bank] = NONE;
+      ROW_PREA, ROW_REF: foreach (open_bank_row[b]) open_bank_row[b] = NONE;
+      default: ;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_row(row_cmd);
+      check_column(col_issue);
+      if (col_issue.op == COL_RDA || col_issue.op == COL_WRA) open_bank_row[col_issue.bank] = NONE;
+      if (col_issue.op == COL_RD || col_issue.op == COL_RDA) rd_outstanding++;
+      if (col_issue.op == COL_FWD) fwd_outstanding++;
+      if ((col_issue.op == COL_RD || col_issue.op == COL_RDA) && !rd_credit_ok)
+        fail("read issued without a read credit");
+      if (col_issue.op == COL_FWD && !col_issue.half && !fwd_credit_ok)
+        fail("forward issued without forward credits");
+      if (!enable && (col_issue.op != COL_NOP || (row_cmd.op != ROW_NOP && !init_ready)))
+        fail("command other than initialization while disabled");
+      if (rd_done_valid) begin
+        int id;
+        id = qidx_lookup(int'(rd_done_qidx));
+        if (id != NONE) begin
+          int key;
+          reqs[id].done = 1;
+          tag_owner[reqs[id].tag] = NONE;
+          key = line_key(reqs[id].bank, reqs[id].row, reqs[id].slot);
+          foreach (line_reqs[key][k]) begin
+            int older;
+            older = line_reqs[key][k];
+            if (older < id && !reqs[older].write && !complete(older) && !reqs[id].fwd)
+              fail($sformatf("read %0d done before older read %0d", id, older));
+          end
+        end
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  function automatic int qidx_lookup(int qidx);
+    foreach (reqs[id]) begin
+      if (!reqs[id].write && !reqs[id].done && reqs[id].half_done[1] && reqs[id].qidx == qidx)
+        return id;
+    end
+    fail($sformatf("read done for entry %0d that has no read in flight", qidx));
+    return NONE;
+  endfunction
+
+  // refresh request driver
+
+  typedef enum int {
+    REF_IDLE,
+    REF_CLOSE,
+    REF_ISSUE,
+    REF_ALL_CLOSE,
+    REF_ALL_ISSUE
+  } ref_state_e;
+
+  ref_state_e ref_state;
+  int         ref_period;
+  int         ref_timer;
+  int         ref_bank_next;
+  int         ref_grants;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_state <= REF_IDLE;
+      ref_valid <= 1'b0;
+      ref_cmd <= '0;
+      ref_urgent <= 1'b0;
+      ref_hold <= '0;
+      ref_timer <= 0;
+    end else begin
+      if (ref_gnt) ref_grants++;
+      unique case (ref_state)
+        REF_IDLE: begin
+          // like the refresh engine, urgency only stands while a refresh is pending
+          ref_hold   <= '0;
+          ref_valid  <= 1'b0;
+          ref_urgent <= 1'b0;
+          if (ref_period > 0 && enable) begin
+            ref_timer <= ref_timer + 1;
+            if (ref_timer >= ref_period) begin
+              ref_timer  <= 0;
+              ref_urgent <= $urandom_range(0, 3) == 0;
+              if ($urandom_range(0, 7) == 0) begin
+                ref_state <= REF_ALL_CLOSE;
+                ref_hold  <= '1;
+                ref_valid <= 1'b1;
+                ref_cmd   <= '{op: ROW_PREA, bank: '0, row: '0, par: 1'b0};
+              end else begin
+                ref_state <= REF_CLOSE;
+                ref_hold <= '0;
+                ref_hold[ref_bank_next] <= 1'b1;
+                ref_valid <= 1'b1;
+                ref_cmd <= '{op: ROW_PRE, bank: MAX_BANK_W'(ref_bank_next), row: '0, par: 1'b0};
+              end
+            end
+          end
+        end
+        REF_CLOSE: begin
+          // skip the precharge when the bank is already closed
+          if (ref_gnt || !bank_open[ref_bank_next]) begin
+            ref_state <= REF_ISSUE;
+            ref_cmd   <= '{op: ROW_REFPB, bank: MAX_BANK_W'(ref_bank_next), row: '0, par: 1'b0};
+          end
+        end
+        REF_ISSUE: begin
+          if (ref_gnt) begin
+            ref_state <= REF_IDLE;
+            ref_valid <= 1'b0;
+            ref_hold <= '0;
+            ref_bank_next <= (ref_bank_next + 1) % NUM_BANKS;
+          end
+        end
+        REF_ALL_CLOSE: begin
+          if (ref_gnt) begin
+            ref_state <= REF_ALL_ISSUE;
+            ref_cmd   <= '{op: ROW_REF, bank: '0, row: '0, par: 1'b0};
+          end
+        end
+        REF_ALL_ISSUE: begin
+          if (ref_gnt) begin
+            ref_state <= REF_IDLE;
+            ref_valid <= 1'b0;
+            ref_hold  <= '0;
+          end
+        end
+        default: ref_state <= REF_IDLE;
+      endcase
+    end
+  end
+
+  // test control
+
+  function automatic void clear_books();
+    reqs.delete();
+    last_writer.delete();
+    dev_data.delete();
+    line_reqs.delete();
+    ins_fifo.delete();
+    ret_fifo.delete();
+    col_log_t.delete();
+    col_log_write.delete();
+    col_log_op.delete();
+    col_log_id.delete();
+    row_log_t.delete();
+    row_log_cmd.delete();
+    row_log_hits.delete();
+    for (int t = 0; t < NUM_TAGS; t++) tag_owner[t] = NONE;
+    for (int w = 0; w < NUM_WDB; w++) wdb_owner[w] = NONE;
+    foreach (open_bank_row[b]) open_bank_row[b] = NONE;
+    rd_outstanding = 0;
+    fwd_outstanding = 0;
+    read_half0_id = NONE;
+    last_due = 0;
+    fwd_count = 0;
+    ref_grants = 0;
+    next_id = 0;
+  endfunction
+
+  task automatic start_test(string name, cfg_timing_t timing, cfg_sched_t sched);
+    $display("tb: test %s", name);
+    rst_n = 1'b0;
+    enable = 1'b0;
+    init_valid = 1'b0;
+    cfg_timing = timing;
+    cfg_sched = sched;
+    rd_credit_limit = 64;
+    credit_stall_pct = 0;
+    ret_extra_max = 0;
+    ref_period = 0;
+    ref_bank_next = 0;
+    repeat (4) @(posedge clk);
+    clear_books();
+    u_checker.clear();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_init();
+    row_cmd_t steps[3];
+    steps[0] = '{op: ROW_PREA, bank: '0, row: '0, par: 1'b0};
+    steps[1] = '{op: ROW_REF, bank: '0, row: '0, par: 1'b0};
+    steps[2] = '{op: ROW_MRS, bank: 5'd1, row: 16'h0005, par: 1'b0};
+    foreach (steps[s]) begin
+      init_cmd   <= steps[s];
+      init_valid <= 1'b1;
+      do @(posedge clk); while (!init_ready);
+      if (row_cmd != steps[s]) fail("initialization command not on the row slot");
+    end
+    init_valid <= 1'b0;
+  endtask
+
+  task automatic enable_now();
+    enable <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_inserted();
+    int guard;
+    guard = 0;
+    while (ins_fifo.size() > 0 || ins_valid) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 200000) begin
+        fail("insert stalled");
+        return;
+      end
+    end
+  endtask
+
+  task automatic drain(int limit = 100000);
+    int guard;
+    wait_inserted();
+    guard = 0;
+    while (outstanding() > 0 || ret_fifo.size() > 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > limit) begin
+        fail($sformatf("%0d requests never finished", outstanding()));
+        dump_queue();
+        return;
+      end
+    end
+    repeat (8) @(posedge clk);
+    if (txq_valid != '0) fail("queue entries left after every request finished");
+  endtask
+
+  function automatic void dump_queue();
+    for (int i = 0; i < int'(NUM_ENTRIES); i++) begin
+      if (txq_valid[i]) begin
+        $display(
+            "  entry %0d write %0d fwd %0d ready %0d hit %0d phase %0d bank %0d row %0d slot %0d pred %0d/%0d fcount %0d done %0d",
+            i, txq_entries[i].write, txq_entries[i].fwd, txq_entries[i].ready,
+            txq_entries[i].row_hit, txq_entries[i].phase, txq_entries[i].bank, txq_entries[i].row,
+            txq_entries[i].slot, u_txq.pred_valid_q[i], u_txq.pred_idx_q[i], u_txq.fwd_count_q[i],
+            u_txq.done_q[i]);
+      end
+    end
+    $display("  last column %0d", col_log_t[$]);
+    for (int k = row_log_t.size() - 12; k < row_log_t.size(); k++)
+    $display("  row %0d %p", row_log_t[k], row_log_cmd[k]);
+    $display("  bank_open %b dir_write %0d cont %0d %p", bank_open, u_sched.dir_write_q,
+             u_sched.cont_valid_q, u_sched.cont_q);
+    $display("  rd_out %0d fwd_out %0d ref_state %0d ref_valid %0d ref_cmd %p hold %b",
+             rd_outstanding, fwd_outstanding, ref_state, ref_valid, ref_cmd, ref_hold);
+    $display("  rd_ok %b wr_ok %b act_ok %b pre_ok %b", rd_ok, wr_ok, act_ok, pre_ok);
+    $display("  faw %b rrd_l %b rrd_s %b rp %b rc %b refpb_busy %b", u_timing.faw_ok,
+             u_timing.rrd_l_done, u_timing.rrd_s_done, u_timing.rp_done, u_timing.rc_done,
+             u_timing.refpb_busy_q);
+    $display("  row_cmd %p act_event %0d faw_ptr %0d faw_done %b", row_cmd, u_timing.act_event,
+             u_timing.faw_ptr_q, u_timing.faw_done);
+    $display("  faw0 count %0d done %0d cycles %0d tfaw %0d rst %0d",
+             u_timing.g_faw[0].u_faw.count_q, u_timing.g_faw[0].u_faw.done_q,
+             u_timing.g_faw[0].u_faw.cycles_i, cfg_timing.tfaw, rst_n);
+  endfunction
+
+  function automatic void want(bit write, bit full, int bank, int row, int slot);
+    want_t w;
+    w.write = write;
+    w.full  = full;
+    w.bank  = bank;
+    w.row   = row;
+    w.slot  = slot;
+    ins_fifo.push_back(w);
+  endfunction
+
+  cfg_sched_t sched_base;
+
+  // tests
+
+  task automatic test_stream_one_bank();
+    int lines;
+    int first;
+    int last;
+    int count;
+    start_test("stream_one_bank", TIMING_DEFAULT, sched_base);
+    lines = 28;
+    for (int round = 0; round < 3; round++) begin
+      for (int s = 0; s < lines; s++) want(0, 1, 0, 5, s);
+    end
+    fork
+      run_init();
+      repeat (60) @(posedge clk);
+    join
+    enable_now();
+    drain();
+    first = NONE;
+    count = 0;
+    foreach (col_log_t[k]) begin
+      if (first == NONE) first = col_log_t[k];
+      last = col_log_t[k];
+      count++;
+    end
+    $display("tb: one-bank stream %0d bursts in %0d cycles", count, last - first + 1);
+    if (count != 6 * lines) fail("one-bank stream lost bursts");
+    if (last - first + 1 != count) fail("one-bank stream has a gap in the column slot");
+  endtask
+
+  task automatic test_stream_banks();
+    int  n;
+    int  first;
+    int  last;
+    int  count;
+    real util;
+    start_test("stream_banks", TIMING_DEFAULT, sched_base);
+    n = 512;
+    for (int i = 0; i < n; i++) want(0, 1, (i / 4) % NUM_BANKS, 10 + i / (4 * NUM_BANKS), i % 4);
+    run_init();
+    enable_now();
+    drain();
+    first = col_log_t[0];
+    last  = col_log_t[$];
+    count = col_log_t.size();
+    util  = real'(count) / real'(last - first + 1);
+    $display("tb: multi-bank stream %0d bursts in %0d cycles, %0.3f of the column slot", count,
+             last - first + 1, util);
+    if (count != 2 * n) fail("multi-bank stream lost bursts");
+    if (util < 0.95) fail("multi-bank stream does not open rows ahead of use");
+  endtask
+
+  task automatic test_watermark();
+    cfg_sched_t s;
+    int first_wr;
+    int last_rd;
+    int runs[$];
+    bit run_write[$];
+    s = sched_base;
+    s.wr_high = 7'd12;
+    s.wr_low = 7'd4;
+    s.min_batch = 6'd8;
+
+    // below the high watermark every read goes first
+    start_test("watermark_hold", TIMING_DEFAULT, s);
+    for (int i = 0; i < 11; i++) want(1, 1, 1, 4, i);
+    for (int i = 0; i < 10; i++) want(0, 1, 2, 3, i);
+    wait_inserted();
+    run_init();
+    enable_now();
+    drain();
+    first_wr = 1 << 30;
+    last_rd  = 0;
+    foreach (col_log_t[k]) begin
+      if (col_log_write[k] && col_log_t[k] < first_wr) first_wr = col_log_t[k];
+      if (!col_log_write[k]) last_rd = col_log_t[k];
+    end
+    if (first_wr < last_rd) fail("write issued below the high watermark while reads were queued");
+
+    // at the high watermark writes drain to the low one in batches
+    start_test("watermark_drain", TIMING_DEFAULT, s);
+    for (int i = 0; i < 14; i++) want(1, 1, 1, 4, i);
+    for (int i = 0; i < 12; i++) want(0, 1, 2, 3, i);
+    wait_inserted();
+    run_init();
+    enable_now();
+    drain();
+    foreach (col_log_t[k]) begin
+      if (runs.size() == 0 || run_write[$] != col_log_write[k]) begin
+        runs.push_back(0);
+        run_write.push_back(col_log_write[k]);
+      end
+      runs[$]++;
+    end
+    foreach (runs[k])
+      $display("tb: batch %0d %s %0d bursts", k, run_write[k] ? "write" : "read", runs[k]);
+    // the drain that starts with reads queued stops at the low watermark
+    for (int k = 0; k < runs.size(); k++) begin
+      bit last_of_kind;
+      last_of_kind = 1;
+      for (int j = k + 1; j < runs.size(); j++) if (run_write[j] == run_write[k]) last_of_kind = 0;
+      if (!last_of_kind && runs[k] < 8) fail($sformatf("batch %0d shorter than min_batch", k));
+    end
+    if (runs.size() < 3) begin
+      fail("watermark drain did not alternate directions");
+    end else begin
+      int drain;
+      drain = run_write[0] ? runs[0] : runs[1];
+      if (drain < 20 || drain > 22) fail("write drain did not stop at the low watermark");
+    end
+  endtask
+
+  task automatic test_page_close();
+    cfg_sched_t s;
+    int t_rd;
+    int t_pre;
+    s = sched_base;
+    s.auto_pre = 1'b0;
+    start_test("page_close", TIMING_DEFAULT, s);
+    run_init();
+    enable_now();
+
+    // limit starts at idle_min, doubles on a reopen, halves on a conflict
+    want(0, 1, 3, 7, 0);
+    drain();
+    check_close(3, 8, "first close");
+    want(0, 1, 3, 7, 1);
+    drain();
+    check_close(3, 16, "close after a reopen");
+    want(0, 1, 3, 7, 2);
+    wait_first_burst();
+    want(0, 1, 3, 9, 0);
+    drain();
+    check_close(3, 16, "close after a conflict");
+
+    // the last hit closes its row itself while the limit is at idle_min
+    s.auto_pre = 1'b1;
+    start_test("auto_precharge", TIMING_DEFAULT, s);
+    run_init();
+    enable_now();
+    want(0, 1, 5, 2, 0);
+    drain();
+    if (col_log_op[$] != COL_RDA) fail("lone row hit did not use RDA");
+    want(0, 1, 5, 2, 1);
+    drain();
+    if (col_log_op[$] != COL_RD) fail("RDA used after the row was reopened");
+    t_rd = col_log_t[$];
+    repeat (60) @(posedge clk);
+    t_pre = find_row(ROW_PRE, 5, t_rd);
+    if (t_pre == NONE) fail("row not closed after the idle limit");
+  endtask
+
+  task automatic wait_first_burst();
+    int n;
+    n = col_log_t.size();
+    while (col_log_t.size() == n) @(posedge clk);
+  endtask
+
+  function automatic int find_row(row_op_e op, int bank, int after);
+    foreach (row_log_t[k]) begin
+      if (row_log_t[k] > after && row_log_cmd[k].op == op && int'(row_log_cmd[k].bank) == bank)
+        return row_log_t[k];
+    end
+    return NONE;
+  endfunction
+
+  // the close lands limit cycles after the bank went idle, plus the pipeline
+  task automatic check_close(int bank, int limit, string what);
+    int t_rd;
+    int t_pre;
+    repeat (limit + 40) @(posedge clk);
+    t_rd  = col_log_t[$];
+    t_pre = find_row(ROW_PRE, bank, t_rd);
+    if (t_pre == NONE) begin
+      fail($sformatf("%s: no precharge", what));
+    end else begin
+      $display("tb: %s after %0d idle cycles", what, t_pre - t_rd);
+      if (t_pre - t_rd < limit || t_pre - t_rd > limit + 6)
+        fail($sformatf(
+             "%s: precharge %0d cycles after the last burst, limit %0d", what, t_pre - t_rd, limit
+             ));
+    end
+  endtask
+
+  task automatic test_dr2_starvation();
+    cfg_sched_t s;
+    int miss_id;
+    int write_id;
+    int t_pre;
+    int cap;
+    s = sched_base;
+    cap = 100;
+    s.age_cap = 12'(cap);
+
+    // DR-2: a starving miss precharges a bank with queued read hits
+    start_test("dr2_starving_miss", TIMING_DEFAULT, s);
+    run_init();
+    enable_now();
+    for (int i = 0; i < 20; i++) want(0, 1, 0, 1, i % 28);
+    wait_inserted();
+    miss_id = next_id;
+    want(0, 1, 0, 2, 0);
+    for (int i = 0; i < 400; i++) want(0, 1, 0, 1, (i + 20) % 28);
+    wait_inserted();
+    drain();
+    t_pre = find_row(ROW_PRE, 0, reqs[miss_id].t_ins);
+    $display("tb: starving miss waited %0d cycles", reqs[miss_id].t_first - reqs[miss_id].t_ins);
+    if (reqs[miss_id].t_first - reqs[miss_id].t_ins > cap + 60)
+      fail("starving miss not served within the age cap");
+    if (t_pre == NONE || t_pre > reqs[miss_id].t_first) begin
+      fail("no precharge for the starving miss");
+    end else begin
+      foreach (row_log_t[k]) begin
+        if (row_log_t[k] == t_pre) begin
+          $display("tb: precharge for the starving miss with %0d row hits queued", row_log_hits[k]);
+          if (row_log_hits[k] == 0) fail("starving miss precharge met no queued hits");
+        end
+      end
+    end
+
+    // a lone write below the high watermark is served once it starves
+    start_test("starving_write", TIMING_DEFAULT, s);
+    run_init();
+    enable_now();
+    for (int i = 0; i < 10; i++) want(0, 1, 2, 1, i);
+    wait_inserted();
+    write_id = next_id;
+    want(1, 1, 3, 1, 0);
+    for (int i = 0; i < 400; i++) want(0, 1, 2, 1, (i + 10) % 28);
+    drain();
+    $display("tb: starving write waited %0d cycles", reqs[write_id].t_first - reqs[write_id].t_ins);
+    if (reqs[write_id].t_first - reqs[write_id].t_ins > cap + 60)
+      fail("starving write not served within the age cap");
+  endtask
+
+  task automatic test_forward();
+    int w1;
+    int r1;
+    int w2;
+    int r2;
+    start_test("forward", TIMING_DEFAULT, sched_base);
+    w1 = 0;
+    r1 = 1;
+    w2 = 2;
+    r2 = 3;
+    want(1, 1, 4, 6, 3);
+    want(0, 1, 4, 6, 3);
+    want(1, 0, 4, 6, 3);
+    want(0, 1, 4, 6, 3);
+    want(0, 1, 4, 6, 4);
+    wait_inserted();
+    run_init();
+    enable_now();
+    drain();
+    if (!reqs[r1].fwd) fail("read behind a full write was not forwarded");
+    if (reqs[r2].fwd) fail("read behind a partial write was forwarded");
+    if (reqs[r2].t_first <= reqs[w2].t_last) fail("read overtook the partial write");
+    if (reqs[w2].t_first <= reqs[r1].t_first) fail("write overtook the forwarded read");
+    if (reqs[w1].t_first <= reqs[r1].t_first) fail("forward source written before the forward");
+  endtask
+
+  task automatic test_random(string name, cfg_timing_t timing, int cycles);
+    cfg_sched_t s;
+    int rows;
+    int slots;
+    int banks;
+    s = sched_base;
+    s.wr_high = 7'(QUEUE_DEPTH / 3);
+    s.wr_low = 7'(QUEUE_DEPTH / 8);
+    s.min_batch = 6'd4;
+    s.age_cap = 12'd300;
+    s.idle_min = 10'd4;
+    s.idle_max = 10'd64;
+    start_test(name, timing, s);
+    rd_credit_limit = 8;
+    credit_stall_pct = 10;
+    ret_extra_max = 4;
+    ref_period = 150;
+    run_init();
+    enable_now();
+    banks = NUM_BANKS;
+    rows  = 2;
+    slots = 4;
+    for (int c = 0; c < cycles; c++) begin
+      if (ins_fifo.size() < 4 && $urandom_range(0, 99) < 70) begin
+        bit write;
+        bit full;
+        write = $urandom_range(0, 99) < 40;
+        full  = $urandom_range(0, 99) < 60;
+        want(write, full, $urandom_range(0, banks - 1), $urandom_range(0, rows - 1) * 37,
+             $urandom_range(0, slots - 1));
+      end
+      @(posedge clk);
+    end
+    ref_period = 0;
+    drain();
+    $display("tb: %s %0d requests, %0d forwarded, %0d refresh grants", name, next_id, fwd_count,
+             ref_grants);
+    if (fwd_count == 0) fail("random run forwarded nothing");
+    if (ref_grants == 0) fail("random run granted no refresh request");
+  endtask
+
+  initial begin
+    cfg_timing_t tight;
+    errors = 0;
+    cycle = 0;
+    next_id = 0;
+    enable = 1'b0;
+    init_valid = 1'b0;
+    init_cmd = '0;
+    ins_req = '0;
+    cfg_timing = TIMING_DEFAULT;
+    sched_base = SCHED_DEFAULT;
+    cfg_sched = sched_base;
+    rd_credit_limit = 64;
+    credit_stall_pct = 0;
+    ret_extra_max = 0;
+    ref_period = 0;
+    ref_bank_next = 0;
+    clear_books();
+
+    // bank-group timing differs from the default profile
+    tight = TIMING_DEFAULT;
+    tight.tccd_l = 8'd2;
+    tight.trrd_l = 8'd6;
+    tight.trrd_s = 8'd3;
+    tight.tfaw = 8'd24;
+    tight.twtr = 8'd6;
+    tight.trtp = 8'd4;
+    tight.rl = 8'd10;
+    tight.wl = 8'd4;
+    tight.trtw = 8'd9;
+
+    test_stream_one_bank();
+    test_stream_banks();
+    test_watermark();
+    test_page_close();
+    test_dr2_starvation();
+    test_forward();
+    test_random("random_default", TIMING_DEFAULT, RANDOM_CYCLES);
+    test_random("random_bank_groups", tight, RANDOM_CYCLES);
+
+    errors += u_checker.errors;
+    $display("tb: timing checker ran %0d checks", u_checker.checked);
+    if (errors == 0) begin
+      $display("tb: NUM_BANKS=%0d ROW_BITS=%0d QUEUE_DEPTH=%0d", NUM_BANKS, ROW_BITS, QUEUE_DEPTH);
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("0 passed, 1 failed");
+      $error("tb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,622 @@
+`include "bhm_assert.svh"
+
+module bhm_sched
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 16,
+    parameter int unsigned ROW_BITS = 14,
+    parameter int unsigned QUEUE_DEPTH = 64,
+    localparam int unsigned NUM_ENTRIES = QUEUE_DEPTH + INT_ENTRIES
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       enable_i,
+    input cfg_sched_t cfg_sched_i,
+
+    // queue state
+    input logic       [NUM_ENTRIES-1:0]                  valid_i,
+    input txq_entry_t [NUM_ENTRIES-1:0]                  entries_i,
+    input logic       [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_i,
+    input logic       [NUM_ENTRIES-1:0]                  head_i,
+    input logic       [     QIDX_W-1:0]                  wr_pending_i,
+    input logic                                          ins_event_valid_i,
+    input logic       [ MAX_BANK_W-1:0]                  ins_event_bank_i,
+    input logic       [  MAX_ROW_W-1:0]                  ins_event_row_i,
+    input logic                                          ins_event_conflict_i,
+
+    // tracker readiness
+    input logic [NUM_BANKS-1:0]               bank_open_i,
+    input logic [NUM_BANKS-1:0][ROW_BITS-1:0] open_row_i,
+    input logic [NUM_BANKS-1:0]               act_ok_i,
+    input logic [NUM_BANKS-1:0]               pre_ok_i,
+    input logic [NUM_BANKS-1:0]               rd_ok_i,
+    input logic [NUM_BANKS-1:0]               wr_ok_i,
+    input logic                               prea_ok_i,
+    input logic                               ref_ok_i,
+    input logic                               mrs_ok_i,
+    input logic [NUM_BANKS-1:0]               refpb_ok_i,
+    input logic                               pdx_ok_i,
+    input logic                               srx_ok_i,
+
+    // initialization
+    input  logic     init_cmd_valid_i,
+    input  row_cmd_t init_cmd_i,
+    output logic     init_cmd_ready_o,
+
+    // refresh
+    input  logic                     ref_req_valid_i,
+    input  row_cmd_t                 ref_req_cmd_i,
+    input  logic                     ref_req_urgent_i,
+    output logic                     ref_req_gnt_o,
+    input  logic     [NUM_BANKS-1:0] ref_hold_i,
+
+    input logic rd_credit_ok_i,
+    input logic fwd_credit_ok_i,
+
+    output row_cmd_t   row_cmd_o,
+    output col_issue_t col_issue_o,
+
+    // entry of this cycle's column command, one-hot
+    output logic [NUM_ENTRIES-1:0] issue_entry_o
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned BATCH_W = 6;
+  localparam int unsigned IDLE_W = 10;
+
+  // stage 1
+  logic    [NUM_ENTRIES-1:0] rd_cand_q;
+  logic    [NUM_ENTRIES-1:0] wr_cand_q;
+  logic    [NUM_ENTRIES-1:0] act_cand_q;
+  logic    [NUM_ENTRIES-1:0] pre_cand_q;
+  logic    [NUM_ENTRIES-1:0] row_starving_q;
+  col_op_e [NUM_ENTRIES-1:0] first_op_q;
+  col_op_e [NUM_ENTRIES-1:0] second_op_q;
+  logic    [  NUM_BANKS-1:0] pre_want_q;
+  logic    [  NUM_BANKS-1:0] bank_hits_q;
+  logic                      rd_ready_any_q;
+  logic                      wr_ready_any_q;
+  logic                      rd_hit_any_q;
+  logic                      wr_hit_any_q;
+  logic                      rd_head_starving_q;
+  logic                      wr_head_starving_q;
+  logic    [  NUM_BANKS-1:0] auto_bank_ok;
+  logic                      dir_write_q;
+
+  bhm_sched_stage1 #(
+      .NUM_BANKS  (NUM_BANKS),
+      .NUM_ENTRIES(NUM_ENTRIES)
+  ) u_stage1 (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .auto_pre_i        (cfg_sched_i.auto_pre),
+      .dir_write_i       (dir_write_q),
+      .auto_bank_ok_i    (auto_bank_ok),
+      .bank_open_i       (bank_open_i),
+      .valid_i           (valid_i),
+      .entries_i         (entries_i),
+      .older_i           (older_i),
+      .head_i            (head_i),
+      .rd_cand_o         (rd_cand_q),
+      .wr_cand_o         (wr_cand_q),
+      .act_cand_o        (act_cand_q),
+      .pre_cand_o        (pre_cand_q),
+      .row_starving_o    (row_starving_q),
+      .first_op_o        (first_op_q),
+      .second_op_o       (second_op_q),
+      .pre_want_o        (pre_want_q),
+      .bank_hits_o       (bank_hits_q),
+      .rd_ready_any_o    (rd_ready_any_q),
+      .wr_ready_any_o    (wr_ready_any_q),
+      .rd_hit_any_o      (rd_hit_any_q),
+      .wr_hit_any_o      (wr_hit_any_q),
+      .rd_head_starving_o(rd_head_starving_q),
+      .wr_head_starving_o(wr_head_starving_q)
+  );
+
+  logic [NUM_ENTRIES-1:0][NUM_BANKS-1:0] bank_onehot;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      bank_onehot[i] = '0;
+      bank_onehot[i][entries_i[i].bank[BANK_W-1:0]] = 1'b1;
+    end
+  end
+
+  // second burst of the line in flight
+  col_issue_t                   cont_q;
+  col_issue_t                   cont_d;
+  logic                         cont_valid_q;
+  logic                         cont_valid_d;
+  logic       [  NUM_BANKS-1:0] cont_bank;
+  logic                         cont_ready;
+  logic       [NUM_ENTRIES-1:0] prev_pick_q;
+  logic       [NUM_ENTRIES-1:0] cont_pick_q;
+
+  always_comb begin
+    cont_bank = '0;
+    if (cont_valid_q) cont_bank[cont_q.bank[BANK_W-1:0]] = 1'b1;
+    unique case (cont_q.op)
+      COL_RD, COL_RDA: cont_ready = rd_ok_i[cont_q.bank[BANK_W-1:0]] && rd_credit_ok_i;
+      COL_WR, COL_WRA: cont_ready = wr_ok_i[cont_q.bank[BANK_W-1:0]];
+      default:         cont_ready = 1'b1;
+    endcase
+  end
+
+  // a refresh precharge is granted only once it has been held for a cycle, so
+  // that the column pick can mask its bank from a register
+  logic [BANK_W-1:0] ref_bank;
+  logic ref_ready;
+  logic [NUM_BANKS-1:0] ref_pre_bank;
+  logic [NUM_BANKS-1:0] ref_pre_bank_q;
+  logic ref_prea;
+  logic ref_prea_q;
+
+  assign ref_bank = ref_req_cmd_i.bank[BANK_W-1:0];
+  assign ref_prea = ref_req_valid_i && ref_req_cmd_i.op == ROW_PREA;
+
+  always_comb begin
+    ref_pre_bank = '0;
+    if (ref_req_valid_i && ref_req_cmd_i.op == ROW_PRE) ref_pre_bank[ref_bank] = 1'b1;
+    unique case (ref_req_cmd_i.op)
+      ROW_PRE:   ref_ready = pre_ok_i[ref_bank] && ref_pre_bank_q[ref_bank] && !cont_bank[ref_bank];
+      ROW_PREA:  ref_ready = prea_ok_i && ref_prea_q && !cont_valid_q;
+      ROW_REF:   ref_ready = ref_ok_i;
+      ROW_REFPB: ref_ready = refpb_ok_i[ref_bank];
+      default:   ref_ready = 1'b0;
+    endcase
+    ref_ready = ref_ready && ref_req_valid_i && enable_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_pre_bank_q <= '0;
+      ref_prea_q     <= 1'b0;
+    end else begin
+      ref_pre_bank_q <= ref_pre_bank;
+      ref_prea_q     <= ref_prea;
+    end
+  end
+
+  // banks that may take a precharge are kept out of the column pick
+  logic [NUM_BANKS-1:0] close_want_q;
+  logic [NUM_BANKS-1:0] col_block;
+  logic [NUM_BANKS-1:0] bank_rd_ready;
+  logic [NUM_BANKS-1:0] bank_wr_ready;
+
+  // an urgent refresh owns the banks it holds, and host activations wait, so that tRTP,
+  // tWR and the four-activation window cannot keep it past the postponement limit
+  logic                 ref_urgent_q;
+  logic [NUM_BANKS-1:0] ref_urgent_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_urgent_q      <= 1'b0;
+      ref_urgent_hold_q <= '0;
+    end else begin
+      ref_urgent_q      <= ref_req_urgent_i;
+      ref_urgent_hold_q <= ref_req_urgent_i ? ref_hold_i : '0;
+    end
+  end
+
+  always_comb begin
+    col_block = pre_want_q | close_want_q | ref_pre_bank_q | {NUM_BANKS{ref_prea_q}} |
+        ref_urgent_hold_q;
+    bank_rd_ready = rd_ok_i & ~col_block & {NUM_BANKS{rd_credit_ok_i}};
+    bank_wr_ready = wr_ok_i & ~col_block;
+  end
+
+  // column pick
+  logic [NUM_ENTRIES-1:0] col_req;
+  logic [NUM_ENTRIES-1:0] col_pick;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      if (dir_write_q) begin
+        col_req[i] = wr_cand_q[i] && (bank_onehot[i] & bank_wr_ready) != '0;
+      end else if (entries_i[i].fwd) begin
+        col_req[i] = rd_cand_q[i] && fwd_credit_ok_i;
+      end else begin
+        col_req[i] = rd_cand_q[i] && (bank_onehot[i] & bank_rd_ready) != '0;
+      end
+      // a read may attach to a write after stage 1 picked it, so ready is checked again
+      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && enable_i && !cont_valid_q;
+    end
+  end
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_col_pick
+    logic [NUM_ENTRIES-1:0] older_req;
+    for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_term
+      assign older_req[j] = col_req[j] && older_i[j][i];
+    end
+    assign col_pick[i] = col_req[i] && older_req == '0;
+  end
+
+  // column command mux, an and-or over the one-hot pick
+  col_issue_t first_burst;
+  col_issue_t second_burst;
+  logic [2:0] first_op;
+  logic [2:0] second_op;
+  logic [MAX_BANK_W-1:0] pick_bank;
+  logic [SLOT_W-1:0] pick_slot;
+  logic [QIDX_W-1:0] pick_qidx;
+  logic [ROB_IDX_W-1:0] pick_rob;
+  logic [WDB_IDX_W-1:0] pick_wdb;
+
+  always_comb begin
+    first_op  = '0;
+    second_op = '0;
+    pick_bank = '0;
+    pick_slot = '0;
+    pick_qidx = '0;
+    pick_rob  = '0;
+    pick_wdb  = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      first_op  = first_op | ({3{col_pick[i]}} & first_op_q[i]);
+      second_op = second_op | ({3{col_pick[i]}} & second_op_q[i]);
+      pick_bank = pick_bank | ({MAX_BANK_W{col_pick[i]}} & entries_i[i].bank);
+      pick_slot = pick_slot | ({SLOT_W{col_pick[i]}} & entries_i[i].slot);
+      pick_qidx = pick_qidx | ({QIDX_W{col_pick[i]}} & QIDX_W'(i));
+      pick_rob  = pick_rob | ({ROB_IDX_W{col_pick[i]}} & entries_i[i].rob_idx);
+      pick_wdb  = pick_wdb | ({WDB_IDX_W{col_pick[i]}} & entries_i[i].wdb_idx);
+    end
+
+    first_burst = '{
+        op: col_op_e'(first_op),
+        bank: pick_bank,
+        col: {pick_slot, 1'b0},
+        qidx: pick_qidx,
+        rob_idx: pick_rob,
+        wdb_idx: pick_wdb,
+        half: 1'b0,
+        last: 1'b0
+    };
+    second_burst = '{
+        op: col_op_e'(second_op),
+        bank: pick_bank,
+        col: {pick_slot, 1'b1},
+        qidx: pick_qidx,
+        rob_idx: pick_rob,
+        wdb_idx: pick_wdb,
+        half: 1'b1,
+        last: 1'b1
+    };
+  end
+
+  always_comb begin
+    col_issue_o  = '0;
+    cont_d       = cont_q;
+    cont_valid_d = cont_valid_q;
+    if (cont_valid_q) begin
+      if (cont_ready && enable_i) begin
+        col_issue_o  = cont_q;
+        cont_valid_d = 1'b0;
+      end
+    end else if (col_pick != '0) begin
+      col_issue_o  = first_burst;
+      cont_d       = second_burst;
+      cont_valid_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cont_q       <= '0;
+      cont_valid_q <= 1'b0;
+      prev_pick_q  <= '0;
+      cont_pick_q  <= '0;
+    end else begin
+      cont_q       <= cont_d;
+      cont_valid_q <= cont_valid_d;
+      prev_pick_q  <= cont_valid_q ? '0 : col_pick;
+      if (!cont_valid_q) cont_pick_q <= col_pick;
+    end
+  end
+
+  // the queue takes the entry one-hot, which is shorter than decoding qidx
+  assign issue_entry_o = col_pick | (cont_pick_q & {NUM_ENTRIES{cont_valid_q && cont_ready && enable_i}});
+
+  // row pick among queue entries
+  logic [NUM_ENTRIES-1:0] act_ready;
+  logic [NUM_ENTRIES-1:0] pre_ready;
+  logic [NUM_ENTRIES-1:0] row_req;
+  logic [NUM_ENTRIES-1:0] row_pick;
+  logic                   starving_ready;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      act_ready[i] = act_cand_q[i] && !ref_urgent_q && (bank_onehot[i] & act_ok_i & ~ref_hold_i) != '0;
+      pre_ready[i] = pre_cand_q[i] && (bank_onehot[i] & pre_ok_i & ~cont_bank) != '0;
+      row_req[i] = (act_ready[i] || pre_ready[i]) && enable_i;
+    end
+    starving_ready = (row_req & row_starving_q) != '0;
+  end
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_row_pick
+    logic [NUM_ENTRIES-1:0] older_req;
+    for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_term
+      assign older_req[j] = row_req[j] && older_i[j][i];
+    end
+    assign row_pick[i] = row_req[i] && older_req == '0;
+  end
+
+  row_cmd_t entry_row_cmd;
+  logic [MAX_BANK_W-1:0] row_pick_bank;
+  logic [MAX_ROW_W-1:0] row_pick_row;
+  logic row_pick_act;
+
+  always_comb begin
+    row_pick_bank = '0;
+    row_pick_row  = '0;
+    row_pick_act  = 1'b0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      row_pick_bank = row_pick_bank | ({MAX_BANK_W{row_pick[i]}} & entries_i[i].bank);
+      row_pick_row  = row_pick_row | ({MAX_ROW_W{row_pick[i]}} & entries_i[i].row);
+      row_pick_act  = row_pick_act | (row_pick[i] && act_ready[i]);
+    end
+    entry_row_cmd = '{
+        op: row_pick_act ? ROW_ACT : ROW_PRE,
+        bank: row_pick_bank,
+        row: row_pick_act ? row_pick_row : '0,
+        par: 1'b0
+    };
+  end
+
+  // idle close, lowest priority
+  logic [NUM_BANKS-1:0] close_req;
+  logic [NUM_BANKS-1:0] close_gnt;
+  logic [   BANK_W-1:0] close_bank;
+  logic                 close_valid;
+  logic                 close_taken;
+
+  assign close_req = close_want_q & pre_ok_i & ~cont_bank & {NUM_BANKS{enable_i}};
+
+  bhm_rr_arb #(
+      .N(NUM_BANKS)
+  ) u_close_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (close_req),
+      .advance_i(close_taken),
+      .gnt_o    (close_gnt),
+      .gnt_idx_o(close_bank),
+      .valid_o  (close_valid)
+  );
+
+  // init command readiness
+  logic init_ok;
+
+  always_comb begin
+    unique case (init_cmd_i.op)
+      ROW_MRS:  init_ok = mrs_ok_i;
+      ROW_PREA: init_ok = prea_ok_i;
+      ROW_REF:  init_ok = ref_ok_i;
+      ROW_PDX:  init_ok = pdx_ok_i;
+      ROW_SRX:  init_ok = srx_ok_i;
+      default:  init_ok = 1'b0;
+    endcase
+  end
+
+  assign init_cmd_ready_o = init_cmd_valid_i && init_ok && !enable_i;
+
+  // row slot priority
+  logic entry_row_valid;
+
+  assign entry_row_valid = row_pick != '0;
+
+  always_comb begin
+    row_cmd_o     = '0;
+    ref_req_gnt_o = 1'b0;
+    close_taken   = 1'b0;
+    if (!enable_i) begin
+      if (init_cmd_ready_o) row_cmd_o = init_cmd_i;
+    end else if (ref_ready && ref_req_urgent_i) begin
+      row_cmd_o     = ref_req_cmd_i;
+      ref_req_gnt_o = 1'b1;
+    end else if (starving_ready) begin
+      row_cmd_o = entry_row_cmd;
+    end else if (ref_ready) begin
+      row_cmd_o     = ref_req_cmd_i;
+      ref_req_gnt_o = 1'b1;
+    end else if (entry_row_valid) begin
+      row_cmd_o = entry_row_cmd;
+    end else if (close_valid) begin
+      row_cmd_o.op   = ROW_PRE;
+      row_cmd_o.bank = MAX_BANK_W'(close_bank);
+      close_taken    = 1'b1;
+    end
+    row_cmd_o.par = 1'b0;
+  end
+
+  // read and write batches
+  logic [BATCH_W-1:0] batch_q;
+  logic [BATCH_W-1:0] batch_d;
+  logic               dir_write_d;
+  logic               want_switch;
+  logic               may_switch;
+
+  // a drain starts at the high watermark and runs to the low one, while writes
+  // taken only because no read was queued give way to the next read; a
+  // direction with no row hit left hands over to one that has some, so that a
+  // write held by its forwarding read cannot stall the pair
+  logic               drain_q;
+  logic               drain_d;
+  logic               rd_only_hits;
+  logic               wr_only_hits;
+
+  assign rd_only_hits = rd_hit_any_q && !wr_hit_any_q;
+  assign wr_only_hits = wr_hit_any_q && !rd_hit_any_q;
+
+  always_comb begin
+    if (dir_write_q) begin
+      want_switch = rd_ready_any_q &&
+          (!drain_q || 32'(wr_pending_i) <= 32'(cfg_sched_i.wr_low) || !wr_ready_any_q ||
+           rd_head_starving_q || rd_only_hits);
+      may_switch = batch_q >= cfg_sched_i.min_batch || rd_head_starving_q || !wr_ready_any_q ||
+          rd_only_hits;
+    end else begin
+      want_switch = wr_ready_any_q &&
+          (32'(wr_pending_i) >= 32'(cfg_sched_i.wr_high) || !rd_ready_any_q ||
+           wr_head_starving_q);
+      may_switch = batch_q >= cfg_sched_i.min_batch || wr_head_starving_q || !rd_ready_any_q ||
+          wr_only_hits;
+    end
+
+    dir_write_d = dir_write_q;
+    drain_d     = drain_q;
+    batch_d     = batch_q;
+    if (col_issue_o.op != COL_NOP && batch_q != '1) batch_d = batch_q + 1'b1;
+    if (want_switch && may_switch && !cont_valid_d && enable_i) begin
+      dir_write_d = !dir_write_q;
+      drain_d     = !dir_write_q && (32'(wr_pending_i) >= 32'(cfg_sched_i.wr_high) ||
+                                     wr_head_starving_q);
+      batch_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_write_q <= 1'b0;
+      drain_q     <= 1'b0;
+      batch_q     <= '0;
+    end else begin
+      dir_write_q <= dir_write_d;
+      drain_q     <= drain_d;
+      batch_q     <= batch_d;
+    end
+  end
+
+  // adaptive page closing
+  logic    [NUM_BANKS-1:0][  IDLE_W-1:0] idle_q;
+  logic    [NUM_BANKS-1:0][  IDLE_W-1:0] idle_d;
+  logic    [NUM_BANKS-1:0][  IDLE_W-1:0] limit_q;
+  logic    [NUM_BANKS-1:0][  IDLE_W-1:0] limit_d;
+  logic    [NUM_BANKS-1:0][ROW_BITS-1:0] closed_row_q;
+  logic    [NUM_BANKS-1:0][ROW_BITS-1:0] closed_row_d;
+  logic    [NUM_BANKS-1:0]               closed_valid_q;
+  logic    [NUM_BANKS-1:0]               closed_valid_d;
+  logic    [NUM_BANKS-1:0]               close_want_d;
+  logic    [NUM_BANKS-1:0]               reopen_q;
+  logic    [NUM_BANKS-1:0]               reopen_d;
+  logic    [NUM_BANKS-1:0]               conflict_q;
+  logic    [NUM_BANKS-1:0]               conflict_d;
+  logic    [   BANK_W-1:0]               event_bank;
+
+  // the page policy follows the commands a cycle late, off the pick path
+  logic                                  col_device;
+  row_op_e                               last_row_op_q;
+  logic    [   BANK_W-1:0]               last_row_bank_q;
+  logic                                  last_close_q;
+  logic                                  last_col_device_q;
+  logic                                  last_col_auto_q;
+  logic    [   BANK_W-1:0]               last_col_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_row_op_q     <= ROW_NOP;
+      last_row_bank_q   <= '0;
+      last_close_q      <= 1'b0;
+      last_col_device_q <= 1'b0;
+      last_col_auto_q   <= 1'b0;
+      last_col_bank_q   <= '0;
+    end else begin
+      last_row_op_q     <= row_cmd_o.op;
+      last_row_bank_q   <= row_cmd_o.bank[BANK_W-1:0];
+      last_close_q      <= close_taken;
+      last_col_device_q <= col_device;
+      last_col_auto_q   <= col_issue_o.op == COL_RDA || col_issue_o.op == COL_WRA;
+      last_col_bank_q   <= col_issue_o.bank[BANK_W-1:0];
+    end
+  end
+
+  assign col_device = col_issue_o.op != COL_NOP && col_issue_o.op != COL_FWD;
+  assign event_bank = ins_event_bank_i[BANK_W-1:0];
+
+  // the open-row table keeps a closed bank's row until its next ACT
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      idle_d[b] = idle_q[b];
+      if ((last_col_device_q && 32'(last_col_bank_q) == b) ||
+          (last_row_op_q == ROW_ACT && 32'(last_row_bank_q) == b) ||
+          !bank_open_i[b] || bank_hits_q[b]) begin
+        idle_d[b] = '0;
+      end else if (idle_q[b] != '1) begin
+        idle_d[b] = idle_q[b] + 1'b1;
+      end
+      close_want_d[b] = bank_open_i[b] && !bank_hits_q[b] && idle_q[b] >= limit_q[b];
+
+      // a request for the row just closed doubles the limit, a conflict halves it
+      reopen_d[b] = ins_event_valid_i && 32'(event_bank) == b && !ins_event_conflict_i &&
+          !bank_open_i[b] && closed_valid_q[b] &&
+          closed_row_q[b] == ins_event_row_i[ROW_BITS-1:0];
+      conflict_d[b] = ins_event_valid_i && 32'(event_bank) == b && ins_event_conflict_i;
+      limit_d[b] = limit_q[b];
+      if (conflict_q[b]) limit_d[b] = limit_q[b] >> 1;
+      else if (reopen_q[b]) limit_d[b] = limit_q[b] << 1;
+      if (limit_d[b] < cfg_sched_i.idle_min) limit_d[b] = cfg_sched_i.idle_min;
+      if (limit_d[b] > cfg_sched_i.idle_max) limit_d[b] = cfg_sched_i.idle_max;
+      auto_bank_ok[b]   = limit_q[b] <= cfg_sched_i.idle_min;
+
+      closed_row_d[b]   = closed_row_q[b];
+      closed_valid_d[b] = closed_valid_q[b];
+      if (last_row_op_q == ROW_PREA || last_row_op_q == ROW_REF) closed_valid_d[b] = 1'b0;
+      if (last_row_op_q == ROW_ACT && 32'(last_row_bank_q) == b) closed_valid_d[b] = 1'b0;
+      if (last_row_op_q == ROW_PRE && 32'(last_row_bank_q) == b) begin
+        closed_valid_d[b] = last_close_q;
+        closed_row_d[b]   = open_row_i[b];
+      end
+      if (last_col_auto_q && 32'(last_col_bank_q) == b) begin
+        closed_valid_d[b] = 1'b1;
+        closed_row_d[b]   = open_row_i[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q         <= '0;
+      limit_q        <= '0;
+      closed_row_q   <= '0;
+      closed_valid_q <= '0;
+      close_want_q   <= '0;
+      reopen_q       <= '0;
+      conflict_q     <= '0;
+    end else begin
+      idle_q         <= idle_d;
+      limit_q        <= limit_d;
+      closed_row_q   <= closed_row_d;
+      closed_valid_q <= closed_valid_d;
+      close_want_q   <= close_want_d;
+      reopen_q       <= reopen_d;
+      conflict_q     <= conflict_d;
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_sched_i.age_cap, ins_event_bank_i, ins_event_row_i, close_gnt,
+                           ref_req_cmd_i.row, ref_req_cmd_i.par};
+
+  `BHM_ASSERT(ColPickOneHot, $onehot0(col_pick))
+  `BHM_ASSERT(IssueEntryMatches,
+              col_issue_o.op != COL_NOP |-> issue_entry_o == (NUM_ENTRIES'(1) << col_issue_o.qidx))
+  `BHM_ASSERT(IssueEntryOnlyWithCommand, col_issue_o.op == COL_NOP |-> issue_entry_o == '0)
+  `BHM_ASSERT(RowPickOneHot, $onehot0(row_pick))
+  `BHM_ASSERT(
+      NothingButInitWhileDisabled,
+      !enable_i |-> col_issue_o.op == COL_NOP && !ref_req_gnt_o && (row_cmd_o.op == ROW_NOP || init_cmd_ready_o))
+  `BHM_ASSERT(
+      RowBankNotInColumn,
+      (row_cmd_o.op == ROW_PRE || row_cmd_o.op == ROW_ACT || row_cmd_o.op == ROW_REFPB) && col_device |-> row_cmd_o.bank != col_issue_o.bank)
+  `BHM_ASSERT(NoColumnWithPrea, row_cmd_o.op == ROW_PREA || row_cmd_o.op == ROW_REF |-> !col_device)
+  `BHM_ASSERT(FirstHalfFollowed, col_issue_o.op != COL_NOP && !col_issue_o.half |=> cont_valid_q)
+  `BHM_ASSERT(
+      OnlySecondHalfInFlight,
+      cont_valid_q && col_issue_o.op != COL_NOP |-> col_issue_o.qidx == cont_q.qidx && col_issue_o.half)
+  `BHM_ASSERT(GrantOnlyRequested, ref_req_gnt_o |-> ref_req_valid_i)
+  `BHM_ASSERT(RowCmdParityZero, row_cmd_o.par == 1'b0)
+  `BHM_COVER(DirectionSwitch, dir_write_q != dir_write_d)
+  `BHM_COVER(StarvingRow, starving_ready && enable_i)
+  `BHM_COVER(IdleClose, close_taken)
+
+endmodule

@@ -1,0 +1,225 @@
+`include "bhm_assert.svh"
+
+module bhm_sched_stage1
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS   = 16,
+    parameter int unsigned NUM_ENTRIES = 72
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic auto_pre_i,
+    input logic dir_write_i,
+    input logic [NUM_BANKS-1:0] auto_bank_ok_i,
+    input logic [NUM_BANKS-1:0] bank_open_i,
+
+    input logic       [NUM_ENTRIES-1:0]                  valid_i,
+    input txq_entry_t [NUM_ENTRIES-1:0]                  entries_i,
+    input logic       [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_i,
+    input logic       [NUM_ENTRIES-1:0]                  head_i,
+
+    // per-bank candidates, one cycle behind the queue
+    output logic    [NUM_ENTRIES-1:0] rd_cand_o,
+    output logic    [NUM_ENTRIES-1:0] wr_cand_o,
+    output logic    [NUM_ENTRIES-1:0] act_cand_o,
+    output logic    [NUM_ENTRIES-1:0] pre_cand_o,
+    output logic    [NUM_ENTRIES-1:0] row_starving_o,
+    output col_op_e [NUM_ENTRIES-1:0] first_op_o,
+    output col_op_e [NUM_ENTRIES-1:0] second_op_o,
+    output logic    [  NUM_BANKS-1:0] pre_want_o,
+    output logic    [  NUM_BANKS-1:0] bank_hits_o,
+    output logic                      rd_ready_any_o,
+    output logic                      wr_ready_any_o,
+    output logic                      rd_hit_any_o,
+    output logic                      wr_hit_any_o,
+    output logic                      rd_head_starving_o,
+    output logic                      wr_head_starving_o
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+
+  // request sets
+  logic [NUM_ENTRIES-1:0] fresh;
+  logic [NUM_ENTRIES-1:0] rd_req;
+  logic [NUM_ENTRIES-1:0] wr_req;
+  logic [NUM_ENTRIES-1:0] miss_req;
+  logic [NUM_ENTRIES-1:0] miss_cur;
+  logic [NUM_ENTRIES-1:0] hit_live;
+  logic [NUM_ENTRIES-1:0] dir_hit_live;
+  logic [NUM_ENTRIES-1:0][NUM_BANKS-1:0] bank_onehot;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      fresh[i] = valid_i[i] && entries_i[i].phase == BURST_DATA0 && entries_i[i].ready;
+      rd_req[i] = fresh[i] && !entries_i[i].write && (entries_i[i].fwd || entries_i[i].row_hit);
+      wr_req[i] = fresh[i] && entries_i[i].write && entries_i[i].row_hit;
+      miss_req[i] = fresh[i] && !entries_i[i].fwd && !entries_i[i].row_hit;
+      miss_cur[i] = miss_req[i] && entries_i[i].write == dir_write_i;
+      hit_live[i] = valid_i[i] && entries_i[i].phase != BURST_DONE && entries_i[i].row_hit &&
+          !entries_i[i].fwd;
+      dir_hit_live[i] = hit_live[i] && entries_i[i].write == dir_write_i;
+      bank_onehot[i] = '0;
+      bank_onehot[i][entries_i[i].bank[BANK_W-1:0]] = 1'b1;
+    end
+  end
+
+  // same-bank pairs
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] same_bank;
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_pair_row
+    for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_pair_col
+      if (i < j) begin : g_upper
+        assign same_bank[i][j] = entries_i[i].bank[BANK_W-1:0] == entries_i[j].bank[BANK_W-1:0];
+      end else if (i > j) begin : g_lower
+        assign same_bank[i][j] = same_bank[j][i];
+      end else begin : g_diag
+        assign same_bank[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // oldest of each set within its bank
+  logic [NUM_ENTRIES-1:0] rd_first;
+  logic [NUM_ENTRIES-1:0] wr_first;
+  logic [NUM_ENTRIES-1:0] cur_first;
+  logic [NUM_ENTRIES-1:0] any_first;
+  logic [NUM_ENTRIES-1:0] other_hit;
+  logic [NUM_ENTRIES-1:0] older_hit;
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_first
+    logic [NUM_ENTRIES-1:0] older_same;
+    for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_term
+      assign older_same[j] = same_bank[i][j] && older_i[j][i];
+    end
+    assign rd_first[i]  = rd_req[i] && (rd_req & older_same) == '0;
+    assign wr_first[i]  = wr_req[i] && (wr_req & older_same) == '0;
+    assign cur_first[i] = miss_cur[i] && (miss_cur & older_same) == '0;
+    assign any_first[i] = miss_req[i] && (miss_req & older_same) == '0;
+    assign other_hit[i] = (hit_live & same_bank[i]) != '0;
+    assign older_hit[i] = (dir_hit_live & older_same) != '0;
+  end
+
+  // bank summaries
+  logic [NUM_BANKS-1:0] bank_hits;
+  logic [NUM_BANKS-1:0] dir_hits;
+  logic [NUM_BANKS-1:0] bank_cur_miss;
+
+  always_comb begin
+    bank_hits     = '0;
+    dir_hits      = '0;
+    bank_cur_miss = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      if (hit_live[i]) bank_hits = bank_hits | bank_onehot[i];
+      if (dir_hit_live[i]) dir_hits = dir_hits | bank_onehot[i];
+      if (miss_cur[i]) bank_cur_miss = bank_cur_miss | bank_onehot[i];
+    end
+  end
+
+  // a bank serves a miss of the current direction first and opens a row for
+  // the other direction only when it has none; a miss of the other direction
+  // never closes a row that still has hits, and a starving miss closes one only
+  // when none of its hits is older, so two rows of one bank cannot take turns
+  logic [NUM_ENTRIES-1:0] miss_first;
+  logic [NUM_ENTRIES-1:0] hits_block;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      miss_first[i] = cur_first[i] || (any_first[i] && (bank_onehot[i] & bank_cur_miss) == '0);
+      if (miss_cur[i]) hits_block[i] = (bank_onehot[i] & dir_hits) != '0;
+      else hits_block[i] = (bank_onehot[i] & bank_hits) != '0;
+    end
+  end
+
+  // row candidates and the column commands of each entry
+  logic [NUM_ENTRIES-1:0] act_cand;
+  logic [NUM_ENTRIES-1:0] pre_cand;
+  logic [NUM_ENTRIES-1:0] starving;
+  logic [NUM_ENTRIES-1:0] auto_pre;
+  col_op_e [NUM_ENTRIES-1:0] first_op;
+  col_op_e [NUM_ENTRIES-1:0] second_op;
+  logic [NUM_BANKS-1:0] pre_want;
+
+  always_comb begin
+    pre_want = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      starving[i] = entries_i[i].starving;
+      act_cand[i] = miss_first[i] && (bank_onehot[i] & bank_open_i) == '0;
+      pre_cand[i] = miss_first[i] && (bank_onehot[i] & bank_open_i) != '0 &&
+          (!hits_block[i] || (starving[i] && miss_cur[i] && !older_hit[i]));
+      auto_pre[i] = auto_pre_i && !other_hit[i] && (bank_onehot[i] & auto_bank_ok_i) != '0;
+      if (pre_cand[i]) pre_want = pre_want | bank_onehot[i];
+      if (entries_i[i].write) begin
+        first_op[i]  = COL_WR;
+        second_op[i] = auto_pre[i] ? COL_WRA : COL_WR;
+      end else if (entries_i[i].fwd) begin
+        first_op[i]  = COL_FWD;
+        second_op[i] = COL_FWD;
+      end else begin
+        first_op[i]  = COL_RD;
+        second_op[i] = auto_pre[i] ? COL_RDA : COL_RD;
+      end
+    end
+  end
+
+  // direction summaries
+  logic rd_ready_any;
+  logic wr_ready_any;
+  logic rd_head_starving;
+  logic wr_head_starving;
+
+  always_comb begin
+    rd_ready_any     = 1'b0;
+    wr_ready_any     = 1'b0;
+    rd_head_starving = 1'b0;
+    wr_head_starving = 1'b0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      if (fresh[i] && !entries_i[i].write) rd_ready_any = 1'b1;
+      if (fresh[i] && entries_i[i].write) wr_ready_any = 1'b1;
+      if (head_i[i] && fresh[i] && starving[i] && !entries_i[i].write) rd_head_starving = 1'b1;
+      if (head_i[i] && fresh[i] && starving[i] && entries_i[i].write) wr_head_starving = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_cand_o          <= '0;
+      wr_cand_o          <= '0;
+      act_cand_o         <= '0;
+      pre_cand_o         <= '0;
+      row_starving_o     <= '0;
+      first_op_o         <= {NUM_ENTRIES{COL_NOP}};
+      second_op_o        <= {NUM_ENTRIES{COL_NOP}};
+      pre_want_o         <= '0;
+      bank_hits_o        <= '0;
+      rd_ready_any_o     <= 1'b0;
+      wr_ready_any_o     <= 1'b0;
+      rd_hit_any_o       <= 1'b0;
+      wr_hit_any_o       <= 1'b0;
+      rd_head_starving_o <= 1'b0;
+      wr_head_starving_o <= 1'b0;
+    end else begin
+      rd_cand_o          <= rd_first;
+      wr_cand_o          <= wr_first;
+      act_cand_o         <= act_cand;
+      pre_cand_o         <= pre_cand;
+      row_starving_o     <= starving & miss_first;
+      first_op_o         <= first_op;
+      second_op_o        <= second_op;
+      pre_want_o         <= pre_want;
+      bank_hits_o        <= bank_hits;
+      rd_ready_any_o     <= rd_ready_any;
+      wr_ready_any_o     <= wr_ready_any;
+      rd_hit_any_o       <= rd_first != '0;
+      wr_hit_any_o       <= wr_first != '0;
+      rd_head_starving_o <= rd_head_starving;
+      wr_head_starving_o <= wr_head_starving;
+    end
+  end
+
+  `BHM_ASSERT(CandidateOnePerBankRead, $countones(rd_cand_o) <= NUM_BANKS)
+  `BHM_ASSERT(CandidateOnePerBankMiss, $countones(act_cand_o | pre_cand_o) <= NUM_BANKS)
+  `BHM_ASSERT(CandidateDisjoint, (act_cand_o & pre_cand_o) == '0)
+  `BHM_ASSERT(HeadOneHot, $onehot0(head_i))
+
+endmodule

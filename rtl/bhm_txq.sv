@@ -1,0 +1,463 @@
+`include "bhm_assert.svh"
+
+module bhm_txq
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 16,
+    parameter int unsigned ROW_BITS = 14,
+    parameter int unsigned QUEUE_DEPTH = 64,
+    localparam int unsigned NUM_ENTRIES = QUEUE_DEPTH + INT_ENTRIES
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input cfg_sched_t cfg_sched_i,
+
+    // line requests
+    input  logic      ins_valid_i,
+    input  line_req_t ins_req_i,
+    output logic      ins_ready_o,
+
+    // commands chosen this cycle
+    input row_cmd_t                     row_cmd_i,
+    input col_issue_t                   col_issue_i,
+    input logic       [NUM_ENTRIES-1:0] issue_entry_i,
+
+    // open-row table
+    input logic [NUM_BANKS-1:0]               bank_open_i,
+    input logic [NUM_BANKS-1:0][ROW_BITS-1:0] open_row_i,
+
+    // read data returned
+    input logic              rd_done_valid_i,
+    input logic [QIDX_W-1:0] rd_done_qidx_i,
+
+    output logic [NUM_BANKS-1:0] queued_hits_o,
+    output logic [NUM_BANKS-1:0] queued_any_o,
+
+    // queue state for the scheduler
+    output logic       [NUM_ENTRIES-1:0]                  valid_o,
+    output txq_entry_t [NUM_ENTRIES-1:0]                  entries_o,
+    output logic       [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_o,
+    output logic       [NUM_ENTRIES-1:0]                  head_o,
+    output logic       [     QIDX_W-1:0]                  wr_pending_o,
+    output logic                                          ins_event_valid_o,
+    output logic       [ MAX_BANK_W-1:0]                  ins_event_bank_o,
+    output logic       [  MAX_ROW_W-1:0]                  ins_event_row_o,
+    output logic                                          ins_event_conflict_o
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned HOST_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(NUM_ENTRIES + 1);
+  localparam int unsigned AGE_W = 12;
+  localparam int unsigned GROUP_LSB = 2;
+
+  `BHM_ASSERT_INIT(QueueDepthLegal, QUEUE_DEPTH == 32 || QUEUE_DEPTH == 64)
+  `BHM_ASSERT_INIT(QueueBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
+  `BHM_ASSERT_INIT(QueueRowBitsLegal, ROW_BITS >= 13 && ROW_BITS <= MAX_ROW_W)
+  `BHM_ASSERT_INIT(QueueIndexFits, NUM_ENTRIES <= (1 << QIDX_W))
+
+  // entry state
+  logic       [NUM_ENTRIES-1:0]              valid_q;
+  logic       [NUM_ENTRIES-1:0]              valid_d;
+  txq_entry_t [NUM_ENTRIES-1:0]              entry_q;
+  txq_entry_t [NUM_ENTRIES-1:0]              entry_d;
+  logic       [NUM_ENTRIES-1:0]              pred_valid_q;
+  logic       [NUM_ENTRIES-1:0]              pred_valid_d;
+  logic       [NUM_ENTRIES-1:0][ QIDX_W-1:0] pred_idx_q;
+  logic       [NUM_ENTRIES-1:0][ QIDX_W-1:0] pred_idx_d;
+  logic       [NUM_ENTRIES-1:0]              tail_q;
+  logic       [NUM_ENTRIES-1:0]              tail_d;
+  logic       [NUM_ENTRIES-1:0]              write_tail_q;
+  logic       [NUM_ENTRIES-1:0]              write_tail_d;
+  logic       [NUM_ENTRIES-1:0]              done_q;
+  logic       [NUM_ENTRIES-1:0]              done_d;
+  logic       [NUM_ENTRIES-1:0][ QIDX_W-1:0] fwd_src_q;
+  logic       [NUM_ENTRIES-1:0][ QIDX_W-1:0] fwd_src_d;
+  logic       [NUM_ENTRIES-1:0][COUNT_W-1:0] fwd_count_q;
+  logic       [NUM_ENTRIES-1:0][COUNT_W-1:0] fwd_count_d;
+  logic       [NUM_ENTRIES-1:0][  AGE_W-1:0] age_q;
+  logic       [NUM_ENTRIES-1:0][  AGE_W-1:0] age_d;
+  logic       [  NUM_BANKS-1:0]              closing_q;
+  logic       [  NUM_BANKS-1:0]              closing_d;
+  logic       [     QIDX_W-1:0]              wr_pending_q;
+  logic                                      ins_ready_q;
+
+  // command decode
+  logic       [     BANK_W-1:0]              row_bank;
+  logic       [     BANK_W-1:0]              col_bank;
+  logic                                      is_act;
+  logic                                      is_pre;
+  logic                                      is_close_all;
+  logic                                      is_auto;
+  logic                                      is_col;
+  logic                                      col_is_write;
+  logic                                      col_is_fwd;
+
+  assign row_bank     = row_cmd_i.bank[BANK_W-1:0];
+  assign col_bank     = col_issue_i.bank[BANK_W-1:0];
+  assign is_act       = row_cmd_i.op == ROW_ACT;
+  assign is_pre       = row_cmd_i.op == ROW_PRE;
+  assign is_close_all = row_cmd_i.op == ROW_PREA || row_cmd_i.op == ROW_REF;
+  assign is_auto      = col_issue_i.op == COL_RDA || col_issue_i.op == COL_WRA;
+  assign is_col       = col_issue_i.op != COL_NOP;
+  assign col_is_fwd   = col_issue_i.op == COL_FWD;
+  assign col_is_write = col_issue_i.op == COL_WR || col_issue_i.op == COL_WRA;
+
+  // retirement
+  logic [NUM_ENTRIES-1:0] rd_done_hit;
+  logic [NUM_ENTRIES-1:0] retire;
+  logic [NUM_ENTRIES-1:0] live;
+  logic [NUM_ENTRIES-1:0] pending;
+  logic [NUM_ENTRIES-1:0] write_vector;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      rd_done_hit[i] = rd_done_valid_i && 32'(rd_done_qidx_i) == i;
+      pending[i] = valid_q[i] && entry_q[i].phase != BURST_DONE;
+      write_vector[i] = entry_q[i].write;
+      if (entry_q[i].write) begin
+        retire[i] = valid_q[i] && entry_q[i].phase == BURST_DONE;
+      end else begin
+        retire[i] = valid_q[i] && done_q[i] && !pred_valid_q[i];
+      end
+      live[i] = valid_q[i] && !retire[i];
+    end
+  end
+
+  // host allocation
+  logic              ins_fire;
+  logic [HOST_W-1:0] alloc_host;
+  logic [QIDX_W-1:0] alloc_idx;
+
+  always_comb begin
+    alloc_host = '0;
+    for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
+      if (!valid_q[i]) alloc_host = HOST_W'(i);
+    end
+  end
+
+  assign alloc_idx = QIDX_W'(alloc_host);
+  assign ins_fire  = ins_valid_i && ins_ready_q;
+
+  // line and check-group match
+  logic [NUM_ENTRIES-1:0] line_match;
+  logic [NUM_ENTRIES-1:0] group_match;
+  logic [NUM_ENTRIES-1:0] pred_onehot;
+  logic [NUM_ENTRIES-1:0] last_write_onehot;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      group_match[i] = live[i] &&
+          entry_q[i].bank[BANK_W-1:0] == ins_req_i.bank[BANK_W-1:0] &&
+          entry_q[i].row[ROW_BITS-1:0] == ins_req_i.row[ROW_BITS-1:0] &&
+          entry_q[i].slot[SLOT_W-1:GROUP_LSB] == ins_req_i.slot[SLOT_W-1:GROUP_LSB];
+      line_match[i] = group_match[i] &&
+          entry_q[i].slot[GROUP_LSB-1:0] == ins_req_i.slot[GROUP_LSB-1:0];
+      pred_onehot[i] = line_match[i] && tail_q[i];
+      last_write_onehot[i] = line_match[i] && write_tail_q[i];
+    end
+  end
+
+  logic [   QIDX_W-1:0] pred_new_idx;
+  logic [   QIDX_W-1:0] last_write_idx;
+  logic                 last_write_full;
+  logic                 last_write_idle;
+  logic [WDB_IDX_W-1:0] last_write_wdb;
+
+  always_comb begin
+    pred_new_idx    = '0;
+    last_write_idx  = '0;
+    last_write_full = 1'b0;
+    last_write_idle = 1'b0;
+    last_write_wdb  = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      pred_new_idx = pred_new_idx | ({QIDX_W{pred_onehot[i]}} & QIDX_W'(i));
+      last_write_idx = last_write_idx | ({QIDX_W{last_write_onehot[i]}} & QIDX_W'(i));
+      last_write_full = last_write_full ||
+          (last_write_onehot[i] && entry_q[i].etype == ENTRY_WRITE);
+      last_write_idle = last_write_idle ||
+          (last_write_onehot[i] && entry_q[i].phase == BURST_DATA0);
+      last_write_wdb = last_write_wdb | ({WDB_IDX_W{last_write_onehot[i]}} & entry_q[i].wdb_idx);
+    end
+  end
+
+  // a read attaches to a full write that has not started
+  logic ins_full;
+  logic ins_attach;
+  logic ins_pred;
+
+  assign ins_full = (&ins_req_i.word_full) && ins_req_i.word_part == '0;
+  assign ins_pred = pred_onehot != '0;
+  assign ins_attach = ins_fire && !ins_req_i.write && last_write_onehot != '0 &&
+      last_write_full && last_write_idle;
+
+  // row hit of the new line
+  logic ins_hit;
+  logic ins_conflict;
+
+  always_comb begin
+    ins_hit = bank_open_i[ins_req_i.bank[BANK_W-1:0]] &&
+        !closing_q[ins_req_i.bank[BANK_W-1:0]] &&
+        open_row_i[ins_req_i.bank[BANK_W-1:0]] == ins_req_i.row[ROW_BITS-1:0];
+    ins_conflict = bank_open_i[ins_req_i.bank[BANK_W-1:0]] &&
+        open_row_i[ins_req_i.bank[BANK_W-1:0]] != ins_req_i.row[ROW_BITS-1:0];
+  end
+
+  txq_entry_t ins_entry;
+
+  always_comb begin
+    ins_entry = '0;
+    ins_entry.write = ins_req_i.write;
+    if (!ins_req_i.write) ins_entry.etype = ENTRY_READ;
+    else if (ins_full) ins_entry.etype = ENTRY_WRITE;
+    else ins_entry.etype = ENTRY_RMW;
+    ins_entry.fwd = ins_attach;
+    ins_entry.ready = 1'b0;
+    ins_entry.row_hit = ins_hit;
+    ins_entry.check_shared = group_match != '0;
+    ins_entry.phase = BURST_DATA0;
+    ins_entry.rmw = RMW_NONE;
+    ins_entry.bank = MAX_BANK_W'(ins_req_i.bank[BANK_W-1:0]);
+    ins_entry.row = MAX_ROW_W'(ins_req_i.row[ROW_BITS-1:0]);
+    ins_entry.slot = ins_req_i.slot;
+    ins_entry.rob_idx = ins_req_i.rob_idx;
+    ins_entry.wdb_idx = ins_attach ? last_write_wdb : ins_req_i.wdb_idx;
+  end
+
+  // forwarding is settled a cycle after the column command: a write whose first
+  // burst went out in the cycle a read attached to it is no source, so the
+  // attach is undone and the read waits behind the write like any other
+  logic              issue_q;
+  logic              issue_fwd_last_q;
+  logic              issue_write_first_q;
+  logic              issue_auto_q;
+  logic [BANK_W-1:0] issue_bank_q;
+  logic [QIDX_W-1:0] issue_entry_q;
+  logic              attach_q;
+  logic [QIDX_W-1:0] attach_entry_q;
+  logic [QIDX_W-1:0] attach_src_q;
+  logic              fwd_release;
+  logic [QIDX_W-1:0] fwd_release_src;
+  logic              attach_cancel;
+
+  assign fwd_release = issue_q && issue_fwd_last_q;
+  assign fwd_release_src = fwd_src_q[issue_entry_q];
+  assign attach_cancel   = attach_q && issue_q && issue_write_first_q &&
+      issue_entry_q == attach_src_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q             <= 1'b0;
+      issue_fwd_last_q    <= 1'b0;
+      issue_write_first_q <= 1'b0;
+      issue_auto_q        <= 1'b0;
+      issue_bank_q        <= '0;
+      issue_entry_q       <= '0;
+      attach_q            <= 1'b0;
+      attach_entry_q      <= '0;
+      attach_src_q        <= '0;
+    end else begin
+      issue_q             <= is_col;
+      issue_fwd_last_q    <= col_is_fwd && col_issue_i.last;
+      issue_write_first_q <= col_is_write && !col_issue_i.half;
+      issue_auto_q        <= is_auto;
+      issue_bank_q        <= col_bank;
+      issue_entry_q       <= col_issue_i.qidx;
+      attach_q            <= ins_attach;
+      attach_entry_q      <= alloc_idx;
+      attach_src_q        <= last_write_idx;
+    end
+  end
+
+  // next state
+  always_comb begin
+    valid_d      = valid_q;
+    entry_d      = entry_q;
+    pred_valid_d = pred_valid_q;
+    pred_idx_d   = pred_idx_q;
+    tail_d       = tail_q;
+    write_tail_d = write_tail_q;
+    done_d       = done_q;
+    fwd_src_d    = fwd_src_q;
+    fwd_count_d  = fwd_count_q;
+    age_d        = age_q;
+
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      if (retire[i]) valid_d[i] = 1'b0;
+      pred_valid_d[i] = pred_valid_q[i] && !retire[pred_idx_q[i]];
+      done_d[i] = done_q[i] || rd_done_hit[i];
+      if (age_q[i] != '1) age_d[i] = age_q[i] + 1'b1;
+
+      if (issue_entry_i[i]) begin
+        entry_d[i].phase = col_issue_i.last ? BURST_DONE : BURST_DATA1;
+      end
+
+      if (fwd_release && 32'(fwd_release_src) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
+      if (attach_cancel && 32'(attach_src_q) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
+      if (attach_cancel && 32'(attach_entry_q) == i) entry_d[i].fwd = 1'b0;
+      if (ins_attach && 32'(last_write_idx) == i) fwd_count_d[i] = fwd_count_d[i] + 1'b1;
+
+      if (ins_fire && pred_onehot[i]) tail_d[i] = 1'b0;
+      if (ins_fire && ins_req_i.write && last_write_onehot[i]) write_tail_d[i] = 1'b0;
+
+      if (ins_fire && 32'(alloc_idx) == i) begin
+        valid_d[i]      = 1'b1;
+        entry_d[i]      = ins_entry;
+        pred_valid_d[i] = ins_pred;
+        pred_idx_d[i]   = pred_new_idx;
+        tail_d[i]       = 1'b1;
+        write_tail_d[i] = ins_req_i.write;
+        done_d[i]       = 1'b0;
+        fwd_src_d[i]    = last_write_idx;
+        fwd_count_d[i]  = '0;
+        age_d[i]        = '0;
+      end
+
+      // row hit follows this cycle's commands
+      if (is_close_all) begin
+        entry_d[i].row_hit = 1'b0;
+      end else if (is_pre && entry_d[i].bank[BANK_W-1:0] == row_bank) begin
+        entry_d[i].row_hit = 1'b0;
+      end else if (is_act && entry_d[i].bank[BANK_W-1:0] == row_bank) begin
+        entry_d[i].row_hit = entry_d[i].row[ROW_BITS-1:0] == row_cmd_i.row[ROW_BITS-1:0];
+      end
+      if (issue_auto_q && entry_d[i].bank[BANK_W-1:0] == issue_bank_q) entry_d[i].row_hit = 1'b0;
+
+      entry_d[i].starving = age_q[i] >= cfg_sched_i.age_cap;
+    end
+  end
+
+  // banks closing on auto-precharge still show open in the table; the RDA or WRA
+  // is taken a cycle late, off the pick path, and a line inserted in that cycle
+  // has its hit cleared together with the others
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      closing_d[b] = closing_q[b] && bank_open_i[b];
+      if (issue_auto_q && 32'(issue_bank_q) == b) closing_d[b] = 1'b1;
+      if (is_act && 32'(row_bank) == b) closing_d[b] = 1'b0;
+    end
+  end
+
+  // pending write count
+  logic [QIDX_W-1:0] wr_pending_d;
+
+  always_comb begin
+    wr_pending_d = wr_pending_q;
+    if (ins_fire && ins_req_i.write) wr_pending_d = wr_pending_d + 1'b1;
+    if (col_is_write && col_issue_i.last) wr_pending_d = wr_pending_d - 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      entry_q      <= '0;
+      pred_valid_q <= '0;
+      pred_idx_q   <= '0;
+      tail_q       <= '0;
+      write_tail_q <= '0;
+      done_q       <= '0;
+      fwd_src_q    <= '0;
+      fwd_count_q  <= '0;
+      age_q        <= '0;
+      closing_q    <= '0;
+      wr_pending_q <= '0;
+      ins_ready_q  <= 1'b0;
+    end else begin
+      valid_q      <= valid_d;
+      entry_q      <= entry_d;
+      pred_valid_q <= pred_valid_d;
+      pred_idx_q   <= pred_idx_d;
+      tail_q       <= tail_d;
+      write_tail_q <= write_tail_d;
+      done_q       <= done_d;
+      fwd_src_q    <= fwd_src_d;
+      fwd_count_q  <= fwd_count_d;
+      age_q        <= age_d;
+      closing_q    <= closing_d;
+      wr_pending_q <= wr_pending_d;
+      ins_ready_q  <= valid_d[QUEUE_DEPTH-1:0] != '1;
+    end
+  end
+
+  // insert event for the page policy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ins_event_valid_o    <= 1'b0;
+      ins_event_bank_o     <= '0;
+      ins_event_row_o      <= '0;
+      ins_event_conflict_o <= 1'b0;
+    end else begin
+      ins_event_valid_o    <= ins_fire;
+      ins_event_bank_o     <= ins_entry.bank;
+      ins_event_row_o      <= ins_entry.row;
+      ins_event_conflict_o <= ins_conflict;
+    end
+  end
+
+  // age order
+  bhm_age_matrix #(
+      .N(NUM_ENTRIES)
+  ) u_age (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .alloc_i    (ins_fire),
+      .alloc_idx_i(alloc_idx),
+      .req_i      (pending),
+      .oldest_o   (head_o),
+      .older_o    (older_o)
+  );
+
+  // bank summaries
+  always_comb begin
+    queued_hits_o = '0;
+    queued_any_o  = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      if (pending[i]) begin
+        queued_any_o[entry_q[i].bank[BANK_W-1:0]] = 1'b1;
+        if (entry_q[i].row_hit) queued_hits_o[entry_q[i].bank[BANK_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign ins_ready_o = ins_ready_q;
+  assign valid_o     = valid_q;
+  // ready follows the registered dependencies, with an attach being undone
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      entries_o[i] = entry_q[i];
+      if (entry_q[i].write) begin
+        entries_o[i].ready = !pred_valid_q[i] && fwd_count_q[i] == '0;
+      end else begin
+        entries_o[i].fwd   = entry_q[i].fwd && !(attach_cancel && 32'(attach_entry_q) == i);
+        entries_o[i].ready = entries_o[i].fwd || !pred_valid_q[i];
+      end
+    end
+  end
+  assign wr_pending_o = wr_pending_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{ins_req_i.bank, ins_req_i.row, cfg_sched_i, row_cmd_i.par,
+                           col_issue_i.col, col_issue_i.rob_idx, col_issue_i.wdb_idx,
+                           col_issue_i.half};
+
+  `BHM_ASSERT(InsertOnlyWhenReady, ins_valid_i && ins_ready_o |-> !valid_q[alloc_idx])
+  `BHM_ASSERT(InsertKnown, ins_valid_i |-> !$isunknown(ins_req_i))
+  `BHM_ASSERT(IssueValidEntry, is_col |-> valid_q[col_issue_i.qidx] && pending[col_issue_i.qidx])
+  `BHM_ASSERT(
+      IssueNotBlocked,
+      is_col && !col_issue_i.half |-> entries_o[col_issue_i.qidx].ready && entry_q[col_issue_i.qidx].phase == BURST_DATA0)
+  `BHM_ASSERT(IssueDirection, is_col |-> entry_q[col_issue_i.qidx].write == col_is_write)
+  `BHM_ASSERT(
+      DoneForIssuedRead,
+      rd_done_valid_i |-> valid_q[rd_done_qidx_i] && !entry_q[rd_done_qidx_i].write && entry_q[rd_done_qidx_i].phase == BURST_DONE && !done_q[rd_done_qidx_i])
+  `BHM_ASSERT(OneTailPerLine, ins_fire |-> $onehot0(pred_onehot))
+  `BHM_ASSERT(OneLastWritePerLine, ins_fire |-> $onehot0(last_write_onehot))
+  `BHM_ASSERT(WriteCountMatches, 32'(wr_pending_q) == 32'($countones(pending & write_vector)))
+  `BHM_ASSERT(InternalPoolIdle, valid_q[NUM_ENTRIES-1:QUEUE_DEPTH] == '0)
+  `BHM_ASSERT_KNOWN(ReadyKnown, ins_ready_o)
+  `BHM_COVER(ForwardAttach, ins_attach)
+  `BHM_COVER(ForwardAttachUndone, attach_cancel)
+  `BHM_COVER(QueueFull, valid_q[QUEUE_DEPTH-1:0] == '1)
+
+endmodule
