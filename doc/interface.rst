@@ -690,7 +690,9 @@ rise to 4X with refreshes owed can call for an immediate burst of them.
 
 A REFpb is steered to a bank of the current round that has no queued row hits.
 When every remaining bank of the round has hits and the owed count reaches the
-limit, one is forced, which may close a row with queued hits.
+limit, one is forced, which may close a row with queued hits. While a refresh
+is forced, no ACT is issued for host requests and the banks it needs take no
+column commands, so the owed count never passes the limit at 1X, 2X or 4X.
 
 ``temp_rate_i`` passes a two-stage synchronizer, and a new code takes effect
 only after it has been stable for ``temp_stable`` cycles.

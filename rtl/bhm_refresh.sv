@@ -364,6 +364,10 @@ module bhm_refresh
   assign unused_fields = ^{row_cmd_i.bank, row_cmd_i.row, row_cmd_i.par, cfg_i.temp_stable,
                            cfg_i.busy_limit};
 
+  // the postponement limit holds at every rate up to 4X; a limit of zero forces one in every interval
+  `BHM_ASSERT(
+      OwedWithinLimit,
+      !fallback_i |-> balance_q <= ((cfg_i.postpone_max == '0) ? balance_t'(1) : postpone_limit))
   `BHM_ASSERT(GrantNeedsRequest, req_gnt_i |-> req_valid_o)
   `BHM_ASSERT(GrantMatchesChoice,
               req_gnt_i |-> row_cmd_i.op == req_cmd_o.op && row_cmd_i.bank == req_cmd_o.bank)
