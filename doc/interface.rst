@@ -505,9 +505,10 @@ enable is low are zero. The device puts
 the burst on its pins from WL cycles after the record for one cycle, so write
 data ends WL + 1 cycles after the record.
 
-The device returns read bursts in command order with ``phy_rvalid_i``, RL
-cycles after the RD or RDA record. The controller does not depend on that
-latency for correctness, because it matches bursts to reads in order.
+The device returns read bursts in command order with ``phy_rvalid_i``, exactly
+RL cycles after the RD or RDA record. The controller matches bursts to reads in
+order, and it relies on the fixed latency to slot a forwarded read, which
+takes a column cycle without a device burst, between the device bursts.
 Read data that arrives while no read is outstanding is discarded and counted
 (STATS_PAR_ERR bits 31:16).
 
@@ -540,7 +541,8 @@ by the device is always replayed. Write-buffer slots are freed only when their
 writes are acknowledged.
 
 The replay buffer and recovery are not built in this release: an error is
-counted, raises its interrupt, and the ignored commands are lost.
+counted and raises its interrupt, the ignored commands are lost, and because
+no clear follows, the pseudo channel stops until the next reset.
 
 Timing
 ======
@@ -659,6 +661,9 @@ later. The rules apply to commands as the device executes them.
   REFpb or MRS ≥ tRFC. REFpb needs its bank closed for at least tRP, and REFpb
   to ACT of that bank ≥ tRFCpb.
 - A refresh ends when its tRFC or tRFCpb has passed and ``dev_busy_i`` is low.
+  To extend a refresh, the device must raise ``dev_busy_i`` no later than
+  tRFC - 4 (or tRFCpb - 4) cycles after the REF or REFpb record is on the
+  port.
 - MRS needs every bank closed for at least tRP and every refresh ended, and
   MRS to any command ≥ tMRD.
 - PDE needs no burst in flight, PDE to PDX ≥ tPD and PDX to any command ≥ tXP.

@@ -1,0 +1,501 @@
+============================
+Banff-HBMC microarchitecture
+============================
+
+Banff-HBMC is one top level, ``bhm_top``, that holds the channel units and two
+instances of the pseudo-channel wrapper ``bhm_pc``. The channel units are the
+host port, the reorder buffer, the register block, the initialization
+sequencer and the temperature filter. Each ``bhm_pc`` contains the transaction
+queue, the scheduler, the bank and timing tracker, the refresh engine and the
+PHY command port with its read return. The pins, the registers and the rules
+seen from outside are specified in ``interface.rst`` and ``registers.rst``.
+
+::
+
+           AXI4 AW, W, AR, B                                AXI4 R
+                  |                                            ^
+      +-----------v---------------+  allocate  +---------------+--+
+      | bhm_host_port             |----------->| bhm_rob          |
+      |   bhm_axi_split  AR, AW   |            |   bhm_rob_wr     |
+      |   bhm_addr_map   AR, AW   |            |   128 x 512 RAM  |
+      |   bhm_wdb  2 x 64 x 576   |            +--------^---------+
+      |   bhm_bresp               |                     |
+      +-----+-----------------^---+                     | decoded lines
+            | line requests   | write buffer reads      |
+      +-----v-----------------+-------------------------+---------------+
+      | bhm_pc, one per pseudo channel                  |               |
+      |   bhm_txq <-------- read done ------------ bhm_rd_return <------+--- PHY
+      |      |                                          ^               |
+      |      | queue state                              | tags          |
+      |      v                                          |               |
+      |   bhm_sched --------- commands ----------> bhm_phy_port --------+--> PHY
+      |      ^    ^        |                                            |
+      |      |    |        | chosen commands to bhm_txq,                |
+      |      |    |        v bhm_timing and bhm_refresh                 |
+      |      |    +---- bhm_timing <--- dev_busy_i                      |
+      |      |              | readiness                                 |
+      |      |              v                                           |
+      |      +---------- bhm_refresh <--- temperature shift             |
+      +-----------------------------------------------------------------+
+
+      bhm_init offers initialization commands to both schedulers, and
+      bhm_regs (APB4) drives the settings of all units and collects status.
+
+A command chosen by the scheduler in cycle *t* is seen by the tracker, the
+queue and the refresh engine in cycle *t*, so it shows in the readiness and the
+queue state at *t* + 1. The PHY command port puts it on the pins at *t* + 3.
+
+The shared modules are ``bhm_fifo`` (registered count, no push when full),
+``bhm_rr_arb``, ``bhm_age_matrix``, ``bhm_sync`` and ``bhm_ram_1r1w``. The RAM
+wrapper keeps arrays of up to 4,096 bits in flops and maps larger ones onto
+64-bit wide one-read one-write register files of 64 or 128 words, whose
+behavioural models are in ``rtl/macros/``. Its read is registered, and a read
+of the word being written in the same cycle returns undefined data.
+
+Host port
+=========
+
+Each address channel has a ``bhm_axi_split``. At the handshake the splitter
+decodes the burst into its beat count, the beats per line, the beat cap of the
+first line and the wrap window, and stores it in a two-entry burst FIFO. It
+then presents one line per cycle with its ID, line address, beat count and a
+last-line flag, stepping the address inside the 4 KB page or inside the wrap
+window. FIXED bursts and WRAP bursts of up to 64 bytes are a single line. A
+longer WRAP burst that starts in the middle of a line visits that line twice.
+
+Each splitter output feeds a combinational ``bhm_addr_map``. Each field bit is
+a 34-to-1 selection from the line address, and each bank bit is then XORed
+with the parity of the row ANDed with its mask. A line is a hole when
+slot[4:2] is all ones, and out of range when it has a set bit outside the
+selected bits.
+
+A read line allocates a reorder-buffer entry in the cycle it leaves the
+splitter. The buffer offers its next free index a cycle ahead, and the line
+carries that index into the queue. A hole or out-of-range read line is marked
+as a decode error in the reorder buffer and does not enter a queue.
+
+A write line waits in a four-entry line FIFO for its data. ``bhm_wdb`` accepts
+W beats only for the line at the head of that FIFO, so W is held until its AW
+has been split. The first beat of a line takes the lowest free slot of a
+64-bit free map, and each beat is written into the slot under its strobes.
+The strobe field of the slot is cleared by the first beat and accumulated by
+the later ones. At the last beat the request, with a full-word and a
+partial-word bit for each 64-bit word, goes to a four-entry completion FIFO. A
+dropped write line consumes its beats and takes no slot. The buffer keeps one
+copy per pseudo channel, so that each can read a 256-bit half in each cycle,
+and both copies are written together.
+
+Read lines and completed write lines take turns into a two-entry insert FIFO,
+one line per cycle. The FIFO head is offered to the queue of its pseudo
+channel and leaves when that queue is ready, or at once for a dropped write
+line. Both pseudo channels share the FIFO, so a full queue on one also holds
+lines for the other. A read line that waits for a reorder-buffer entry keeps
+its turn, so that its allocation request stays valid, and completed write
+lines wait behind it.
+
+``bhm_bresp`` opens an entry at each AW handshake and holds
+``s_axi_awready_o`` low while 16 bursts are open. Write lines retire in AW
+order as they leave the insert FIFO, and the last line of a burst makes its
+response ready. The response is DECERR when any line of the burst was dropped.
+
+Reorder buffer
+==============
+
+Each of the 128 entries holds an ID, the beat count, the last-line flag,
+decode-error and poison flags, and a successor index. Entries of one ID form a
+chain. At allocation a lookup of the chain tails by ID links the new entry
+behind the tail of its ID. The entry becomes a new head when there is no such
+tail or the tail is picked in the same cycle.
+
+``bhm_rob_wr`` merges the decoded lines of both pseudo channels into one write
+port. The oldest of two skid entries and the two arriving lines is written,
+and the rest go to the skid in order. A pseudo channel delivers at most one
+line every two cycles, so two skid entries are enough.
+
+R is served by a round-robin arbiter over the chain heads and the latched
+successor whose data is present. When an entry is picked, its successor index
+and link are latched for the next cycle, so one ID can return a line in each
+cycle without walking the chain. A line that arrives for a head while no
+stored line waits bypasses the RAM into the output register. Otherwise the
+line is read from the RAM at the pick, and the RAM output holds it while R
+stalls. The output stage repeats the line on each of its beats, sets RLAST on
+the last beat of the last line, and answers DECERR with zero data for a decode
+error and SLVERR when the poison flag is set. The final beat frees the entry.
+
+Transaction queue
+=================
+
+``bhm_txq`` holds ``QUEUE_DEPTH`` host entries and 8 internal entries above
+them, all in flops. The internal entries belong to the ECC datapath and the
+scrub walker and stay idle in this release. An insert takes the lowest free
+host entry, and the ready output is registered from the next-state valid bits.
+A read becomes a READ entry, a write with all bytes strobed a WRITE entry and
+any other write an RMW entry, which issues like a write with its byte enables
+while the ECC datapath is not built.
+
+At insert the line is compared with all live entries on bank, row and slot.
+The new entry records the current tail of its line as its predecessor and
+becomes the tail, and it is ready once that predecessor has retired. Two reads
+of one line therefore run one after the other unless both are forwarded. The
+same compare on slot[4:2] sets the check-shared flag for the ECC datapath.
+
+A read attaches to the last write of its line when that write is a WRITE
+entry that has issued no burst. The read is ready at once, takes the buffer
+slot of the write and issues two forwarded bursts. The write counts its
+attached reads and is not ready until each has issued its last forwarded
+burst. The attach is settled a cycle after the insert, from registered
+commands. When the write issued its first burst in the cycle of the insert,
+the attach is undone and the read waits behind the write like any other. A
+read that meets an RMW entry waits behind it.
+
+A write retires in the cycle after its last burst is chosen. A read retires
+when its line has come back from the read return and its predecessor has
+retired, so a later write to the line waits while a read of it is in flight.
+
+The row-hit flag of an entry is set at insert from the open-row table when its
+bank is open on its row with no auto-precharge pending. After that it follows
+the chosen ACT, PRE, PREA, REF, RDA and WRA commands one cycle late, which
+keeps the update off the pick path. The stale cycle is harmless because a
+column command also needs the bank open with tRCD met in the tracker. The
+per-bank hit summary is patched for the lagging command, and stage 1 gives a
+bank activated in the previous cycle no PRE candidate.
+
+A 12-bit saturating age counter marks an entry starving once it reaches
+``age_cap``. ``bhm_age_matrix`` keeps the insertion order as one flop per
+entry pair for the oldest-first picks. The queue also
+provides the pending write count, per-bank summaries of queued requests and
+queued hits for the refresh engine, and a registered insert event (bank, row,
+and whether the bank was open on another row) for the page policy.
+
+Scheduler
+=========
+
+``bhm_sched_stage1`` reads the registered queue state and registers candidate
+flags for stage 2. Only ready entries that have issued no burst take part. In
+each bank it marks the oldest read that hits or forwards, the oldest write
+that hits, and the oldest miss. The miss is taken from the current direction,
+or from the other one when the bank has no miss of the current direction. It
+is an ACT candidate when its bank is closed, and a PRE candidate when the bank
+is open and has no hits that block it. Hits of the current direction block a
+miss of the current direction, and any hit blocks a miss of the other
+direction. A starving miss of the current direction is not blocked unless one
+of those hits is older. Stage 1 also prepares the opcodes of both bursts of
+each entry, with RDA or WRA when the entry may close its row, and summarizes
+the banks with a PRE candidate, the banks with hits and the state of each
+direction.
+
+Stage 2 in ``bhm_sched`` makes the choice against the live readiness. The
+column pick takes the oldest candidate of the current direction whose bank is
+ready for WR, or ready for RD with a tag credit. A forwarded read needs only a
+forward credit. Banks that may take a precharge (a PRE candidate, an idle
+close, or a refresh PRE or PREA) are left out, and so are the banks held by an
+urgent refresh. All of these come from registers, so a refresh PRE or PREA is
+granted only after it has been shown for a cycle. The entry picked in the
+previous cycle is masked because stage 1 has not yet seen it, and the live
+ready flag is checked again because a read can attach to a write after stage 1
+has chosen that write. The command fields are an AND-OR over the one-hot pick.
+The second burst of a line waits in a continuation register for the next cycle
+in which its bank is ready. No new line starts while it waits, so a stream
+issues a column command in every cycle and a line every two.
+
+The row pick takes the oldest ACT candidate whose bank may be activated and is
+not held by refresh, or PRE candidate whose bank may be precharged. A PRE of
+any source avoids the bank of a waiting second burst. While refresh is urgent
+no entry ACT is chosen, so that tRTP, tWR and tFAW cannot hold the refresh
+past its postponement limit. The row slot is granted
+in this order:
+
+#. an initialization command, only while scheduling is disabled
+#. an urgent refresh request
+#. the row command of a starving entry
+#. a refresh request
+#. the row command of any other entry
+#. an idle close, round-robin over the banks that want one
+
+The scheduler switches to writes when writes are ready and the pending write
+count has reached ``wr_high``, no read is ready, or the oldest write is
+starving. A drain that started at ``wr_high`` runs down to ``wr_low``, and
+writes taken only because no read was ready give way to the next read. A
+direction keeps at least ``min_batch`` column commands unless the other
+direction has a starving head, the current one has nothing ready, or only the
+other direction has hits. The direction does not change while a second burst
+waits.
+
+The page policy counts idle cycles of each open bank without queued hits, and
+the bank wants to close when the count reaches its limit. The limit halves when
+an insert finds the bank open on another row, and doubles when an insert asks
+for the row just closed by an idle close or an auto-precharge. It stays
+between ``idle_min`` and ``idle_max``, and only banks whose limit is at
+``idle_min`` use auto-precharge. The policy follows the chosen commands one
+cycle late, which keeps it off the pick path.
+
+Bank and timing tracker
+=======================
+
+``bhm_timing`` keeps the open-row table (open flag, row and a pending
+auto-precharge flag per bank) and all timing counters of the pseudo channel.
+From the commands chosen in the current cycle it produces per-bank readiness
+for ACT, PRE, RD, WR and REFpb, and per-PC readiness for PREA, REF, MRS, PDE,
+PDX, SRE and SRX. Forwarded bursts do not reach it.
+
+Each counter is a ``bhm_timing_timer``, a down counter that a command loads
+with its time minus one. When several commands load it in one cycle the
+largest value wins, and a load does not shorten the running count. The done
+flag is a register, so readiness depends only on flops and settings.
+
+========================  ==========================  ==================================
+Timer                     Instances                   Loaded by, with
+========================  ==========================  ==================================
+RCD, RC                   per bank                    ACT, tRCD and tRC
+RP                        per bank                    PRE, PREA or auto-precharge, tRP
+precharge                 per bank                    ACT tRAS, RD tRTP, WR WL + 1 + tWR
+RRD_L, RRD_S              per bank group              ACT or REFpb in the group, or in another group
+CCD_L, CCD_S              per bank group, RD and WR   RD or WR in the group, or in another group
+FAW                       four, used in turn          ACT or REFpb, tFAW
+WTR, RTW                  per PC                      WR WL + 1 + tWTR, RD tRTW
+flight                    per PC                      RD RL + 1, WR WL + 1
+MRD, XP, XS, PD, CKSRE    per PC                      MRS, PDX, SRX, PDE, SRE
+========================  ==========================  ==================================
+
+An RDA or WRA sets the auto-precharge flag of its bank. The bank closes, and
+tRP starts, at the first cycle its precharge timer allows, and the bank takes
+no PRE or column command in between. The FAW check reads the timer that was
+loaded by the fourth ACT back.
+
+A REF marks the pseudo channel busy for tRFC, and a REFpb marks its bank busy
+for tRFCpb. A refresh becomes due one cycle before its time has passed and
+ends at the next edge if ``dev_busy_i`` is low or the extension has reached
+``busy_limit`` cycles. All refreshes that are due end together. The length of
+each extension and the busy timeouts go to the refresh engine.
+
+The tracker is stricter than the device rules in two places. No command is
+ready during an all-bank REF, and PRE is ready only for an open bank.
+
+Refresh engine
+==============
+
+``bhm_refresh`` owns the active timing set. A commit from the register block
+sets a pending flag, and the shadow set is loaded when an all-bank REF is
+chosen with all banks closed, which includes a REF of the initialization
+sequence. The engine then pulses its commit-done output.
+
+The refresh interval is tREFI in all-bank mode and tREFI shifted right by
+log2(``NUM_BANKS``) in per-bank mode. It is shifted right again by the rate
+shift from the temperature filter, plus two while the fallback input is high,
+and is at least one cycle. Both shifts truncate, so refresh runs slightly
+ahead of the nominal rate. A signed balance rises by one at each interval and
+falls by one for each refresh of the mode. A positive balance counts owed
+refreshes, and a negative one counts refreshes pulled in, at most
+``pullin_max`` and only while the pseudo channel has no queued request.
+Refresh is urgent when the balance reaches ``postpone_max``, or one below it
+when the next interval ends within 16 cycles, so that a forced refresh can
+finish in time. A change of the per-bank setting clears the balance and
+restarts the round.
+
+In all-bank mode the engine asks for a REF when it is urgent, or when it is
+owed or may pull in and the queue is empty. It asks for PREA first when a
+bank is open, and holds all banks against ACT while it waits.
+
+In per-bank mode the engine keeps a round mask of banks not yet refreshed and
+claims one bank of the round by the first matching tier below. It asks for PRE
+while the claimed bank is open and for REFpb once it is closed, and holds the
+claimed bank against ACT. A claim is given up when its bank is open with
+queued hits, unless refresh is urgent. When urgent the engine claims up to
+three banks, so that some precharge while another refreshes. A commit in
+per-bank mode makes the engine issue one all-bank REF, which pays for a full
+round of the balance.
+
+====  ==========================================================
+Tier  Bank of the round, not busy and not claimed, that is
+====  ==========================================================
+0     closed, with no queued request
+1     open, with no queued request
+2     closed, with no queued row hit
+3     open, with no queued row hit
+4     any, only while urgent
+====  ==========================================================
+
+The next request is chosen from the readiness of the current cycle and shown
+from a register in the next cycle, where it is checked again against the live
+readiness. A granted request is not shown again.
+
+``bhm_temp_filter`` synchronizes ``temp_rate_i`` and accepts a new code once
+it has been stable for ``temp_stable`` cycles. It outputs a shift of 0, 1 or
+2, and codes 2 and 3 both give 2.
+
+PHY command port and read return
+================================
+
+``bhm_phy_port`` has three register stages after the choice. The launch
+register takes the choice before it addresses the write buffer, which keeps
+the RAM address off the pick path of the scheduler. The buffer read is
+registered, so the alignment stage holds the commands level with the write
+data. The output stage registers the records with their parity, and the write
+data and byte enables of a WR or WRA. Data bytes whose enable is low go out as
+zero, because the buffer never wrote them. All other records and data words
+are zero.
+
+=========  ==============================================================
+Cycle      Action
+=========  ==============================================================
+*t*        scheduler choice, tracker and queue update
+*t* + 1    launch register, write buffer read
+*t* + 2    alignment register, write data ready, read-return tag pushed,
+           write slot freed after the second burst of a write
+*t* + 3    records with parity, write data and byte enables on the pins
+=========  ==============================================================
+
+``bhm_rd_return`` pushes a tag (forward flag, queue index, reorder-buffer
+index and half) for each RD, RDA or forwarded burst at the alignment stage,
+and the forwarded data into a four-entry burst FIFO. Device data is
+registered and matched to the head tag, and a forwarded burst at the head is
+taken only in a cycle without device data. Two bursts are assembled into a
+line register, which goes to the reorder buffer together with the done signal
+of its queue entry.
+
+The tag FIFO holds 21 tags of 16 bits, the largest supported RL (16) plus five
+for the bursts in the pipeline. A device read may be chosen only while the
+committed tags, including those in the launch and alignment stages, leave room
+for it. A forwarded burst also needs at most two committed forward entries and
+two free tags.
+
+Note that the merge of forwarded and device bursts relies on read data
+returning at a fixed latency. Each forwarded burst takes a column slot, so
+under a fixed RL its turn falls in a gap of the device data. A PHY with a
+varying read latency could close that gap, and a device burst would then meet
+a forwarded tag at the head.
+
+Initialization
+==============
+
+``bhm_init`` offers one row command at a time to both pseudo channels. Each
+scheduler takes it in its row slot while scheduling is disabled and the
+tracker allows it, and the sequencer moves on when both have taken it.
+
+=========  ==============================================================
+State      Action
+=========  ==============================================================
+PHY_WAIT   wait for ``phy_init_done_i``
+PAR_CLEAR  pulse the parity clear for one cycle
+ISSUE      offer PDX, then SRX, then each MRS, PREA or REF step
+WAIT       count the larger of tXP and tXS after SRX, or a wait step
+STEP       load the next step, or finish after ``step_count`` steps
+DONE       ``init_done`` high, scheduling and refresh enabled
+=========  ==============================================================
+
+The exit wait reads tXP and tXS from the shadow set, while the tracker
+enforces the active set.
+
+Registers
+=========
+
+``bhm_regs`` decodes and checks an APB4 transfer in its setup phase and
+answers in the access phase without wait states. The timing registers form the
+shadow set. The commit register pulses the commit to both refresh engines and
+sets a pending bit per pseudo channel, which its commit-done pulse clears. Only
+interrupt bits 3:0 (parity error and busy timeout per pseudo channel) are
+built, and the registers of units not built read zero.
+
+Latency
+=======
+
+The table traces an idle read that hits an open row, from the AR handshake in
+cycle 0 to the first R beat in cycle RL + 11.
+
+=======  ==============================================================
+Cycle    Step
+=======  ==============================================================
+0        AR handshake, burst stored in the splitter
+1        line split and mapped, reorder-buffer entry allocated
+2        line inserted into the queue
+3        scheduler stage 1 on the new entry
+4        stage 2 chooses the first RD
+5        stage 2 issues the second RD
+7, 8     RD records on the pins
+RL + 8   second burst returned
+RL + 9   read data register, burst taken into the line register
+RL + 10  line written to the reorder buffer and bypassed
+RL + 11  first R beat
+=======  ==============================================================
+
+A write whose W data is waiting gets its B in cycle 5 after the AW handshake.
+It is split in cycle 1, its W beat is taken in cycle 2, it passes the
+completion FIFO in cycle 3 and is inserted in cycle 4.
+
+Storage
+=======
+
+==============================  ===============================  ====================================
+Array                           Size                             Implementation
+==============================  ===============================  ====================================
+reorder-buffer data             128 × 512 bits                   eight 128 × 64 register files
+write data buffer               2 × 64 × 576 bits                nine 64 × 64 register files per copy
+reorder-buffer entries          128                              flops
+transaction queue               ``QUEUE_DEPTH`` + 8 per PC       flops
+age matrix                      N(N − 1)/2 bits, N entries       flops
+AR and AW burst FIFOs           2 bursts each                    flops
+write line, completion FIFOs    4 lines each                     flops
+insert FIFO, ROB skid           2 lines each                     flops
+B table                         16 bursts                        flops
+read return, per PC             21 tags, 4 bursts, 1 line        flops
+==============================  ===============================  ====================================
+
+Cross-unit timing paths
+=======================
+
+These paths start in one unit and end in another in the same cycle, and they
+are the ones to watch in synthesis at 2.5 ns.
+
+===============================  ==============================================================
+Path                             Logic
+===============================  ==============================================================
+launch register to write buffer  out of ``bhm_pc`` to the read port of the buffer copy in the
+                                 host port, wire delay only
+write buffer to PHY port         RAM read data and half select in the host port, into the
+                                 output register or the forward FIFO of the PHY port
+scheduler to tracker             chosen commands into the timers and the open-row table
+scheduler to queue               chosen commands and the one-hot entry of the column command
+                                 into burst phase, row hits and write count
+queue to scheduler               ready flags, formed from registered dependencies and the
+                                 attach check, into the stage 2 column request
+scheduler to refresh engine      chosen REF into the active timing set, grant into the balance
+tracker to scheduler             live readiness qualifies the registered refresh request
+read return to scheduler         tag and forward credits into the column request
+insert FIFO to queue             same-line compare over all queue entries
+splitter to reorder buffer       map into the decode-error flag, ID into the 128-entry tail
+                                 lookup
+``dev_busy_i`` to tracker        input ends a due refresh at the next edge
+===============================  ==============================================================
+
+Special cases
+=============
+
+The device is not reset with the controller, so data of reads issued before a
+reset can still arrive after it. The read return drops data that arrives while
+no read is outstanding and counts it as stray. This relies on the exit wait of
+initialization outlasting the read latency, so tXP and tXS must not be
+programmed below RL + 2.
+
+The tracker samples ``dev_busy_i`` against a count that starts in the choice
+cycle, three cycles before the REF reaches the pins. The device must therefore
+raise busy no later than tRFC − 4 cycles after the REF or REFpb appears on the
+pins, or the extension is missed.
+
+A reported parity error is registered, counted and raised as an interrupt.
+The controller issues no parity clear outside initialization, so the device
+ignores all later commands of that pseudo channel until the next reset. Its
+reads then return no data, and the read return waits on their tags.
+
+Units not built in this release
+===============================
+
+The retention unit, the ECC datapath, the scrub walker and error log, the
+parity replay buffer and recovery, and power management with the PHY and
+controller update windows are not built in this release. Their behaviour is
+fixed by the sections Inline ECC, Retention, Parity and replay, and Power and
+updates of ``interface.rst``, by its ordering table for scrub entries, and by
+the scrub and error-log registers of ``registers.rst``. In the built design the
+fallback input of each refresh engine is tied low, the sideband inputs are
+unused, the poison flag of the decoded lines is zero, the merge port of the
+write buffer is tied off, the internal queue entries stay idle, and
+``phy_upd_ack_o`` and ``ctl_upd_req_o`` are held low.
