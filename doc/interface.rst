@@ -637,6 +637,11 @@ Every value is a register of the shadow timing set.
      - 12,800,000
      - nominal row retention at 1X; weak rows a quarter of it
 
+tRCD and tRP must be at least 2 cycles. The transaction queue updates its
+row-hit bits a cycle after the ACT, PRE, PREA or REF that changes them, and
+this minimum keeps a column command from acting on a hit bit that is one cycle
+out of date.
+
 Rules
 -----
 

@@ -265,6 +265,9 @@ module bhm_pc
 
   assign busy_timeout_event_o = busy_timeout;
 
+  // the queue's hit bits lag the row command by a cycle
+  `BHM_ASSERT(RowHitLagTiming, cfg_timing_active.trcd >= 8'd2 && cfg_timing_active.trp >= 8'd2)
+
   bhm_phy_port u_phy_port (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -82,6 +82,7 @@ module bhm_sched
   logic                      rd_head_starving_q;
   logic                      wr_head_starving_q;
   logic    [  NUM_BANKS-1:0] auto_bank_ok;
+  logic    [  NUM_BANKS-1:0] act_bank;
   logic                      dir_write_q;
 
   bhm_sched_stage1 #(
@@ -94,6 +95,7 @@ module bhm_sched
       .dir_write_i       (dir_write_q),
       .auto_bank_ok_i    (auto_bank_ok),
       .bank_open_i       (bank_open_i),
+      .act_bank_i        (act_bank),
       .valid_i           (valid_i),
       .entries_i         (entries_i),
       .older_i           (older_i),
@@ -528,6 +530,11 @@ module bhm_sched
       last_col_auto_q   <= col_issue_o.op == COL_RDA || col_issue_o.op == COL_WRA;
       last_col_bank_q   <= col_issue_o.bank[BANK_W-1:0];
     end
+  end
+
+  always_comb begin
+    act_bank = '0;
+    if (last_row_op_q == ROW_ACT) act_bank[last_row_bank_q] = 1'b1;
   end
 
   assign col_device = col_issue_o.op != COL_NOP && col_issue_o.op != COL_FWD;

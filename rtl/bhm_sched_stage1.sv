@@ -13,6 +13,8 @@ module bhm_sched_stage1
     input logic dir_write_i,
     input logic [NUM_BANKS-1:0] auto_bank_ok_i,
     input logic [NUM_BANKS-1:0] bank_open_i,
+    // banks activated a cycle ago, whose queue hit bits are not yet set
+    input logic [NUM_BANKS-1:0] act_bank_i,
 
     input logic       [NUM_ENTRIES-1:0]                  valid_i,
     input txq_entry_t [NUM_ENTRIES-1:0]                  entries_i,
@@ -145,7 +147,7 @@ module bhm_sched_stage1
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       starving[i] = entries_i[i].starving;
       act_cand[i] = miss_first[i] && (bank_onehot[i] & bank_open_i) == '0;
-      pre_cand[i] = miss_first[i] && (bank_onehot[i] & bank_open_i) != '0 &&
+      pre_cand[i] = miss_first[i] && (bank_onehot[i] & bank_open_i & ~act_bank_i) != '0 &&
           (!hits_block[i] || (starving[i] && miss_cur[i] && !older_hit[i]));
       auto_pre[i] = auto_pre_i && !other_hit[i] && (bank_onehot[i] & auto_bank_ok_i) != '0;
       if (pre_cand[i]) pre_want = pre_want | bank_onehot[i];
@@ -207,7 +209,7 @@ module bhm_sched_stage1
       first_op_o         <= first_op;
       second_op_o        <= second_op;
       pre_want_o         <= pre_want;
-      bank_hits_o        <= bank_hits;
+      bank_hits_o        <= bank_hits | act_bank_i;
       rd_ready_any_o     <= rd_ready_any;
       wr_ready_any_o     <= wr_ready_any;
       rd_hit_any_o       <= rd_first != '0;

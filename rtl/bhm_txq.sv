@@ -48,6 +48,7 @@ module bhm_txq
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned HOST_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned ENTRY_W = $clog2(NUM_ENTRIES);
   localparam int unsigned COUNT_W = $clog2(NUM_ENTRIES + 1);
   localparam int unsigned AGE_W = 12;
   localparam int unsigned GROUP_LSB = 2;
@@ -84,25 +85,57 @@ module bhm_txq
   logic                                      ins_ready_q;
 
   // command decode
-  logic       [     BANK_W-1:0]              row_bank;
   logic       [     BANK_W-1:0]              col_bank;
-  logic                                      is_act;
-  logic                                      is_pre;
-  logic                                      is_close_all;
   logic                                      is_auto;
   logic                                      is_col;
   logic                                      col_is_write;
   logic                                      col_is_fwd;
 
-  assign row_bank     = row_cmd_i.bank[BANK_W-1:0];
   assign col_bank     = col_issue_i.bank[BANK_W-1:0];
-  assign is_act       = row_cmd_i.op == ROW_ACT;
-  assign is_pre       = row_cmd_i.op == ROW_PRE;
-  assign is_close_all = row_cmd_i.op == ROW_PREA || row_cmd_i.op == ROW_REF;
   assign is_auto      = col_issue_i.op == COL_RDA || col_issue_i.op == COL_WRA;
   assign is_col       = col_issue_i.op != COL_NOP;
   assign col_is_fwd   = col_issue_i.op == COL_FWD;
   assign col_is_write = col_issue_i.op == COL_WR || col_issue_i.op == COL_WRA;
+
+  // ACT, PRE, PREA and REF reach the hit bits a cycle late, to keep the row pick
+  // off this path. A column command still needs its bank open and tRCD met in
+  // the tracker, so the stale cycle cannot send one to a closed or reopened row.
+  logic                row_act_q;
+  logic                row_pre_q;
+  logic                row_close_all_q;
+  logic [  BANK_W-1:0] row_bank_q;
+  logic [ROW_BITS-1:0] row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_act_q       <= 1'b0;
+      row_pre_q       <= 1'b0;
+      row_close_all_q <= 1'b0;
+      row_bank_q      <= '0;
+      row_q           <= '0;
+    end else begin
+      row_act_q       <= row_cmd_i.op == ROW_ACT;
+      row_pre_q       <= row_cmd_i.op == ROW_PRE;
+      row_close_all_q <= row_cmd_i.op == ROW_PREA || row_cmd_i.op == ROW_REF;
+      row_bank_q      <= row_cmd_i.bank[BANK_W-1:0];
+      row_q           <= row_cmd_i.row[ROW_BITS-1:0];
+    end
+  end
+
+  logic [NUM_ENTRIES-1:0] row_hit_next;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      row_hit_next[i] = entry_q[i].row_hit;
+      if (row_close_all_q) begin
+        row_hit_next[i] = 1'b0;
+      end else if (row_pre_q && entry_q[i].bank[BANK_W-1:0] == row_bank_q) begin
+        row_hit_next[i] = 1'b0;
+      end else if (row_act_q && entry_q[i].bank[BANK_W-1:0] == row_bank_q) begin
+        row_hit_next[i] = entry_q[i].row[ROW_BITS-1:0] == row_q;
+      end
+    end
+  end
 
   // retirement
   logic [NUM_ENTRIES-1:0] rd_done_hit;
@@ -285,9 +318,10 @@ module bhm_txq
 
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       if (retire[i]) valid_d[i] = 1'b0;
-      pred_valid_d[i] = pred_valid_q[i] && !retire[pred_idx_q[i]];
+      pred_valid_d[i] = pred_valid_q[i] && !retire[pred_idx_q[i][ENTRY_W-1:0]];
       done_d[i] = done_q[i] || rd_done_hit[i];
       if (age_q[i] != '1) age_d[i] = age_q[i] + 1'b1;
+      entry_d[i].row_hit = row_hit_next[i];
 
       if (issue_entry_i[i]) begin
         entry_d[i].phase = col_issue_i.last ? BURST_DONE : BURST_DATA1;
@@ -314,14 +348,7 @@ module bhm_txq
         age_d[i]        = '0;
       end
 
-      // row hit follows this cycle's commands
-      if (is_close_all) begin
-        entry_d[i].row_hit = 1'b0;
-      end else if (is_pre && entry_d[i].bank[BANK_W-1:0] == row_bank) begin
-        entry_d[i].row_hit = 1'b0;
-      end else if (is_act && entry_d[i].bank[BANK_W-1:0] == row_bank) begin
-        entry_d[i].row_hit = entry_d[i].row[ROW_BITS-1:0] == row_cmd_i.row[ROW_BITS-1:0];
-      end
+      // a new line takes its hit from the table, which has already seen the last row command
       if (issue_auto_q && entry_d[i].bank[BANK_W-1:0] == issue_bank_q) entry_d[i].row_hit = 1'b0;
 
       entry_d[i].starving = age_q[i] >= cfg_sched_i.age_cap;
@@ -335,7 +362,7 @@ module bhm_txq
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       closing_d[b] = closing_q[b] && bank_open_i[b];
       if (issue_auto_q && 32'(issue_bank_q) == b) closing_d[b] = 1'b1;
-      if (is_act && 32'(row_bank) == b) closing_d[b] = 1'b0;
+      if (row_act_q && 32'(row_bank_q) == b) closing_d[b] = 1'b0;
     end
   end
 
@@ -402,7 +429,7 @@ module bhm_txq
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .alloc_i    (ins_fire),
-      .alloc_idx_i(alloc_idx),
+      .alloc_idx_i(ENTRY_W'(alloc_host)),
       .req_i      (pending),
       .oldest_o   (head_o),
       .older_o    (older_o)
@@ -418,6 +445,12 @@ module bhm_txq
         if (entry_q[i].row_hit) queued_hits_o[entry_q[i].bank[BANK_W-1:0]] = 1'b1;
       end
     end
+
+    // patch the bank of the lagging row command. The line that asked for an ACT
+    // is still queued, so that bank has a hit.
+    if (row_close_all_q) queued_hits_o = '0;
+    else if (row_pre_q) queued_hits_o[row_bank_q] = 1'b0;
+    else if (row_act_q) queued_hits_o[row_bank_q] = queued_any_o[row_bank_q];
   end
 
   assign ins_ready_o = ins_ready_q;
@@ -441,20 +474,30 @@ module bhm_txq
                            col_issue_i.col, col_issue_i.rob_idx, col_issue_i.wdb_idx,
                            col_issue_i.half};
 
-  `BHM_ASSERT(InsertOnlyWhenReady, ins_valid_i && ins_ready_o |-> !valid_q[alloc_idx])
+  logic [ENTRY_W-1:0] issue_idx;
+  logic [ENTRY_W-1:0] done_idx;
+
+  assign issue_idx = col_issue_i.qidx[ENTRY_W-1:0];
+  assign done_idx  = rd_done_qidx_i[ENTRY_W-1:0];
+
+  `BHM_ASSERT(InsertOnlyWhenReady, ins_valid_i && ins_ready_o |-> !valid_q[ENTRY_W'(alloc_host)])
   `BHM_ASSERT(InsertKnown, ins_valid_i |-> !$isunknown(ins_req_i))
-  `BHM_ASSERT(IssueValidEntry, is_col |-> valid_q[col_issue_i.qidx] && pending[col_issue_i.qidx])
+  `BHM_ASSERT(
+      IssueValidEntry,
+      is_col |-> valid_q[issue_idx] && pending[issue_idx] && 32'(col_issue_i.qidx) < NUM_ENTRIES)
   `BHM_ASSERT(
       IssueNotBlocked,
-      is_col && !col_issue_i.half |-> entries_o[col_issue_i.qidx].ready && entry_q[col_issue_i.qidx].phase == BURST_DATA0)
-  `BHM_ASSERT(IssueDirection, is_col |-> entry_q[col_issue_i.qidx].write == col_is_write)
+      is_col && !col_issue_i.half |-> entries_o[issue_idx].ready && entry_q[issue_idx].phase == BURST_DATA0)
+  `BHM_ASSERT(IssueDirection, is_col |-> entry_q[issue_idx].write == col_is_write)
   `BHM_ASSERT(
       DoneForIssuedRead,
-      rd_done_valid_i |-> valid_q[rd_done_qidx_i] && !entry_q[rd_done_qidx_i].write && entry_q[rd_done_qidx_i].phase == BURST_DONE && !done_q[rd_done_qidx_i])
+      rd_done_valid_i |-> 32'(rd_done_qidx_i) < NUM_ENTRIES && valid_q[done_idx] && !entry_q[done_idx].write && entry_q[done_idx].phase == BURST_DONE && !done_q[done_idx])
   `BHM_ASSERT(OneTailPerLine, ins_fire |-> $onehot0(pred_onehot))
   `BHM_ASSERT(OneLastWritePerLine, ins_fire |-> $onehot0(last_write_onehot))
   `BHM_ASSERT(WriteCountMatches, 32'(wr_pending_q) == 32'($countones(pending & write_vector)))
   `BHM_ASSERT(InternalPoolIdle, valid_q[NUM_ENTRIES-1:QUEUE_DEPTH] == '0)
+  `BHM_ASSERT(ActLineStillQueued, row_act_q |-> queued_any_o[row_bank_q])
+  `BHM_ASSERT(ActBankNotClosing, row_act_q |-> !closing_q[row_bank_q])
   `BHM_ASSERT_KNOWN(ReadyKnown, ins_ready_o)
   `BHM_COVER(ForwardAttach, ins_attach)
   `BHM_COVER(ForwardAttachUndone, attach_cancel)

@@ -1026,6 +1026,65 @@ module tb_sched;
     if (reqs[w1].t_first <= reqs[r1].t_first) fail("forward source written before the forward");
   endtask
 
+  // PRE then ACT of another row at the minimum tRP and tRCD, with hits on the
+  // closed row still queued; the monitor fails any column to a row not open
+  task automatic test_row_turnaround();
+    cfg_timing_t t;
+    cfg_sched_t s;
+    int row[2];
+    int turns;
+    int pre_hits;
+    t = TIMING_DEFAULT;
+    t.trcd = 8'd2;
+    t.trp = 8'd2;
+    t.tras = 8'd3;
+    t.trc = 8'd5;
+    s = sched_base;
+    s.age_cap = 12'd16;
+    s.auto_pre = 1'b0;
+    s.idle_min = 10'd64;
+    s.idle_max = 10'd64;
+    start_test("row_turnaround", t, s);
+    run_init();
+    enable_now();
+    row[0] = 4;
+    row[1] = 4;
+    for (int n = 0; n < 1500; n++) begin
+      int b;
+      int guard;
+      guard = 0;
+      while (ins_fifo.size() >= 4 && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (guard == 20000) begin
+        fail("row turnaround stalled");
+        dump_queue();
+        break;
+      end
+      b = $urandom_range(0, 1);
+      if ($urandom_range(0, 99) < 15) row[b] = (row[b] == 4) ? 9 : 4;
+      want($urandom_range(0, 99) < 20, 1, b, row[b], $urandom_range(0, 7));
+    end
+    drain();
+
+    // count closes with old-row hits queued that reopen another row at tRP
+    turns = 0;
+    pre_hits = 0;
+    foreach (row_log_t[k]) begin
+      if (row_log_cmd[k].op == ROW_PRE && row_log_hits[k] > 0) begin
+        pre_hits++;
+        for (int j = k + 1; j < row_log_t.size() && row_log_t[j] <= row_log_t[k] + 2; j++) begin
+          if (row_log_cmd[j].op == ROW_ACT && row_log_cmd[j].bank == row_log_cmd[k].bank &&
+              row_log_t[j] == row_log_t[k] + 2)
+            turns++;
+        end
+      end
+    end
+    $display("tb: %0d precharges with old-row hits queued, %0d reopened at tRP", pre_hits, turns);
+    if (turns < 10) fail("too few row turnarounds at the minimum tRP");
+  endtask
+
   task automatic test_random(string name, cfg_timing_t timing, int cycles);
     cfg_sched_t s;
     int rows;
@@ -1104,6 +1163,7 @@ module tb_sched;
     test_page_close();
     test_dr2_starvation();
     test_forward();
+    test_row_turnaround();
     test_random("random_default", TIMING_DEFAULT, RANDOM_CYCLES);
     test_random("random_bank_groups", tight, RANDOM_CYCLES);
 
