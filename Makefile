@@ -94,7 +94,7 @@ elab:
 
 # mutants
 
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= host_port,regs,phy_port,init,refresh,rob,sched
 
 mutants:
 	python3 scripts/mutants.py run --enable "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS)

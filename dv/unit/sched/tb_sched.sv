@@ -244,6 +244,7 @@ module tb_sched;
   function automatic void fail(string msg);
     errors++;
     $error("tb: %s at cycle %0d", msg, cycle);
+    if (errors >= 50) $fatal(1, "tb: stopping after %0d errors", errors);
   endfunction
 
   function automatic int free_tag();
@@ -672,6 +673,11 @@ module tb_sched;
     clear_books();
     u_checker.clear();
     @(negedge clk);
+    // every control output is inactive in reset
+    if (ins_ready || txq_ins_valid || txq_ins_conflict || txq_issue != '0 || init_ready ||
+        ref_gnt || row_cmd.op != ROW_NOP || col_issue.op != COL_NOP || queued_hits != '0) begin
+      fail("control output active in reset");
+    end
     rst_n = 1'b1;
   endtask
 
