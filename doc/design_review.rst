@@ -24,7 +24,7 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - Each pseudo channel assembles whole lines, and the two share one write
        port through an arbiter with a two-entry skid buffer.
-     - ``unit_rob`` (DR-1 phase), ``top_dr1``
+     - ``unit_rob_dr1_s3``, ``perf_dr1``
    * - DR-2
      - An urgent weak-row entry or a starving miss makes the scheduler pick a
        PRE and a RD to one bank in one cycle, and a tracker fed from behind the
@@ -32,8 +32,8 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - A bank that gets a row command is left out of that cycle's column pick,
        and the tracker sees commands as they are chosen.
-     - ``unit_sched`` (DR-2 phase); the weak-row half waits for the retention
-       unit
+     - ``unit_sched_*`` (phase ``dr2_starving_miss``); the weak-row half
+       waits for the retention unit
    * - DR-3
      - A read issues, then a later write to its line issues and deposits new
        check bytes before the read's data returns, so the read decodes against
@@ -41,8 +41,8 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - A read keeps its place in the queue until its data has returned, so a
        later write to its line waits.
-     - ``unit_sched`` (same-line order); pipeline model; top-level test with
-       ECC not built yet
+     - ``unit_sched_*`` (same-line order); pipeline model; top-level test
+       with ECC not built yet
    * - DR-4
      - A write that strobes only word 0 skips the read but deposits all eight
        check bytes from stale buffer contents.
@@ -115,14 +115,14 @@ it. A row whose unit is not built yet names the test that it will get.
      - medium
      - Each chain latches its successor and its data-present bit a cycle
        ahead.
-     - ``unit_rob`` (DR-13 phase), ``perf_dr13``; host-port synthesis
+     - ``unit_rob_dr13_s4``, ``perf_dr13``; synthesis of the reorder buffer
    * - DR-14
      - A frame arriving after self-refresh entry has no rule, and a reset
        after a parity error leaves the device ignoring commands.
      - medium
      - Self-refresh waits for idle receivers and empty deadline queues, and
        initialization starts with a parity-clear pulse.
-     - ``unit_init`` (clear pulse first); self-refresh not built yet
+     - ``unit_init_*`` (clear pulse first); self-refresh not built yet
    * - RC-1
      - With RL 8, WL 3 and no read-to-write rule, a WR five cycles after a RD
        drives the data pins in the same cycle as the read burst.
@@ -130,22 +130,23 @@ it. A row whose unit is not built yet names the test that it will get.
      - tRTW (default 7, RL - WL + 1 plus a turnaround cycle) in the tracker,
        the timing table and the device checker; tWR and tWTR count from the
        end of write data.
-     - ``unit_refresh`` tracker phase, device-model self-test, every
-       top-level test under the device checker
+     - ``unit_refresh_timing_*``, ``unit_dev_model_s1``, every top-level
+       test under the device checker
    * - RC-2
      - A write waiting for its W data blocks a later read, and a copy engine
        that drives W from R data hangs.
      - high
      - A write enters the order when its data is complete, and reads have a
        path to the queues that no write waiting for data or a slot can block.
-     - ``unit_host_port`` (copy-engine phase), ``top_copy_engine``
+     - ``unit_host_port_*`` (copy-engine phase), ``top_copy_engine_s1``
    * - RC-3
      - A reset during self-refresh or power-down leaves the device in that
        state, and initialization issues nothing that wakes it.
      - high
      - Initialization issues PDX and SRX after the clear pulse and waits the
        longer exit time before the programmed steps.
-     - ``unit_init``, ``top_reset_self_refresh``, ``top_reset_power_down``
+     - ``unit_init_*``, ``top_reset_self_refresh_s1``,
+       ``top_reset_power_down_s1``
    * - RC-4
      - At 2X or 4X the wheel keeps its slot period and fallback adds nothing at
        4X, so weak rows decay with every deadline met.
@@ -153,8 +154,8 @@ it. A row whose unit is not built yet names the test that it will get.
      - The wheel's slot period is divided by the temperature rate, fallback
        runs at four times the temperature rate, and the device model scales
        retention with temperature.
-     - refresh engine rate shift in ``unit_refresh``; the wheel waits for the
-       retention unit
+     - refresh engine rate shift in ``unit_refresh_engine_*``; the wheel waits
+       for the retention unit
    * - RC-5
      - A second parity error during recovery loses the list of rows to reopen,
        and the replayed WR meets a closed bank.
