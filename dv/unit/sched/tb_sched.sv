@@ -708,7 +708,7 @@ module tb_sched;
       guard++;
       if (guard > 200000) begin
         fail("insert stalled");
-        return;
+        $fatal(1, "tb: hang while inserting");
       end
     end
   endtask
@@ -723,7 +723,7 @@ module tb_sched;
       if (guard > limit) begin
         fail($sformatf("%0d requests never finished", outstanding()));
         dump_queue();
-        return;
+        $fatal(1, "tb: hang while draining");
       end
     end
     repeat (8) @(posedge clk);
