@@ -247,7 +247,8 @@ def run(args):
         if verdict in ("survived", "nobuild") and detail:
             print("    " + detail.strip().replace("\n", "\n    "))
     killed = sum(1 for _, verdict, _ in results if verdict == "killed")
-    print(f"{killed} passed, {failures} failed")
+    skipped = len(results) - killed - failures
+    print(f"{killed} passed, {failures} failed, {skipped} skipped")
     return 1 if failures else 0
 
 
