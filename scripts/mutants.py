@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 
 TABLE = "dv/mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
@@ -107,17 +108,16 @@ def candidates(files):
 def shuf(entries, count, seed):
     if not entries or count <= 0:
         return []
-    source = f"/tmp/mutant-seed-{seed}"
-    with open(source, "wb") as handle:
-        handle.write((str(seed) * 4096).encode())
-    result = subprocess.run(
-        ["shuf", "-n", str(count), f"--random-source={source}"],
-        input="\n".join(entries) + "\n",
-        capture_output=True,
-        text=True,
-        check=True,
-    )
-    os.remove(source)
+    with tempfile.NamedTemporaryFile() as source:
+        source.write((str(seed) * 4096).encode())
+        source.flush()
+        result = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source.name}"],
+            input="\n".join(entries) + "\n",
+            capture_output=True,
+            text=True,
+            check=True,
+        )
     return [line for line in result.stdout.splitlines() if line]
 
 
