@@ -826,6 +826,9 @@ task automatic test_scoreboard_selfcheck();
   end
 endtask
 
+`include "bhm_order_tests.svh"
+`include "bhm_config_tests.svh"
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -854,6 +857,11 @@ task automatic run_test(string name);
     "dr1": test_dr1();
     "dr12": test_dr12();
     "dr13": test_dr13();
-    default: test_fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_order_test(name, found);
+      if (!found) run_config_test(name, found);
+      if (!found) test_fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
