@@ -46,10 +46,10 @@ lint-format:
 
 # simulation
 
-# one run; used by the test runner
 # a run that prints more than this is cut off and fails
 SIM_LOG_LIMIT := 20000000
 
+# register offsets read from the software header, for the register tests
 REGS_OFFSETS := $(BUILD)/regs/header_offsets.txt
 
 $(REGS_OFFSETS): include/bhm_regs.h dv/unit/regs/regs_offsets.c
@@ -57,9 +57,10 @@ $(REGS_OFFSETS): include/bhm_regs.h dv/unit/regs/regs_offsets.c
 	@cc -std=c99 -Wall -Wextra -Werror -pedantic -Iinclude dv/unit/regs/regs_offsets.c -o $(BUILD)/regs/regs_offsets
 	@$(BUILD)/regs/regs_offsets > $@
 
+# one run, as the test runner calls it
 sim: $(REGS_OFFSETS)
 	@mkdir -p $(dir $(SIM_LOG))
-	@set -o pipefail; $(call sim_run,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SEED),$(SIM_ARGS) \
+	@set -o pipefail; $(call sim_run,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SEED),$(subst REGS_OFFSETS,$(REGS_OFFSETS),$(SIM_ARGS)) \
 	  $(if $(filter +RANDOM_START,$(SIM_ARGS)),$(call sim_random_start,$(SEED),bhm_top))) 2>&1 \
 	  | head -c $(SIM_LOG_LIMIT) > $(SIM_LOG)
 
