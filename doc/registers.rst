@@ -846,7 +846,8 @@ Scheduler
      - MIN_BATCH
      - 21:16
      - 8
-     - Column commands kept in one direction before a turnaround
+     - Column commands kept in one direction before a turnaround; 0 acts
+       as 1
    * - SCHED_AGE
      - AGE_CAP
      - 11:0

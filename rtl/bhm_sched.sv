@@ -450,19 +450,23 @@ module bhm_sched
   assign rd_only_hits = rd_hit_any_q && !wr_hit_any_q;
   assign wr_only_hits = wr_hit_any_q && !rd_hit_any_q;
 
+  // a batch of zero would let the direction turn every cycle before stage 1
+  // offers a candidate for it, so at least one column command is taken
+  logic [BATCH_W-1:0] min_batch;
+
+  assign min_batch = (cfg_sched_i.min_batch == '0) ? BATCH_W'(1) : BATCH_W'(cfg_sched_i.min_batch);
+
   always_comb begin
     if (dir_write_q) begin
       want_switch = rd_ready_any_q &&
           (!drain_q || 32'(wr_pending_i) <= 32'(cfg_sched_i.wr_low) || !wr_ready_any_q ||
            rd_head_starving_q || rd_only_hits);
-      may_switch = batch_q >= cfg_sched_i.min_batch || rd_head_starving_q || !wr_ready_any_q ||
-          rd_only_hits;
+      may_switch = batch_q >= min_batch || rd_head_starving_q || !wr_ready_any_q || rd_only_hits;
     end else begin
       want_switch = wr_ready_any_q &&
           (32'(wr_pending_i) >= 32'(cfg_sched_i.wr_high) || !rd_ready_any_q ||
            wr_head_starving_q);
-      may_switch = batch_q >= cfg_sched_i.min_batch || wr_head_starving_q || !rd_ready_any_q ||
-          wr_only_hits;
+      may_switch = batch_q >= min_batch || wr_head_starving_q || !rd_ready_any_q || wr_only_hits;
     end
 
     dir_write_d = dir_write_q;
