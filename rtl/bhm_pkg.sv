@@ -86,6 +86,9 @@ package bhm_pkg;
   localparam int unsigned INIT_STEPS = 16;
   localparam int unsigned FWD_CREDITS = 4;
 
+  // a command reaches the PHY pins this many cycles after the cycle it is chosen in
+  localparam int unsigned PHY_PORT_LATENCY = 3;
+
   typedef enum logic [1:0] {
     AXI_BURST_FIXED = 2'd0,
     AXI_BURST_INCR  = 2'd1,

@@ -446,9 +446,16 @@ module bhm_timing
     end
   end
 
-  assign any_due     = ref_due || (refpb_due != '0);
-  assign limit_hit   = ext_q >= busy_limit_i;
-  assign refresh_end = any_due && (!dev_busy_i || limit_hit);
+  // The count starts one cycle ahead of tRFC in the cycle of choice, while dev_busy_i
+  // follows the REF on the pins, so the extension is measured against the pins.
+  localparam int unsigned EXT_OFFSET = PHY_PORT_LATENCY + 1;
+
+  logic [EXT_W:0] limit_at_pins;
+
+  assign limit_at_pins = (EXT_W + 1)'(busy_limit_i) + (EXT_W + 1)'(EXT_OFFSET);
+  assign any_due       = ref_due || (refpb_due != '0);
+  assign limit_hit     = (EXT_W + 1)'(ext_q) >= limit_at_pins;
+  assign refresh_end   = any_due && (!dev_busy_i || limit_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -486,11 +493,13 @@ module bhm_timing
       ext_cycles_q <= '0;
       timeout_q    <= 1'b0;
     end else begin
-      ext_valid_q <= refresh_end && ext_q != '0;
+      ext_valid_q <= refresh_end && ext_q > EXT_W'(EXT_OFFSET);
       timeout_q   <= refresh_end && dev_busy_i && limit_hit;
-      if (refresh_end) ext_cycles_q <= ext_q;
+      if (refresh_end) begin
+        ext_cycles_q <= (ext_q > EXT_W'(EXT_OFFSET)) ? ext_q - EXT_W'(EXT_OFFSET) : '0;
+      end
       if (!any_due || refresh_end) ext_q <= '0;
-      else ext_q <= ext_q + 1'b1;
+      else if (ext_q != '1) ext_q <= ext_q + 1'b1;
     end
   end
 

@@ -385,14 +385,16 @@ module tb_timing;
       episode = 1'b1;
       episode_start = now;
     end
+    // busy follows the REF on the pins, PHY_PORT_LATENCY cycles after the choice, and the
+    // count starts one cycle ahead of tRFC
     ext = now - episode_start;
-    if (!dev_busy || ext >= int'(busy_limit)) begin
+    if (!dev_busy || ext >= int'(busy_limit) + int'(PHY_PORT_LATENCY) + 1) begin
       if (all_refresh && now >= all_due - 1) all_refresh = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (bank_refresh[b] && now >= bank_due[b] - 1) bank_refresh[b] = 1'b0;
       end
-      expect_ext = ext > 0;
-      expect_ext_cycles = ext;
+      expect_ext = ext > int'(PHY_PORT_LATENCY) + 1;
+      expect_ext_cycles = ext - int'(PHY_PORT_LATENCY) - 1;
       expect_timeout = dev_busy;
       episode = 1'b0;
     end
