@@ -263,6 +263,8 @@ A column command moves one BL8 burst of 32 bytes, so one controller cycle
 carries one burst per pseudo channel. A row holds 64 bursts (columns 0 to 63),
 which is 2 KB. A 64-byte host line is the two bursts at columns 2\ *s* and
 2\ *s* + 1 of one row, where *s* is the line's slot, so a row has 32 slots.
+Bytes 0 to 31 of the line are in column 2\ *s* and bytes 32 to 63 in column
+2\ *s* + 1.
 Slots 0 to 27 hold data. Slots 28 to 31 (columns 56 to 63) are reserved for
 check bytes: column 56 + *s*/4 holds the eight check bytes of slot *s* at byte
 offset 8·(*s* mod 4), one check byte per 64-bit word, and column 63 is unused.

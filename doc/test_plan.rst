@@ -99,6 +99,21 @@ Top-level tests
      - register reset values and accesses through APB4
    * - ``top_scoreboard_selfcheck``
      - a line corrupted through the device backdoor must be reported
+   * - ``top_order_*``
+     - forwarding races with exact expected data, narrow reads carrying the
+       whole line, same-line storms from 32 IDs, WRAP bursts that revisit a
+       line, 256-beat bursts, full buffers, one ID across both pseudo
+       channels, a reprogrammed map with XOR folding
+   * - ``top_timing_*``, ``top_init_sequence_*``
+     - a shadow timing commit under traffic with the device model switching
+       at the committing REF, wide timing sets, a 16-step programmed
+       initialization checked in the device's mode registers
+   * - ``top_refresh_*``, ``top_busy_*``, ``top_irq_*``
+     - refresh mode and rate switching, postponement and pull-in limits,
+       busy extensions and time-outs with their status and interrupt, the
+       interrupt registers
+   * - ``top_sched_*``
+     - scheduler settings at their extremes under mixed traffic
    * - ``perf_*``
      - the performance figures of the README
 
