@@ -454,7 +454,7 @@ module bhm_timing
 
   assign limit_at_pins = (EXT_W + 1)'(busy_limit_i) + (EXT_W + 1)'(EXT_OFFSET);
   assign any_due       = ref_due || (refpb_due != '0);
-  assign limit_hit     = (EXT_W + 1)'(ext_q) >= limit_at_pins;
+  assign limit_hit     = ((EXT_W + 1)'(ext_q) >= limit_at_pins) || (ext_q == '1);
   assign refresh_end   = any_due && (!dev_busy_i || limit_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
