@@ -179,11 +179,11 @@ def apply_row(row, root):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line moved: take the one occurrence of the old text, if it is unique
+        # the line moved: take the occurrence of the old text nearest to where it was drawn
         hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(hits) != 1:
+        if not hits:
             return False
-        index = hits[0]
+        index = min(hits, key=lambda hit: abs(hit - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
