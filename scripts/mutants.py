@@ -87,9 +87,11 @@ def candidates(files):
             for number, text in enumerate(handle, 1):
                 body = text.split("//")[0].rstrip()
                 # checking code under ifndef SYNTHESIS is not design logic
-                if body.strip().startswith("`ifndef SYNTHESIS"):
+                directive = body.strip()
+                if directive.startswith("`ifndef SYNTHESIS") or (
+                        simulation_only and directive.startswith(("`ifdef", "`ifndef"))):
                     simulation_only += 1
-                elif body.strip().startswith("`endif") and simulation_only:
+                elif directive.startswith("`endif") and simulation_only:
                     simulation_only -= 1
                 if simulation_only:
                     continue
