@@ -19,8 +19,14 @@ rtl/bhm_timing.sv
 rtl/bhm_refresh.sv
 rtl/bhm_temp_filter.sv
 rtl/bhm_rd_return.sv
+rtl/bhm_dlq.sv
 rtl/bhm_phy_port.sv
 rtl/bhm_pc.sv
 rtl/bhm_init.sv
+rtl/bhm_sb_rx.sv
+rtl/bhm_wrt.sv
+rtl/bhm_ret_ctrl.sv
+rtl/bhm_retention.sv
+rtl/bhm_power.sv
 rtl/bhm_regs.sv
 rtl/bhm_top.sv

@@ -11,21 +11,30 @@ module bhm_pc
     input logic rst_ni,
 
     // configuration
-    input  cfg_timing_t        cfg_timing_i,
-    input  logic               tim_commit_i,
-    output logic               tim_commit_done_o,
-    input  cfg_refresh_t       cfg_refresh_i,
-    input  cfg_sched_t         cfg_sched_i,
-    input  logic         [3:0] par_lat_i,
-    input  logic         [1:0] temp_shift_i,
-    input  logic               fallback_i,
-    input  logic               sched_enable_i,
+    input  cfg_timing_t                   cfg_timing_i,
+    input  logic                          tim_commit_i,
+    output logic                          tim_commit_done_o,
+    input  cfg_refresh_t                  cfg_refresh_i,
+    input  cfg_sched_t                    cfg_sched_i,
+    input  logic         [           3:0] par_lat_i,
+    input  logic         [           1:0] temp_shift_i,
+    input  logic                          fallback_i,
+    input  logic                          sched_enable_i,
+    input  logic                          refresh_enable_i,
+    input  logic                          self_refresh_i,
+    input  cfg_ret_t                      cfg_ret_i,
+    input  logic         [RET_TIME_W-1:0] dlq_soon_i,
 
     // initialization commands
     input  logic     init_cmd_valid_i,
     input  row_cmd_t init_cmd_i,
     output logic     init_cmd_ready_o,
     input  logic     init_par_clear_i,
+
+    // weak rows from the retention unit
+    input  logic      dlq_push_valid_i,
+    input  weak_row_t dlq_push_row_i,
+    output logic      dlq_push_ready_o,
 
     // line requests from the host port
     input  logic      ins_valid_i,
@@ -56,9 +65,20 @@ module bhm_pc
     output logic                       phy_par_clear_o,
     input  logic                       dev_busy_i,
 
+    // state for power management and updates
+    output logic queue_empty_o,
+    output logic ref_due_o,
+    output logic banks_closed_o,
+    output logic port_idle_o,
+    output logic recovering_o,
+    output logic dlq_empty_o,
+    output logic dlq_soon_o,
+
     // status
     output ref_status_t ref_status_o,
     output pc_stats_t   stats_o,
+    output dlq_status_t dlq_status_o,
+    output logic        dlq_missed_o,
     output logic        par_err_event_o,
     output logic        busy_timeout_event_o
 );
@@ -102,6 +122,17 @@ module bhm_pc
   logic                                                                   ref_req_urgent;
   logic                                                                   ref_req_gnt;
   logic        [              NUM_BANKS-1:0]                              ref_hold;
+
+  // weak-row requests for the row slot
+  logic                                                                   wk_req_valid;
+  row_cmd_t                                                               wk_req_cmd;
+  logic                                                                   wk_req_urgent;
+  logic                                                                   wk_req_high;
+  logic                                                                   wk_req_gnt;
+
+  // recovery and acknowledgement from the PHY port
+  logic                                                                   port_hold;
+  row_cmd_t                                                               ack_row_cmd;
 
   // read return and credits
   logic                                                                   rd_credit_ok;
@@ -160,6 +191,7 @@ module bhm_pc
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .enable_i            (sched_enable_i),
+      .hold_i              (port_hold),
       .cfg_sched_i         (cfg_sched_i),
       .valid_i             (txq_valid),
       .entries_i           (txq_entries),
@@ -190,6 +222,11 @@ module bhm_pc
       .ref_req_urgent_i    (ref_req_urgent),
       .ref_req_gnt_o       (ref_req_gnt),
       .ref_hold_i          (ref_hold),
+      .wk_req_valid_i      (wk_req_valid),
+      .wk_req_cmd_i        (wk_req_cmd),
+      .wk_req_urgent_i     (wk_req_urgent),
+      .wk_req_high_i       (wk_req_high),
+      .wk_req_gnt_o        (wk_req_gnt),
       .rd_credit_ok_i      (rd_credit_ok),
       .fwd_credit_ok_i     (fwd_credit_ok),
       .row_cmd_o           (row_cmd),
@@ -234,7 +271,7 @@ module bhm_pc
   ) u_refresh (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .enable_i         (sched_enable_i),
+      .enable_i         (refresh_enable_i),
       .cfg_i            (cfg_refresh_i),
       .cfg_timing_i     (cfg_timing_i),
       .tim_commit_i     (tim_commit_i),
@@ -242,6 +279,7 @@ module bhm_pc
       .cfg_timing_o     (cfg_timing_active),
       .temp_shift_i     (temp_shift_i),
       .fallback_i       (fallback_i),
+      .self_refresh_i   (self_refresh_i),
       .bank_open_i      (bank_open),
       .pre_ok_i         (pre_ok),
       .refpb_ok_i       (refpb_ok),
@@ -264,6 +302,40 @@ module bhm_pc
   );
 
   assign busy_timeout_event_o = busy_timeout;
+
+  bhm_dlq #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) u_dlq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .window_i     (cfg_ret_i.window),
+      .urgent_i     (cfg_ret_i.urgent),
+      .soon_i       (dlq_soon_i),
+      .push_valid_i (dlq_push_valid_i),
+      .push_row_i   (dlq_push_row_i),
+      .push_ready_o (dlq_push_ready_o),
+      .bank_open_i  (bank_open),
+      .open_row_i   (open_row),
+      .ack_row_cmd_i(ack_row_cmd),
+      .req_valid_o  (wk_req_valid),
+      .req_cmd_o    (wk_req_cmd),
+      .req_urgent_o (wk_req_urgent),
+      .req_high_o   (wk_req_high),
+      .req_gnt_i    (wk_req_gnt),
+      .empty_o      (dlq_empty_o),
+      .soon_o       (dlq_soon_o),
+      .missed_o     (dlq_missed_o),
+      .status_o     (dlq_status_o)
+  );
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_ret_i.mode, cfg_ret_i.exit_sweeps, cfg_ret_i.slot_period,
+                        cfg_ret_i.sweep_intervals};
+
+  assign queue_empty_o = txq_valid == '0;
+  assign ref_due_o = ref_req_valid;
+  assign banks_closed_o = bank_open == '0;
 
   // the queue's hit bits lag the row command by a cycle
   `BHM_ASSERT(RowHitLagTiming, cfg_timing_active.trcd >= 8'd2 && cfg_timing_active.trp >= 8'd2)
@@ -296,6 +368,10 @@ module bhm_pc
       .phy_par_err_i   (phy_par_err_i),
       .par_clear_i     (init_par_clear_i),
       .phy_par_clear_o (phy_par_clear_o),
+      .hold_o          (port_hold),
+      .recovering_o    (recovering_o),
+      .ack_row_cmd_o   (ack_row_cmd),
+      .idle_o          (port_idle_o),
       .par_err_event_o (par_err_event_o),
       .stats_o         (stats_o)
   );

@@ -40,6 +40,12 @@ module bhm_phy_port
     input  logic                       par_clear_i,
     output logic                       phy_par_clear_o,
 
+    // recovery and acknowledgement
+    output logic     hold_o,
+    output logic     recovering_o,
+    output row_cmd_t ack_row_cmd_o,
+    output logic     idle_o,
+
     // status
     output logic      par_err_event_o,
     output pc_stats_t stats_o
@@ -158,6 +164,7 @@ module bhm_phy_port
   // read return
   rd_tag_t align_tag;
   logic    rd_stray;
+  logic    rd_empty;
 
   assign align_tag = '{
           fwd: align_fwd,
@@ -183,7 +190,8 @@ module bhm_phy_port
       .rd_done_qidx_o  (rd_done_qidx_o),
       .rob_line_valid_o(rob_line_valid_o),
       .rob_line_o      (rob_line_o),
-      .stray_o         (rd_stray)
+      .stray_o         (rd_stray),
+      .empty_o         (rd_empty)
   );
 
   // parity status and clear
@@ -229,8 +237,17 @@ module bhm_phy_port
           rd_count: rd_count_q,
           wr_count: wr_count_q,
           par_err_count: par_err_count_q,
-          stray_rd_count: stray_count_q
+          stray_rd_count: stray_count_q,
+          replay_count: '0
       };
+
+  // nothing is replayed yet, so every command on the pins counts as acknowledged
+  assign hold_o = 1'b0;
+  assign recovering_o = 1'b0;
+  assign ack_row_cmd_o = phy_row_cmd_o;
+  assign idle_o = rd_empty && (row_launch_q.op == ROW_NOP) && (col_launch_q.op == COL_NOP) &&
+      (row_align_q.op == ROW_NOP) && (col_align_q.op == COL_NOP) &&
+      (phy_row_cmd_o.op == ROW_NOP) && (phy_col_cmd_o.op == COL_NOP);
 
   // scheduler contract
   `BHM_ASSERT(RowOpLegal, row_cmd_i.op <= ROW_SRX)

@@ -299,6 +299,7 @@ package bhm_pkg;
     logic [31:0] wr_count;
     logic [15:0] par_err_count;
     logic [15:0] stray_rd_count;
+    logic [15:0] replay_count;
   } pc_stats_t;
 
 
@@ -351,6 +352,112 @@ package bhm_pkg;
       idle_min: 10'd8,
       idle_max: 10'd256,
       auto_pre: 1'b1
+  };
+
+  // retention
+  localparam int unsigned DLQ_DEPTH = 64;
+  localparam int unsigned DLQ_COUNT_W = 7;
+  localparam int unsigned RET_TIME_W = 24;
+  localparam int unsigned WRT_DEPTH = 8192;
+  localparam int unsigned WRT_IDX_W = 13;
+  localparam int unsigned WHEEL_SLOTS = 2048;
+  localparam int unsigned WHEEL_SLOT_W = 11;
+  localparam int unsigned SB_NIBBLES = 12;
+
+  // mode register of the base die that selects its retention method
+  localparam logic [3:0] RET_MR = 4'd15;
+
+  typedef enum logic [1:0] {
+    RET_NONE  = 2'd0,
+    RET_BUSY  = 2'd1,
+    RET_MSG   = 2'd2,
+    RET_TABLE = 2'd3
+  } ret_mode_e;
+
+  typedef enum logic [2:0] {
+    CAUSE_NONE     = 3'd0,
+    CAUSE_CRC      = 3'd1,
+    CAUSE_SEQ_GAP  = 3'd2,
+    CAUSE_OVERFLOW = 3'd3,
+    CAUSE_MISSED   = 3'd4,
+    CAUSE_BUSY     = 3'd5
+  } ret_cause_e;
+
+  typedef struct packed {
+    ret_mode_e             mode;
+    logic [RET_TIME_W-1:0] window;
+    logic [RET_TIME_W-1:0] urgent;
+    logic [7:0]            exit_sweeps;
+    logic [RET_TIME_W-1:0] slot_period;
+    logic [15:0]           sweep_intervals;
+  } cfg_ret_t;
+
+  localparam cfg_ret_t RET_DEFAULT = '{
+      mode: RET_NONE,
+      window: 24'd25000,
+      urgent: 24'd6250,
+      exit_sweeps: 8'd2,
+      slot_period: 24'd1562,
+      sweep_intervals: 16'd8192
+  };
+
+  // a weak row to refresh, as a frame or a table entry names it
+  typedef struct packed {
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+  } weak_row_t;
+
+  // weak-row table entry, 39 bits
+  typedef struct packed {
+    logic [5:0]              reserved;
+    logic                    pc;
+    logic [MAX_BANK_W-1:0]   bank;
+    logic [MAX_ROW_W-1:0]    row;
+    logic [WHEEL_SLOT_W-1:0] slot;
+  } wrt_entry_t;
+
+  typedef struct packed {
+    logic        fallback;
+    ret_mode_e   mode;
+    logic        changing;
+    ret_cause_e  first_cause;
+    logic [15:0] crc_count;
+    logic [15:0] seq_gap_count;
+    logic [15:0] overflow_count;
+    logic [15:0] missed_count;
+    logic [15:0] busy_timeout_count;
+    logic [15:0] stray_frame_count;
+  } ret_status_t;
+
+  // deadline queue status, per pseudo channel
+  typedef struct packed {
+    logic [DLQ_COUNT_W-1:0] count;
+    logic [DLQ_COUNT_W-1:0] peak;
+  } dlq_status_t;
+
+  // power and updates
+  typedef enum logic [1:0] {
+    PWR_ACTIVE = 2'd0,
+    PWR_PD     = 2'd1,
+    PWR_SR     = 2'd2
+  } pwr_state_e;
+
+  typedef struct packed {
+    logic        pd_enable;
+    logic        sr_enable;
+    logic [15:0] pd_idle;
+    logic [31:0] sr_idle;
+    logic [15:0] upd_window;
+    logic [31:0] upd_interval;
+  } cfg_power_t;
+
+  localparam cfg_power_t POWER_DEFAULT = '{
+      pd_enable: 1'b0,
+      sr_enable: 1'b0,
+      pd_idle: 16'd64,
+      sr_idle: 32'd400000,
+      upd_window: 16'd400,
+      upd_interval: 32'd0
   };
 
   function automatic logic row_parity(row_cmd_t cmd);

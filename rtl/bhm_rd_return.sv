@@ -26,7 +26,8 @@ module bhm_rd_return
     output logic      [QIDX_W-1:0] rd_done_qidx_o,
     output logic                   rob_line_valid_o,
     output rob_line_t              rob_line_o,
-    output logic                   stray_o
+    output logic                   stray_o,
+    output logic                   empty_o
 );
 
   // A tag is held from the push after the alignment stage until its data
@@ -184,6 +185,7 @@ module bhm_rd_return
   assign rob_line_o       = '{rob_idx: done_rob_idx_q, poison: 1'b0, data: line_q};
   assign rd_done_valid_o  = done_valid_q;
   assign rd_done_qidx_o   = done_qidx_q;
+  assign empty_o          = tag_empty && !rvalid_q && !half_held_q && !done_valid_q;
 
   `BHM_ASSERT_INIT(FwdCreditsTwo, FWD_CREDITS >= 2)
 

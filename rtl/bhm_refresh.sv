@@ -17,6 +17,7 @@ module bhm_refresh
     output cfg_timing_t        cfg_timing_o,
     input  logic         [1:0] temp_shift_i,
     input  logic               fallback_i,
+    input  logic               self_refresh_i,
 
     // tracker
     input logic [NUM_BANKS-1:0] bank_open_i,
@@ -362,7 +363,7 @@ module bhm_refresh
 
   logic unused_fields;
   assign unused_fields = ^{row_cmd_i.bank, row_cmd_i.row, row_cmd_i.par, cfg_i.temp_stable,
-                           cfg_i.busy_limit};
+                           cfg_i.busy_limit, self_refresh_i};
 
   // the postponement limit holds at every rate up to 4X; a limit of zero forces one in every interval
   `BHM_ASSERT(

@@ -33,14 +33,45 @@ module bhm_regs
     output logic         [       3:0] par_lat_o,
 
     // status and events
-    input  logic                     init_done_i,
-    input  logic        [       1:0] temp_shift_i,
-    input  ref_status_t [NUM_PC-1:0] ref_status_i,
-    input  pc_stats_t   [NUM_PC-1:0] pc_stats_i,
-    input  logic        [NUM_PC-1:0] par_err_event_i,
-    input  logic        [NUM_PC-1:0] busy_timeout_event_i,
-    output logic                     irq_o
+    input logic                     init_done_i,
+    input logic        [       1:0] temp_shift_i,
+    input ref_status_t [NUM_PC-1:0] ref_status_i,
+    input pc_stats_t   [NUM_PC-1:0] pc_stats_i,
+    input logic        [NUM_PC-1:0] par_err_event_i,
+    input logic        [NUM_PC-1:0] busy_timeout_event_i,
+
+    // retention
+    output cfg_ret_t                    cfg_ret_o,
+    output logic                        ret_clear_o,
+    input  ret_status_t                 ret_status_i,
+    input  dlq_status_t [   NUM_PC-1:0] dlq_status_i,
+    input  logic                        ret_fallback_event_i,
+    output logic                        wrt_en_o,
+    output logic                        wrt_we_o,
+    output logic        [WRT_IDX_W-1:0] wrt_idx_o,
+    output wrt_entry_t                  wrt_wdata_o,
+    input  wrt_entry_t                  wrt_rdata_i,
+
+    // power and updates
+    output cfg_power_t cfg_power_o,
+    input  pwr_state_e pwr_state_i,
+    input  logic       upd_overrun_event_i,
+
+    output logic irq_o
 );
+
+  // retention, power and update registers are not decoded yet
+  assign cfg_ret_o   = RET_DEFAULT;
+  assign ret_clear_o = 1'b0;
+  assign wrt_en_o    = 1'b0;
+  assign wrt_we_o    = 1'b0;
+  assign wrt_idx_o   = '0;
+  assign wrt_wdata_o = '0;
+  assign cfg_power_o = POWER_DEFAULT;
+
+  logic unused_new;
+  assign unused_new = ^{ret_status_i, dlq_status_i, ret_fallback_event_i, wrt_rdata_i, pwr_state_i,
+                        upd_overrun_event_i};
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned DATA_W = 32;

@@ -12,6 +12,7 @@ module bhm_sched
     input logic rst_ni,
 
     input logic       enable_i,
+    input logic       hold_i,
     input cfg_sched_t cfg_sched_i,
 
     // queue state
@@ -51,6 +52,13 @@ module bhm_sched
     output logic                     ref_req_gnt_o,
     input  logic     [NUM_BANKS-1:0] ref_hold_i,
 
+    // weak-row requests
+    input  logic     wk_req_valid_i,
+    input  row_cmd_t wk_req_cmd_i,
+    input  logic     wk_req_urgent_i,
+    input  logic     wk_req_high_i,
+    output logic     wk_req_gnt_o,
+
     input logic rd_credit_ok_i,
     input logic fwd_credit_ok_i,
 
@@ -62,6 +70,11 @@ module bhm_sched
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+
+  // a hold from the PHY port stops every choice, initialization commands included
+  logic run;
+
+  assign run = enable_i && !hold_i;
   localparam int unsigned BATCH_W = 6;
   localparam int unsigned IDLE_W = 10;
 
@@ -168,7 +181,7 @@ module bhm_sched
       ROW_REFPB: ref_ready = refpb_ok_i[ref_bank];
       default:   ref_ready = 1'b0;
     endcase
-    ref_ready = ref_ready && ref_req_valid_i && enable_i;
+    ref_ready = ref_ready && ref_req_valid_i && run;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,7 +236,7 @@ module bhm_sched
         col_req[i] = rd_cand_q[i] && (bank_onehot[i] & bank_rd_ready) != '0;
       end
       // a read may attach to a write after stage 1 picked it, so ready is checked again
-      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && enable_i && !cont_valid_q;
+      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && run && !cont_valid_q;
     end
   end
 
@@ -291,7 +304,7 @@ module bhm_sched
     cont_d       = cont_q;
     cont_valid_d = cont_valid_q;
     if (cont_valid_q) begin
-      if (cont_ready && enable_i) begin
+      if (cont_ready && run) begin
         col_issue_o  = cont_q;
         cont_valid_d = 1'b0;
       end
@@ -317,7 +330,7 @@ module bhm_sched
   end
 
   // the queue takes the entry one-hot, which is shorter than decoding qidx
-  assign issue_entry_o = col_pick | (cont_pick_q & {NUM_ENTRIES{cont_valid_q && cont_ready && enable_i}});
+  assign issue_entry_o = col_pick | (cont_pick_q & {NUM_ENTRIES{cont_valid_q && cont_ready && run}});
 
   // row pick among queue entries
   logic [NUM_ENTRIES-1:0] act_ready;
@@ -330,7 +343,7 @@ module bhm_sched
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       act_ready[i] = act_cand_q[i] && !ref_urgent_q && (bank_onehot[i] & act_ok_i & ~ref_hold_i) != '0;
       pre_ready[i] = pre_cand_q[i] && (bank_onehot[i] & pre_ok_i & ~cont_bank) != '0;
-      row_req[i] = (act_ready[i] || pre_ready[i]) && enable_i;
+      row_req[i] = (act_ready[i] || pre_ready[i]) && run;
     end
     starving_ready = (row_req & row_starving_q) != '0;
   end
@@ -372,7 +385,7 @@ module bhm_sched
   logic                 close_valid;
   logic                 close_taken;
 
-  assign close_req = close_want_q & pre_ok_i & ~cont_bank & {NUM_BANKS{enable_i}};
+  assign close_req = close_want_q & pre_ok_i & ~cont_bank & {NUM_BANKS{run}};
 
   bhm_rr_arb #(
       .N(NUM_BANKS)
@@ -400,7 +413,7 @@ module bhm_sched
     endcase
   end
 
-  assign init_cmd_ready_o = init_cmd_valid_i && init_ok && !enable_i;
+  assign init_cmd_ready_o = init_cmd_valid_i && init_ok && !enable_i && !hold_i;
 
   // row slot priority
   logic entry_row_valid;
@@ -411,7 +424,7 @@ module bhm_sched
     row_cmd_o     = '0;
     ref_req_gnt_o = 1'b0;
     close_taken   = 1'b0;
-    if (!enable_i) begin
+    if (!run) begin
       if (init_cmd_ready_o) row_cmd_o = init_cmd_i;
     end else if (ref_ready && ref_req_urgent_i) begin
       row_cmd_o     = ref_req_cmd_i;
@@ -473,7 +486,7 @@ module bhm_sched
     drain_d     = drain_q;
     batch_d     = batch_q;
     if (col_issue_o.op != COL_NOP && batch_q != '1) batch_d = batch_q + 1'b1;
-    if (want_switch && may_switch && !cont_valid_d && enable_i) begin
+    if (want_switch && may_switch && !cont_valid_d && run) begin
       dir_write_d = !dir_write_q;
       drain_d     = !dir_write_q && (32'(wr_pending_i) >= 32'(cfg_sched_i.wr_high) ||
                                      wr_head_starving_q);
@@ -604,9 +617,13 @@ module bhm_sched
     end
   end
 
+  // weak-row requests are not taken yet
+  assign wk_req_gnt_o = 1'b0;
+
   logic unused_inputs;
   assign unused_inputs = ^{cfg_sched_i.age_cap, ins_event_bank_i, ins_event_row_i, close_gnt,
-                           ref_req_cmd_i.row, ref_req_cmd_i.par};
+                           ref_req_cmd_i.row, ref_req_cmd_i.par, wk_req_valid_i, wk_req_cmd_i,
+                           wk_req_urgent_i, wk_req_high_i};
 
   `BHM_ASSERT(ColPickOneHot, $onehot0(col_pick))
   `BHM_ASSERT(IssueEntryMatches,
@@ -615,7 +632,7 @@ module bhm_sched
   `BHM_ASSERT(RowPickOneHot, $onehot0(row_pick))
   `BHM_ASSERT(
       NothingButInitWhileDisabled,
-      !enable_i |-> col_issue_o.op == COL_NOP && !ref_req_gnt_o && (row_cmd_o.op == ROW_NOP || init_cmd_ready_o))
+      !run |-> col_issue_o.op == COL_NOP && !ref_req_gnt_o && (row_cmd_o.op == ROW_NOP || init_cmd_ready_o))
   `BHM_ASSERT(
       RowBankNotInColumn,
       (row_cmd_o.op == ROW_PRE || row_cmd_o.op == ROW_ACT || row_cmd_o.op == ROW_REFPB) && col_device |-> row_cmd_o.bank != col_issue_o.bank)
@@ -627,7 +644,7 @@ module bhm_sched
   `BHM_ASSERT(GrantOnlyRequested, ref_req_gnt_o |-> ref_req_valid_i)
   `BHM_ASSERT(RowCmdParityZero, row_cmd_o.par == 1'b0)
   `BHM_COVER(DirectionSwitch, dir_write_q != dir_write_d)
-  `BHM_COVER(StarvingRow, starving_ready && enable_i)
+  `BHM_COVER(StarvingRow, starving_ready && run)
   `BHM_COVER(IdleClose, close_taken)
 
 endmodule

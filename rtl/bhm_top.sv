@@ -103,53 +103,99 @@ module bhm_top
   `BHM_ASSERT_INIT(QueueDepthLegal, QUEUE_DEPTH == 32 || QUEUE_DEPTH == 64)
 
   // configuration from the register block
-  cfg_timing_t                                   cfg_timing;
-  logic                                          tim_commit;
-  logic         [   NUM_PC-1:0]                  tim_commit_done;
-  cfg_map_t                                      cfg_map;
-  cfg_refresh_t                                  cfg_refresh;
-  cfg_sched_t                                    cfg_sched;
-  cfg_init_t                                     cfg_init;
-  logic         [          3:0]                  par_lat;
+  cfg_timing_t                                    cfg_timing;
+  logic                                           tim_commit;
+  logic         [    NUM_PC-1:0]                  tim_commit_done;
+  cfg_map_t                                       cfg_map;
+  cfg_refresh_t                                   cfg_refresh;
+  cfg_sched_t                                     cfg_sched;
+  cfg_init_t                                      cfg_init;
+  logic         [           3:0]                  par_lat;
+  cfg_ret_t                                       cfg_ret;
+  logic                                           ret_clear;
+  cfg_power_t                                     cfg_power;
 
   // channel status
-  ref_status_t  [   NUM_PC-1:0]                  ref_status;
-  pc_stats_t    [   NUM_PC-1:0]                  pc_stats;
-  logic         [   NUM_PC-1:0]                  par_err_event;
-  logic         [   NUM_PC-1:0]                  busy_timeout_event;
-  logic                                          init_done;
-  logic         [          1:0]                  temp_shift;
+  ref_status_t  [    NUM_PC-1:0]                  ref_status;
+  pc_stats_t    [    NUM_PC-1:0]                  pc_stats;
+  logic         [    NUM_PC-1:0]                  par_err_event;
+  logic         [    NUM_PC-1:0]                  busy_timeout_event;
+  logic                                           init_done;
+  logic         [           1:0]                  temp_shift;
 
   // host port to pseudo channels
-  logic         [   NUM_PC-1:0]                  ins_valid;
-  line_req_t    [   NUM_PC-1:0]                  ins_req;
-  logic         [   NUM_PC-1:0]                  ins_ready;
-  logic         [   NUM_PC-1:0]                  wdb_rd_en;
-  logic         [   NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_rd_idx;
-  logic         [   NUM_PC-1:0]                  wdb_rd_half;
-  logic         [   NUM_PC-1:0][    BURST_W-1:0] wdb_rd_data;
-  logic         [   NUM_PC-1:0][BURST_BYTES-1:0] wdb_rd_ben;
-  logic         [   NUM_PC-1:0]                  wdb_free_valid;
-  logic         [   NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_free_idx;
+  logic         [    NUM_PC-1:0]                  ins_valid;
+  line_req_t    [    NUM_PC-1:0]                  ins_req;
+  logic         [    NUM_PC-1:0]                  ins_ready;
+  logic         [    NUM_PC-1:0]                  wdb_rd_en;
+  logic         [    NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_rd_idx;
+  logic         [    NUM_PC-1:0]                  wdb_rd_half;
+  logic         [    NUM_PC-1:0][    BURST_W-1:0] wdb_rd_data;
+  logic         [    NUM_PC-1:0][BURST_BYTES-1:0] wdb_rd_ben;
+  logic         [    NUM_PC-1:0]                  wdb_free_valid;
+  logic         [    NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_free_idx;
 
   // splitter to reorder buffer
-  logic                                          rob_alloc_valid;
-  logic                                          rob_alloc_ready;
-  logic         [ AXI_ID_W-1:0]                  rob_alloc_id;
-  logic         [          8:0]                  rob_alloc_beats;
-  logic                                          rob_alloc_last;
-  logic                                          rob_alloc_decerr;
-  logic         [ROB_IDX_W-1:0]                  rob_alloc_idx;
+  logic                                           rob_alloc_valid;
+  logic                                           rob_alloc_ready;
+  logic         [  AXI_ID_W-1:0]                  rob_alloc_id;
+  logic         [           8:0]                  rob_alloc_beats;
+  logic                                           rob_alloc_last;
+  logic                                           rob_alloc_decerr;
+  logic         [ ROB_IDX_W-1:0]                  rob_alloc_idx;
 
   // decoded lines into the reorder buffer
-  logic         [   NUM_PC-1:0]                  rob_line_valid;
-  rob_line_t    [   NUM_PC-1:0]                  rob_line;
+  logic         [    NUM_PC-1:0]                  rob_line_valid;
+  rob_line_t    [    NUM_PC-1:0]                  rob_line;
 
   // initialization
-  logic         [   NUM_PC-1:0]                  init_cmd_valid;
-  row_cmd_t     [   NUM_PC-1:0]                  init_cmd;
-  logic         [   NUM_PC-1:0]                  init_cmd_ready;
-  logic                                          init_par_clear;
+  logic         [    NUM_PC-1:0]                  init_cmd_valid;
+  row_cmd_t     [    NUM_PC-1:0]                  init_cmd;
+  logic         [    NUM_PC-1:0]                  init_cmd_ready;
+  logic                                           init_par_clear;
+
+  // maintenance commands: initialization first, then power, updates and the
+  // retention mode-register write
+  logic         [    NUM_PC-1:0]                  pwr_cmd_valid;
+  row_cmd_t     [    NUM_PC-1:0]                  pwr_cmd;
+  logic         [    NUM_PC-1:0]                  mnt_cmd_valid;
+  row_cmd_t     [    NUM_PC-1:0]                  mnt_cmd;
+  logic         [    NUM_PC-1:0]                  mnt_cmd_ready;
+  logic         [    NUM_PC-1:0]                  sched_enable;
+  logic         [    NUM_PC-1:0]                  self_refresh;
+  logic                                           sb_resync;
+  pwr_state_e                                     pwr_state;
+  logic                                           upd_overrun_event;
+
+  // pseudo channel state for power management
+  logic         [    NUM_PC-1:0]                  queue_empty;
+  logic         [    NUM_PC-1:0]                  ref_due;
+  logic         [    NUM_PC-1:0]                  banks_closed;
+  logic         [    NUM_PC-1:0]                  port_idle;
+  logic         [    NUM_PC-1:0]                  recovering;
+  logic         [    NUM_PC-1:0]                  dlq_empty;
+  logic         [    NUM_PC-1:0]                  dlq_soon;
+  logic         [RET_TIME_W-1:0]                  dlq_soon_slack;
+
+  // retention
+  logic         [    NUM_PC-1:0]                  dlq_push_valid;
+  weak_row_t    [    NUM_PC-1:0]                  dlq_push_row;
+  logic         [    NUM_PC-1:0]                  dlq_push_ready;
+  logic         [    NUM_PC-1:0]                  dlq_missed;
+  dlq_status_t  [    NUM_PC-1:0]                  dlq_status;
+  logic                                           rate_boost;
+  logic                                           ret_mrs_valid;
+  logic         [           7:0]                  ret_mrs_value;
+  logic                                           ret_mrs_done;
+  logic         [    NUM_PC-1:0]                  sb_idle;
+  logic                                           wheel_wake;
+  ret_status_t                                    ret_status;
+  logic                                           ret_fallback_event;
+  logic                                           wrt_en;
+  logic                                           wrt_we;
+  logic         [ WRT_IDX_W-1:0]                  wrt_idx;
+  wrt_entry_t                                     wrt_wdata;
+  wrt_entry_t                                     wrt_rdata;
 
   bhm_host_port #(
       .NUM_BANKS(NUM_BANKS),
@@ -238,11 +284,18 @@ module bhm_top
         .cfg_sched_i         (cfg_sched),
         .par_lat_i           (par_lat),
         .temp_shift_i        (temp_shift),
-        .fallback_i          (1'b0),
-        .sched_enable_i      (init_done),
-        .init_cmd_valid_i    (init_cmd_valid[pc]),
-        .init_cmd_i          (init_cmd[pc]),
-        .init_cmd_ready_o    (init_cmd_ready[pc]),
+        .fallback_i          (rate_boost),
+        .sched_enable_i      (sched_enable[pc]),
+        .refresh_enable_i    (init_done),
+        .self_refresh_i      (self_refresh[pc]),
+        .cfg_ret_i           (cfg_ret),
+        .dlq_soon_i          (dlq_soon_slack),
+        .dlq_push_valid_i    (dlq_push_valid[pc]),
+        .dlq_push_row_i      (dlq_push_row[pc]),
+        .dlq_push_ready_o    (dlq_push_ready[pc]),
+        .init_cmd_valid_i    (mnt_cmd_valid[pc]),
+        .init_cmd_i          (mnt_cmd[pc]),
+        .init_cmd_ready_o    (mnt_cmd_ready[pc]),
         .init_par_clear_i    (init_par_clear),
         .ins_valid_i         (ins_valid[pc]),
         .ins_req_i           (ins_req[pc]),
@@ -265,8 +318,17 @@ module bhm_top
         .phy_par_err_i       (phy_par_err_i[pc]),
         .phy_par_clear_o     (phy_par_clear_o[pc]),
         .dev_busy_i          (dev_busy_i[pc]),
+        .queue_empty_o       (queue_empty[pc]),
+        .ref_due_o           (ref_due[pc]),
+        .banks_closed_o      (banks_closed[pc]),
+        .port_idle_o         (port_idle[pc]),
+        .recovering_o        (recovering[pc]),
+        .dlq_empty_o         (dlq_empty[pc]),
+        .dlq_soon_o          (dlq_soon[pc]),
         .ref_status_o        (ref_status[pc]),
         .stats_o             (pc_stats[pc]),
+        .dlq_status_o        (dlq_status[pc]),
+        .dlq_missed_o        (dlq_missed[pc]),
         .par_err_event_o     (par_err_event[pc]),
         .busy_timeout_event_o(busy_timeout_event[pc])
     );
@@ -291,6 +353,80 @@ module bhm_top
       .cmd_ready_i    (init_cmd_ready),
       .par_clear_o    (init_par_clear),
       .init_done_o    (init_done)
+  );
+
+  always_comb begin
+    for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
+      mnt_cmd_valid[pc] = init_done ? pwr_cmd_valid[pc] : init_cmd_valid[pc];
+      mnt_cmd[pc]       = init_done ? pwr_cmd[pc] : init_cmd[pc];
+    end
+  end
+
+  assign init_cmd_ready = init_done ? '0 : mnt_cmd_ready;
+
+  // a deadline entry that turns urgent within the longest update window is served first
+  assign dlq_soon_slack = cfg_ret.urgent + RET_TIME_W'(cfg_power.upd_window);
+
+  bhm_retention u_retention (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_ret),
+      .clear_i         (ret_clear),
+      .trefi_i         (cfg_timing.trefi),
+      .temp_shift_i    (temp_shift),
+      .init_done_i     (init_done),
+      .sb_data_i       (sb_data_i),
+      .sb_strobe_i     (sb_strobe_i),
+      .sb_resync_i     (sb_resync),
+      .win_en_i        (wrt_en),
+      .win_we_i        (wrt_we),
+      .win_idx_i       (wrt_idx),
+      .win_wdata_i     (wrt_wdata),
+      .win_rdata_o     (wrt_rdata),
+      .dlq_push_valid_o(dlq_push_valid),
+      .dlq_push_row_o  (dlq_push_row),
+      .dlq_push_ready_i(dlq_push_ready),
+      .dlq_missed_i    (dlq_missed),
+      .busy_timeout_i  (busy_timeout_event),
+      .rate_boost_o    (rate_boost),
+      .mrs_valid_o     (ret_mrs_valid),
+      .mrs_value_o     (ret_mrs_value),
+      .mrs_done_i      (ret_mrs_done),
+      .sb_idle_o       (sb_idle),
+      .wheel_wake_o    (wheel_wake),
+      .status_o        (ret_status),
+      .fallback_event_o(ret_fallback_event)
+  );
+
+  bhm_power u_power (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_power),
+      .init_done_i    (init_done),
+      .queue_empty_i  (queue_empty),
+      .ref_due_i      (ref_due),
+      .banks_closed_i (banks_closed),
+      .port_idle_i    (port_idle),
+      .recovering_i   (recovering),
+      .dlq_empty_i    (dlq_empty),
+      .dlq_soon_i     (dlq_soon),
+      .sb_idle_i      (sb_idle),
+      .wheel_wake_i   (wheel_wake),
+      .ret_mrs_valid_i(ret_mrs_valid),
+      .ret_mrs_value_i(ret_mrs_value),
+      .ret_mrs_done_o (ret_mrs_done),
+      .sched_enable_o (sched_enable),
+      .self_refresh_o (self_refresh),
+      .cmd_valid_o    (pwr_cmd_valid),
+      .cmd_o          (pwr_cmd),
+      .cmd_ready_i    (mnt_cmd_ready),
+      .sb_resync_o    (sb_resync),
+      .phy_upd_req_i  (phy_upd_req_i),
+      .phy_upd_ack_o  (phy_upd_ack_o),
+      .ctl_upd_req_o  (ctl_upd_req_o),
+      .ctl_upd_ack_i  (ctl_upd_ack_i),
+      .state_o        (pwr_state),
+      .upd_overrun_o  (upd_overrun_event)
   );
 
   bhm_regs #(
@@ -324,11 +460,20 @@ module bhm_top
       .pc_stats_i          (pc_stats),
       .par_err_event_i     (par_err_event),
       .busy_timeout_event_i(busy_timeout_event),
+      .cfg_ret_o           (cfg_ret),
+      .ret_clear_o         (ret_clear),
+      .ret_status_i        (ret_status),
+      .dlq_status_i        (dlq_status),
+      .ret_fallback_event_i(ret_fallback_event),
+      .wrt_en_o            (wrt_en),
+      .wrt_we_o            (wrt_we),
+      .wrt_idx_o           (wrt_idx),
+      .wrt_wdata_o         (wrt_wdata),
+      .wrt_rdata_i         (wrt_rdata),
+      .cfg_power_o         (cfg_power),
+      .pwr_state_i         (pwr_state),
+      .upd_overrun_event_i (upd_overrun_event),
       .irq_o               (irq_o)
   );
-
-  // PHY updates are acknowledged by the power unit, which is not built yet
-  assign phy_upd_ack_o = 1'b0;
-  assign ctl_upd_req_o = 1'b0;
 
 endmodule

@@ -112,6 +112,7 @@ module tb_refresh;
       .cfg_timing_o     (active),
       .temp_shift_i     (temp_shift),
       .fallback_i       (fallback),
+      .self_refresh_i   (1'b0),
       .bank_open_i      (bank_open),
       .pre_ok_i         (pre_ok),
       .refpb_ok_i       (refpb_ok),
