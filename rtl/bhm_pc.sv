@@ -331,7 +331,7 @@ module bhm_pc
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_ret_i.mode, cfg_ret_i.exit_sweeps, cfg_ret_i.slot_period,
-                        cfg_ret_i.sweep_intervals};
+                        cfg_ret_i.sweep_intervals, cfg_ret_i.table_len};
 
   assign queue_empty_o = txq_valid == '0;
   assign ref_due_o = ref_req_valid;

@@ -390,6 +390,7 @@ package bhm_pkg;
     logic [7:0]            exit_sweeps;
     logic [RET_TIME_W-1:0] slot_period;
     logic [15:0]           sweep_intervals;
+    logic [WRT_IDX_W:0]    table_len;
   } cfg_ret_t;
 
   localparam cfg_ret_t RET_DEFAULT = '{
@@ -398,7 +399,8 @@ package bhm_pkg;
       urgent: 24'd6250,
       exit_sweeps: 8'd2,
       slot_period: 24'd1562,
-      sweep_intervals: 16'd8192
+      sweep_intervals: 16'd8192,
+      table_len: '0
   };
 
   // a weak row to refresh, as a frame or a table entry names it

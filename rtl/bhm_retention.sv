@@ -76,6 +76,7 @@ module bhm_retention
       .rst_ni       (rst_ni),
       .run_i        (mode == RET_TABLE),
       .slot_period_i(cfg_i.slot_period),
+      .table_len_i  (cfg_i.table_len),
       .temp_shift_i (temp_shift_i),
       .win_en_i     (win_en_i),
       .win_we_i     (win_we_i),

@@ -9,6 +9,7 @@ module bhm_wrt
     // the wheel runs while the table mode is in effect
     input logic                  run_i,
     input logic [RET_TIME_W-1:0] slot_period_i,
+    input logic [   WRT_IDX_W:0] table_len_i,
     input logic [           1:0] temp_shift_i,
 
     // register window, only while the wheel is stopped
