@@ -27,6 +27,7 @@ module bhm_power
 
     // control of the pseudo channels
     output logic     [NUM_PC-1:0] sched_enable_o,
+    output logic     [NUM_PC-1:0] host_block_o,
     output logic     [NUM_PC-1:0] self_refresh_o,
     output logic     [NUM_PC-1:0] cmd_valid_o,
     output row_cmd_t [NUM_PC-1:0] cmd_o,
@@ -45,6 +46,7 @@ module bhm_power
 
   assign ret_mrs_done_o = 1'b0;
   assign sched_enable_o = {NUM_PC{init_done_i}};
+  assign host_block_o   = '0;
   assign self_refresh_o = '0;
   assign cmd_valid_o    = '0;
   assign cmd_o          = '0;

@@ -13,6 +13,7 @@ module bhm_sched
 
     input logic       enable_i,
     input logic       hold_i,
+    input logic       host_block_i,
     input cfg_sched_t cfg_sched_i,
 
     // queue state
@@ -236,7 +237,8 @@ module bhm_sched
         col_req[i] = rd_cand_q[i] && (bank_onehot[i] & bank_rd_ready) != '0;
       end
       // a read may attach to a write after stage 1 picked it, so ready is checked again
-      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && run && !cont_valid_q;
+      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && run && !cont_valid_q &&
+          !host_block_i;
     end
   end
 
@@ -343,7 +345,7 @@ module bhm_sched
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       act_ready[i] = act_cand_q[i] && !ref_urgent_q && (bank_onehot[i] & act_ok_i & ~ref_hold_i) != '0;
       pre_ready[i] = pre_cand_q[i] && (bank_onehot[i] & pre_ok_i & ~cont_bank) != '0;
-      row_req[i] = (act_ready[i] || pre_ready[i]) && run;
+      row_req[i] = (act_ready[i] || pre_ready[i]) && run && !host_block_i;
     end
     starving_ready = (row_req & row_starving_q) != '0;
   end

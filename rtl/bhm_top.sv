@@ -162,6 +162,7 @@ module bhm_top
   row_cmd_t     [    NUM_PC-1:0]                  mnt_cmd;
   logic         [    NUM_PC-1:0]                  mnt_cmd_ready;
   logic         [    NUM_PC-1:0]                  sched_enable;
+  logic         [    NUM_PC-1:0]                  host_block;
   logic         [    NUM_PC-1:0]                  self_refresh;
   logic                                           sb_resync;
   pwr_state_e                                     pwr_state;
@@ -286,6 +287,7 @@ module bhm_top
         .temp_shift_i        (temp_shift),
         .fallback_i          (rate_boost),
         .sched_enable_i      (sched_enable[pc]),
+        .host_block_i        (host_block[pc]),
         .refresh_enable_i    (init_done),
         .self_refresh_i      (self_refresh[pc]),
         .cfg_ret_i           (cfg_ret),
@@ -416,6 +418,7 @@ module bhm_top
       .ret_mrs_value_i(ret_mrs_value),
       .ret_mrs_done_o (ret_mrs_done),
       .sched_enable_o (sched_enable),
+      .host_block_o   (host_block),
       .self_refresh_o (self_refresh),
       .cmd_valid_o    (pwr_cmd_valid),
       .cmd_o          (pwr_cmd),

@@ -117,6 +117,7 @@ module tb_sched;
       .rst_ni              (rst_n),
       .enable_i            (enable),
       .hold_i              (1'b0),
+      .host_block_i        (1'b0),
       .cfg_sched_i         (cfg_sched),
       .valid_i             (txq_valid),
       .entries_i           (txq_entries),
