@@ -21,6 +21,6 @@ synth_run = $(SYN_TOOL) $(CURDIR)/tools/synth.tcl $(1) $(2) $(3) $(4) "$(5)" $(A
 
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SS_LIBS := $(foreach g,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib,$(ASAP7_LIB_DIR)/asap7sc7p5t_$(g))
-ASAP7_MACRO_LIBS := $(foreach m,fakeregfile_128x64 fakeregfile_64x64,$(ASAP7_LIB_DIR)/$(m).lib)
+ASAP7_MACRO_LIBS := $(foreach m,fakeregfile_128x64 fakeregfile_64x64 fakeram7_2048x39,$(ASAP7_LIB_DIR)/$(m).lib)
 
 check_tools = for t in $(SIM_TOOL) $(SYN_TOOL); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
