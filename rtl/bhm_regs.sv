@@ -60,25 +60,14 @@ module bhm_regs
     output logic irq_o
 );
 
-  // retention, power and update registers are not decoded yet
-  assign cfg_ret_o   = RET_DEFAULT;
-  assign ret_clear_o = 1'b0;
-  assign wrt_en_o    = 1'b0;
-  assign wrt_we_o    = 1'b0;
-  assign wrt_idx_o   = '0;
-  assign wrt_wdata_o = '0;
-  assign cfg_power_o = POWER_DEFAULT;
-
-  logic unused_new;
-  assign unused_new = ^{ret_status_i, dlq_status_i, ret_fallback_event_i, wrt_rdata_i, pwr_state_i,
-                        upd_overrun_event_i};
-
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned DATA_W = 32;
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned PAR_LAT_W = 4;
   localparam int unsigned STEP_COUNT_W = 5;
   localparam int unsigned IRQ_W = 9;
+  localparam int unsigned ENTRY_HIGH_W = $bits(wrt_entry_t) - DATA_W;
+  localparam int unsigned COUNT_W = 16;
 
   typedef logic [APB_ADDR_W-1:0] addr_t;
   typedef logic [DATA_W-1:0] word_t;
@@ -147,9 +136,13 @@ module bhm_regs
   localparam addr_t RegRetCount0 = 12'h218;
   localparam addr_t RegRetCount1 = 12'h21C;
   localparam addr_t RegRetCount2 = 12'h220;
+  localparam addr_t RegRetSweep = 12'h224;
+  localparam addr_t RegRetDlq0 = 12'h228;
+  localparam addr_t RegRetDlq1 = 12'h22C;
   localparam addr_t RegWrAddr = 12'h230;
   localparam addr_t RegWrData0 = 12'h234;
   localparam addr_t RegWrData1 = 12'h238;
+  localparam addr_t RegRetTableLen = 12'h23C;
 
   // ecc and error log
   localparam addr_t RegErrCount = 12'h240;
@@ -188,12 +181,14 @@ module bhm_regs
   localparam addr_t StepBlockBytes = addr_t'(INIT_STEPS * STRB_W);
 
   localparam word_t IdValue = 32'h4842_4D43;
-  localparam word_t VersionValue = 32'h0000_0100;
+  localparam word_t VersionValue = 32'h0000_0200;
 
-  // interrupt sources, bits 8:4 belong to units not built yet
+  // interrupt sources, bits 7:5 belong to the ecc datapath, not built yet
   localparam int unsigned IrqParErr = 0;
   localparam int unsigned IrqBusyTimeout = 2;
-  localparam logic [IRQ_W-1:0] IrqBuilt = IRQ_W'(4'hF);
+  localparam int unsigned IrqRetFallback = 4;
+  localparam int unsigned IrqUpdOverrun = 8;
+  localparam logic [IRQ_W-1:0] IrqBuilt = IRQ_W'(9'h11F);
 
   // fields that the instance uses, the rest of the map reads zero
   function automatic cfg_map_t map_used_mask();
@@ -246,6 +241,26 @@ module bhm_regs
   logic commit_d;
   logic [NUM_PC-1:0] pending_q;
   logic [NUM_PC-1:0] pending_d;
+  cfg_ret_t ret_q;
+  cfg_ret_t ret_d;
+  logic clear_q;
+  logic clear_d;
+  cfg_power_t power_q;
+  cfg_power_t power_d;
+  logic [COUNT_W-1:0] overrun_q;
+
+  // weak-row table window
+  logic [WRT_IDX_W-1:0] index_q;
+  logic [WRT_IDX_W-1:0] index_d;
+  logic auto_inc_q;
+  logic auto_inc_d;
+  word_t data0_q;
+  word_t data0_d;
+  logic [ENTRY_HIGH_W-1:0] data1_q;
+  logic [ENTRY_HIGH_W-1:0] data1_d;
+  logic [ENTRY_HIGH_W-1:0] entry_high_q;
+  logic table_write_q;
+  logic read_wait_q;
 
   logic ready_q;
   logic setup_q;
@@ -260,6 +275,7 @@ module bhm_regs
   logic  aligned;
   logic  mapped;
   logic  timing_reg;
+  logic  window_reg;
   word_t read_word;
   word_t write_mask;
   word_t write_word;
@@ -278,6 +294,7 @@ module bhm_regs
     read_word = '0;
     mapped = 1'b1;
     timing_reg = 1'b0;
+    window_reg = 1'b0;
     row_group = reg_addr[WordShift+:RowGroupW];
     pc = reg_addr[PcShift+:PcIdxW];
     word = reg_addr[WordShift+:WordShift];
@@ -377,16 +394,60 @@ module bhm_regs
       RegParCtrl:  read_word[PAR_LAT_W-1:0] = par_lat_q;
       RegInitCtrl: read_word[STEP_COUNT_W-1:0] = init_q.step_count;
 
+      RegParReplay0: read_word[COUNT_W-1:0] = pc_stats_i[0].replay_count;
+      RegParReplay1: read_word[COUNT_W-1:0] = pc_stats_i[1].replay_count;
+
+      RegRetCtrl: read_word[1:0] = ret_q.mode;
+      RegRetWindow: read_word[RET_TIME_W-1:0] = ret_q.window;
+      RegRetUrgent: read_word[RET_TIME_W-1:0] = ret_q.urgent;
+      RegRetExit: read_word[7:0] = ret_q.exit_sweeps;
+      RegRetWheel: read_word[RET_TIME_W-1:0] = ret_q.slot_period;
+      RegRetStatus: begin
+        read_word[0]   = ret_status_i.fallback;
+        read_word[1]   = ret_status_i.changing;
+        read_word[6:4] = ret_status_i.first_cause;
+        read_word[9:8] = ret_status_i.mode;
+      end
+      RegRetCount0: read_word = {ret_status_i.seq_gap_count, ret_status_i.crc_count};
+      RegRetCount1: read_word = {ret_status_i.missed_count, ret_status_i.overflow_count};
+      RegRetCount2: read_word = {ret_status_i.stray_frame_count, ret_status_i.busy_timeout_count};
+      RegRetSweep: read_word[15:0] = ret_q.sweep_intervals;
+      RegRetDlq0: begin
+        read_word[DLQ_COUNT_W-1:0] = dlq_status_i[0].count;
+        read_word[8+:DLQ_COUNT_W]  = dlq_status_i[0].peak;
+      end
+      RegRetDlq1: begin
+        read_word[DLQ_COUNT_W-1:0] = dlq_status_i[1].count;
+        read_word[8+:DLQ_COUNT_W]  = dlq_status_i[1].peak;
+      end
+      RegWrAddr: begin
+        window_reg = 1'b1;
+        read_word[WRT_IDX_W-1:0] = index_q;
+        read_word[31] = auto_inc_q;
+      end
+      RegWrData0: begin
+        window_reg = 1'b1;
+        read_word  = data0_q;
+      end
+      RegWrData1: begin
+        window_reg = 1'b1;
+        read_word[ENTRY_HIGH_W-1:0] = data1_q;
+      end
+      RegRetTableLen: read_word[WRT_IDX_W:0] = ret_q.table_len;
+
+      RegPwrCtrl: read_word[1:0] = {power_q.sr_enable, power_q.pd_enable};
+      RegPwrPdIdle: read_word[15:0] = power_q.pd_idle;
+      RegPwrSrIdle: read_word = power_q.sr_idle;
+      RegPwrState: read_word[1:0] = pwr_state_i;
+      RegUpdWindow: read_word[15:0] = power_q.upd_window;
+      RegUpdInterval: read_word = power_q.upd_interval;
+      RegUpdOverrun: read_word[COUNT_W-1:0] = overrun_q;
+
       // not implemented in this release
-      RegParReplay0, RegParReplay1,
-      RegRetCtrl, RegRetWindow, RegRetUrgent, RegRetExit, RegRetWheel, RegRetStatus,
-      RegRetCount0, RegRetCount1, RegRetCount2, RegWrAddr, RegWrData0, RegWrData1,
       RegErrCount, RegErrBucket, RegErrLeak, RegErrClear,
       RegErrCeFirstAddr, RegErrCeFirstSynd, RegErrCeLastAddr, RegErrCeLastSynd,
       RegErrUeFirstAddr, RegErrUeFirstSynd, RegErrUeLastAddr, RegErrUeLastSynd,
-      RegScrubCtrl, RegScrubInterval,
-      RegPwrCtrl, RegPwrPdIdle, RegPwrSrIdle, RegPwrState,
-      RegUpdWindow, RegUpdInterval, RegUpdOverrun:
+      RegScrubCtrl, RegScrubInterval:
       read_word = '0;
 
       default: begin
@@ -434,33 +495,65 @@ module bhm_regs
     if (reg_addr == RegInitCtrl) begin
       write_illegal = (write_word[STEP_COUNT_W-1:0] > STEP_COUNT_W'(INIT_STEPS));
     end
+    if (reg_addr == RegRetTableLen) begin
+      write_illegal = (write_word[WRT_IDX_W:0] > (WRT_IDX_W + 1)'(WRT_DEPTH));
+    end
   end
 
-  assign access_error = !aligned || !mapped || (apb_pwrite_i && write_illegal);
+  // the wheel owns the table while the table method is asked for or in effect
+  logic window_locked;
+
+  assign window_locked = (ret_q.mode == RET_TABLE) || (ret_status_i.mode == RET_TABLE);
+  assign access_error = !aligned || !mapped || (apb_pwrite_i && write_illegal) ||
+      (window_reg && window_locked);
 
   // apb phases
   logic setup;
   logic write_en;
+  logic access_en;
+  logic table_read;
+  logic table_write;
 
   assign setup = apb_psel_i && !apb_penable_i;
   assign write_en = apb_psel_i && apb_penable_i && apb_pwrite_i && setup_q && !error_q;
+  assign access_en = apb_psel_i && apb_penable_i && setup_q && !error_q;
+
+  // A table read is started from the setup phase so that its data can be registered in the
+  // first access cycle, which is the one wait state.
+  assign table_read = setup && !apb_pwrite_i && aligned && (reg_addr == RegWrData0) &&
+      !window_locked;
+  assign table_write = setup && apb_pwrite_i && aligned && (reg_addr == RegWrData1) &&
+      !window_locked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
+      read_wait_q <= 1'b0;
       setup_q <= 1'b0;
       error_q <= 1'b0;
       rdata_q <= '0;
+      table_write_q <= 1'b0;
+      entry_high_q <= '0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= !table_read;
+      read_wait_q <= table_read;
       setup_q <= setup;
       error_q <= setup && access_error;
-      rdata_q <= (setup && !access_error && !apb_pwrite_i) ? read_word : '0;
+      if (read_wait_q) rdata_q <= wrt_rdata_i[DATA_W-1:0];
+      else rdata_q <= (setup && !access_error && !apb_pwrite_i && !table_read) ? read_word : '0;
+      table_write_q <= table_write;
+      if (table_write) entry_high_q <= write_word[ENTRY_HIGH_W-1:0];
     end
   end
 
-  assign apb_pready_o  = ready_q;
-  assign apb_prdata_o  = rdata_q;
+  // table port, a read from the setup phase, a write in the access phase
+  assign wrt_en_o = table_read || table_write_q;
+  assign wrt_we_o = table_write_q;
+  assign wrt_idx_o = index_q;
+  assign wrt_wdata_o = wrt_entry_t'({entry_high_q, data0_q});
+
+  assign apb_pready_o = ready_q;
+  assign apb_prdata_o = rdata_q;
   assign apb_pslverr_o = error_q;
 
   // register writes
@@ -482,6 +575,13 @@ module bhm_regs
     irq_clear = '0;
     irq_set = '0;
     commit_d = 1'b0;
+    ret_d = ret_q;
+    clear_d = 1'b0;
+    power_d = power_q;
+    index_d = index_q;
+    auto_inc_d = auto_inc_q;
+    data0_d = data0_q;
+    data1_d = data1_q;
     row_group = reg_addr[WordShift+:RowGroupW];
     step = reg_addr[WordShift+:StepIdxW];
 
@@ -546,6 +646,27 @@ module bhm_regs
         RegParCtrl:  par_lat_d = write_word[PAR_LAT_W-1:0];
         RegInitCtrl: init_d.step_count = write_word[STEP_COUNT_W-1:0];
 
+        RegRetCtrl: ret_d.mode = ret_mode_e'(write_word[1:0]);
+        RegRetWindow: ret_d.window = write_word[RET_TIME_W-1:0];
+        RegRetUrgent: ret_d.urgent = write_word[RET_TIME_W-1:0];
+        RegRetExit: ret_d.exit_sweeps = write_word[7:0];
+        RegRetWheel: ret_d.slot_period = write_word[RET_TIME_W-1:0];
+        RegRetStatus: clear_d = apb_pwdata_i[31] && apb_pstrb_i[3];
+        RegRetSweep: ret_d.sweep_intervals = write_word[15:0];
+        RegWrAddr: begin
+          index_d = write_word[WRT_IDX_W-1:0];
+          auto_inc_d = write_word[31];
+        end
+        RegWrData0: data0_d = write_word;
+        RegWrData1: data1_d = write_word[ENTRY_HIGH_W-1:0];
+        RegRetTableLen: ret_d.table_len = write_word[WRT_IDX_W:0];
+
+        RegPwrCtrl: {power_d.sr_enable, power_d.pd_enable} = write_word[1:0];
+        RegPwrPdIdle: power_d.pd_idle = write_word[15:0];
+        RegPwrSrIdle: power_d.sr_idle = write_word;
+        RegUpdWindow: power_d.upd_window = write_word[15:0];
+        RegUpdInterval: power_d.upd_interval = write_word;
+
         default: begin
           if (in_block(reg_addr, RegInitStepBase, StepBlockBytes)) begin
             init_d.steps[step].wait_cycles = write_word[15:0];
@@ -558,12 +679,18 @@ module bhm_regs
     end
 
     map_d = map_d & MapUsed;
+
+    // window side effects, a table read loads both halves of the entry
+    if (access_en && (reg_addr == RegWrData1) && auto_inc_q) index_d = index_q + 1'b1;
+    if (read_wait_q) {data1_d, data0_d} = wrt_rdata_i;
   end
 
   // interrupts, a new event wins over a clear in the same cycle
   assign irq_events[IrqParErr+:NUM_PC] = par_err_event_i;
   assign irq_events[IrqBusyTimeout+:NUM_PC] = busy_timeout_event_i;
-  assign irq_events[IRQ_W-1:IrqBusyTimeout+NUM_PC] = '0;
+  assign irq_events[IrqRetFallback] = ret_fallback_event_i;
+  assign irq_events[IrqUpdOverrun-1:IrqRetFallback+1] = '0;
+  assign irq_events[IrqUpdOverrun] = upd_overrun_event_i;
 
   assign irq_status_d = ((irq_status_q & ~irq_clear) | irq_events | irq_set) & IrqBuilt;
 
@@ -583,6 +710,14 @@ module bhm_regs
       irq_q <= 1'b0;
       commit_q <= 1'b0;
       pending_q <= '0;
+      ret_q <= RET_DEFAULT;
+      clear_q <= 1'b0;
+      power_q <= POWER_DEFAULT;
+      overrun_q <= '0;
+      index_q <= '0;
+      auto_inc_q <= 1'b0;
+      data0_q <= '0;
+      data1_q <= '0;
     end else begin
       timing_q <= timing_d;
       map_q <= map_d;
@@ -595,6 +730,14 @@ module bhm_regs
       irq_q <= |(irq_status_q & irq_enable_q);
       commit_q <= commit_d;
       pending_q <= pending_d;
+      ret_q <= ret_d;
+      clear_q <= clear_d;
+      power_q <= power_d;
+      if (upd_overrun_event_i && (overrun_q != '1)) overrun_q <= overrun_q + 1'b1;
+      index_q <= index_d;
+      auto_inc_q <= auto_inc_d;
+      data0_q <= data0_d;
+      data1_q <= data1_d;
     end
   end
 
@@ -606,6 +749,9 @@ module bhm_regs
   assign cfg_init_o = init_q;
   assign par_lat_o = par_lat_q;
   assign irq_o = irq_q;
+  assign cfg_ret_o = ret_q;
+  assign ret_clear_o = clear_q;
+  assign cfg_power_o = power_q;
 
   // blocks are decoded by slicing the address
   `BHM_ASSERT_INIT(RowBlockAligned, int'(RegMapRow0) % (SelsPerWord * STRB_W) == 0)
@@ -616,7 +762,8 @@ module bhm_regs
   // apb protocol
   `BHM_ASSERT_KNOWN(PselKnown, apb_psel_i)
   `BHM_ASSERT_KNOWN(AccessKnown, apb_psel_i ? {apb_penable_i, apb_pwrite_i, apb_paddr_i} : '0)
-  `BHM_ASSERT(AccessFollowsSetup, apb_psel_i && apb_penable_i |-> $past(setup))
+  `BHM_ASSERT(AccessFollowsSetup, apb_psel_i && apb_penable_i |-> $past
+                                  (setup || (apb_psel_i && apb_penable_i && !apb_pready_o)))
   `BHM_ASSERT(SetupLeadsToAccess, setup |=> apb_psel_i && apb_penable_i)
   `BHM_ASSERT(AccessStable, apb_psel_i && apb_penable_i |-> $stable(apb_paddr_i) && $stable
                             (apb_pwrite_i) && $stable(apb_pwdata_i))
@@ -631,10 +778,24 @@ module bhm_regs
   `BHM_ASSERT(TimingHeldWhilePending, pending_q != '0 |=> $stable(timing_q))
   `BHM_ASSERT(MapUnusedZero, (map_q & ~MapUsed) == '0)
   `BHM_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_enable_q)))
+  `BHM_ASSERT(ClearIsPulse, ret_clear_o |=> !ret_clear_o)
+  `BHM_ASSERT(TableLenLegal, ret_q.table_len <= (WRT_IDX_W + 1)'(WRT_DEPTH))
+  `BHM_ASSERT(OverrunSaturates, overrun_q == '1 |=> overrun_q == '1)
+
+  // table window
+  `BHM_ASSERT(OneWaitState, !apb_pready_o && read_wait_q |=> apb_pready_o)
+  `BHM_ASSERT(WaitOnlyInAccess, read_wait_q |-> apb_psel_i && apb_penable_i && !apb_pwrite_i)
+  `BHM_ASSERT(TableReadNotWrite, !(table_read && table_write_q))
+  `BHM_ASSERT(TableIdleWhileLocked, wrt_en_o |-> ret_q.mode != RET_TABLE)
+  `BHM_ASSERT(TableWriteInAccess, wrt_we_o |-> apb_psel_i && apb_penable_i && apb_pwrite_i)
+  `BHM_ASSERT_KNOWN(TableDataKnown, read_wait_q ? wrt_rdata_i : '0)
 
   `BHM_COVER(SlaveError, apb_pslverr_o)
   `BHM_COVER(CommitWhilePending, write_en && reg_addr == RegTimCommit && pending_q != '0)
   `BHM_COVER(EventAndClear, (irq_events & irq_clear) != '0)
   `BHM_COVER(IrqRaised, irq_o)
+  `BHM_COVER(TableRead, wrt_en_o && !wrt_we_o)
+  `BHM_COVER(TableWrite, wrt_we_o)
+  `BHM_COVER(WindowLocked, apb_pslverr_o && window_locked)
 
 endmodule
