@@ -16,6 +16,8 @@ module tb_regs;
     KIND_W1C,
     KIND_W1S,
     KIND_COMMIT,
+    KIND_WINDOW,
+    KIND_COUNT,
     KIND_ABSENT
   } kind_e;
 
@@ -62,6 +64,19 @@ module tb_regs;
   pc_stats_t [NUM_PC-1:0] pc_stats;
   logic [NUM_PC-1:0] par_err_event;
   logic [NUM_PC-1:0] busy_timeout_event;
+  cfg_ret_t cfg_ret;
+  logic ret_clear;
+  ret_status_t ret_status;
+  dlq_status_t [NUM_PC-1:0] dlq_status;
+  logic ret_fallback_event;
+  logic wrt_en;
+  logic wrt_we;
+  logic [WRT_IDX_W-1:0] wrt_idx;
+  wrt_entry_t wrt_wdata;
+  wrt_entry_t wrt_rdata;
+  cfg_power_t cfg_power;
+  pwr_state_e pwr_state;
+  logic upd_overrun_event;
   logic irq;
 
   int errors = 0;
@@ -98,6 +113,19 @@ module tb_regs;
       .pc_stats_i          (pc_stats),
       .par_err_event_i     (par_err_event),
       .busy_timeout_event_i(busy_timeout_event),
+      .cfg_ret_o           (cfg_ret),
+      .ret_clear_o         (ret_clear),
+      .ret_status_i        (ret_status),
+      .dlq_status_i        (dlq_status),
+      .ret_fallback_event_i(ret_fallback_event),
+      .wrt_en_o            (wrt_en),
+      .wrt_we_o            (wrt_we),
+      .wrt_idx_o           (wrt_idx),
+      .wrt_wdata_o         (wrt_wdata),
+      .wrt_rdata_i         (wrt_rdata),
+      .cfg_power_o         (cfg_power),
+      .pwr_state_i         (pwr_state),
+      .upd_overrun_event_i (upd_overrun_event),
       .irq_o               (irq)
   );
 
@@ -139,14 +167,14 @@ module tb_regs;
     logic [31:0] writable;
 
     add("ID", 'h000, KIND_RO, 32'h4842_4D43, '0);
-    add("VERSION", 'h004, KIND_RO, 32'h0000_0100, '0);
+    add("VERSION", 'h004, KIND_RO, 32'h0000_0200, '0);
     add("PARAMS", 'h008, KIND_RO, {
         4'd0, 4'(NUM_PC), 1'b0, 7'(QUEUE_DEPTH), 3'd0, 5'(ROW_BITS), 2'd0, 6'(NUM_BANKS)}, '0,
         1'b1);
     add("STATUS", 'h00C, KIND_LIVE, '0, '0);
-    add("IRQ_STATUS", 'h010, KIND_W1C, '0, 32'h0000_000F);
-    add("IRQ_ENABLE", 'h014, KIND_RW, '0, 32'h0000_000F);
-    add("IRQ_SET", 'h018, KIND_W1S, '0, 32'h0000_000F);
+    add("IRQ_STATUS", 'h010, KIND_W1C, '0, 32'h0000_011F);
+    add("IRQ_ENABLE", 'h014, KIND_RW, '0, 32'h0000_011F);
+    add("IRQ_SET", 'h018, KIND_W1S, '0, 32'h0000_011F);
 
     add("TIM0", 'h040, KIND_RW, 32'h1811_080C, '1);
     add("TIM1", 'h044, KIND_RW, 32'h0414_0404, '1);
@@ -213,8 +241,8 @@ module tb_regs;
     add("SCHED_PAGE", 'h108, KIND_RW, 32'h8100_0008, 32'h83FF_03FF);
 
     add("PAR_CTRL", 'h140, KIND_RW, 32'h0000_0004, 32'h0000_000F);
-    add("PAR_REPLAY_PC0", 'h148, KIND_ABSENT, '0, '0);
-    add("PAR_REPLAY_PC1", 'h14C, KIND_ABSENT, '0, '0);
+    add("PAR_REPLAY_PC0", 'h148, KIND_LIVE, '0, '0);
+    add("PAR_REPLAY_PC1", 'h14C, KIND_LIVE, '0, '0);
     for (int pc = 0; pc < 2; pc++) begin
       add($sformatf("STATS_ACT_PC%0d", pc), 'h160 + 16 * pc, KIND_LIVE, '0, '0);
       add($sformatf("STATS_RD_PC%0d", pc), 'h164 + 16 * pc, KIND_LIVE, '0, '0);
@@ -233,19 +261,24 @@ module tb_regs;
       add($sformatf("INIT_STEP%0d", step), 'h1C0 + 4 * step, KIND_RW, reset, 32'h3FFF_FFFF);
     end
 
-    // later units, present in the map and absent in the logic
-    add("RET_CTRL", 'h200, KIND_ABSENT, '0, '0);
-    add("RET_WINDOW", 'h204, KIND_ABSENT, '0, '0);
-    add("RET_URGENT", 'h208, KIND_ABSENT, '0, '0);
-    add("RET_EXIT", 'h20C, KIND_ABSENT, '0, '0);
-    add("RET_WHEEL", 'h210, KIND_ABSENT, '0, '0);
-    add("RET_STATUS", 'h214, KIND_ABSENT, '0, '0);
-    add("RET_COUNT0", 'h218, KIND_ABSENT, '0, '0);
-    add("RET_COUNT1", 'h21C, KIND_ABSENT, '0, '0);
-    add("RET_COUNT2", 'h220, KIND_ABSENT, '0, '0);
-    add("WR_ADDR", 'h230, KIND_ABSENT, '0, '0);
-    add("WR_DATA0", 'h234, KIND_ABSENT, '0, '0);
-    add("WR_DATA1", 'h238, KIND_ABSENT, '0, '0);
+    add("RET_CTRL", 'h200, KIND_RW, '0, 32'h0000_0003);
+    add("RET_WINDOW", 'h204, KIND_RW, 32'd25000, 32'h00FF_FFFF);
+    add("RET_URGENT", 'h208, KIND_RW, 32'd6250, 32'h00FF_FFFF);
+    add("RET_EXIT", 'h20C, KIND_RW, 32'd2, 32'h0000_00FF);
+    add("RET_WHEEL", 'h210, KIND_RW, 32'd1562, 32'h00FF_FFFF);
+    add("RET_STATUS", 'h214, KIND_LIVE, '0, '0);
+    add("RET_COUNT0", 'h218, KIND_LIVE, '0, '0);
+    add("RET_COUNT1", 'h21C, KIND_LIVE, '0, '0);
+    add("RET_COUNT2", 'h220, KIND_LIVE, '0, '0);
+    add("RET_SWEEP", 'h224, KIND_RW, 32'd8192, 32'h0000_FFFF);
+    add("RET_DLQ0", 'h228, KIND_LIVE, '0, '0);
+    add("RET_DLQ1", 'h22C, KIND_LIVE, '0, '0);
+    add("WR_ADDR", 'h230, KIND_WINDOW, '0, 32'h8000_1FFF);
+    add("WR_DATA0", 'h234, KIND_WINDOW, '0, 32'hFFFF_FFFF);
+    add("WR_DATA1", 'h238, KIND_WINDOW, '0, 32'h0000_007F);
+    add("RET_TABLE_LEN", 'h23C, KIND_RW, '0, 32'h0000_3FFF);
+
+    // ecc datapath, present in the map and absent in the logic
     add("ERR_COUNT", 'h240, KIND_ABSENT, '0, '0);
     add("ERR_BUCKET", 'h244, KIND_ABSENT, '0, '0);
     add("ERR_LEAK", 'h248, KIND_ABSENT, '0, '0);
@@ -260,38 +293,35 @@ module tb_regs;
     add("ERR_UE_LAST_SYND", 'h26C, KIND_ABSENT, '0, '0);
     add("SCRUB_CTRL", 'h280, KIND_ABSENT, '0, '0);
     add("SCRUB_INTERVAL", 'h284, KIND_ABSENT, '0, '0);
-    add("PWR_CTRL", 'h2C0, KIND_ABSENT, '0, '0);
-    add("PWR_PD_IDLE", 'h2C4, KIND_ABSENT, '0, '0);
-    add("PWR_SR_IDLE", 'h2C8, KIND_ABSENT, '0, '0);
-    add("PWR_STATE", 'h2CC, KIND_ABSENT, '0, '0);
-    add("UPD_WINDOW", 'h300, KIND_ABSENT, '0, '0);
-    add("UPD_INTERVAL", 'h304, KIND_ABSENT, '0, '0);
-    add("UPD_OVERRUN", 'h308, KIND_ABSENT, '0, '0);
+    add("PWR_CTRL", 'h2C0, KIND_RW, '0, 32'h0000_0003);
+    add("PWR_PD_IDLE", 'h2C4, KIND_RW, 32'd64, 32'h0000_FFFF);
+    add("PWR_SR_IDLE", 'h2C8, KIND_RW, 32'd400000, 32'hFFFF_FFFF);
+    add("PWR_STATE", 'h2CC, KIND_LIVE, '0, '0);
+    add("UPD_WINDOW", 'h300, KIND_RW, 32'd400, 32'h0000_FFFF);
+    add("UPD_INTERVAL", 'h304, KIND_RW, '0, 32'hFFFF_FFFF);
+    add("UPD_OVERRUN", 'h308, KIND_COUNT, '0, '0);
   endfunction
 
   // final reset values of the registers that read zero in this release
   function automatic logic [31:0] documented_reset(string name);
     case (name)
-      "RET_WINDOW": return 32'h0000_61A8;
-      "RET_URGENT": return 32'h0000_186A;
-      "RET_EXIT": return 32'h0000_0002;
-      "RET_WHEEL": return 32'h0000_061A;
       "ERR_BUCKET": return 32'h0000_0008;
       "ERR_LEAK": return 32'h17D7_8400;
       "SCRUB_INTERVAL": return 32'h0000_0400;
-      "PWR_PD_IDLE": return 32'h0000_0040;
-      "PWR_SR_IDLE": return 32'h0006_1A80;
-      "UPD_WINDOW": return 32'h0000_0190;
       default: return regs[by_name[name]].reset;
     endcase
   endfunction
 
-  // reference models of the irq and commit logic, cycle by cycle
-  logic [3:0] exp_status;
-  logic [3:0] exp_enable;
+  // reference models of the irq, commit, clear and overrun logic, cycle by cycle
+  localparam logic [8:0] IRQ_BUILT = 9'h11F;
+
+  logic [8:0] exp_status;
+  logic [8:0] exp_enable;
   logic exp_irq;
   logic exp_commit;
   logic [NUM_PC-1:0] exp_pending;
+  logic exp_clear;
+  logic [15:0] exp_overrun;
   bit bus_error_expected;
 
   function automatic logic [31:0] lane_mask(logic [3:0] strb);
@@ -307,25 +337,32 @@ module tb_regs;
       exp_irq <= 1'b0;
       exp_commit <= 1'b0;
       exp_pending <= '0;
+      exp_clear <= 1'b0;
+      exp_overrun <= '0;
     end else begin
-      logic [3:0] set;
-      logic [3:0] clear;
-      logic [3:0] lane0;
+      logic [8:0] set;
+      logic [8:0] clear;
+      logic [8:0] lanes;
       logic access;
 
       access = psel && penable && pwrite && !bus_error_expected;
-      lane0 = {4{pstrb[0]}};
-      set = {busy_timeout_event, par_err_event};
+      lanes = lane_mask(pstrb) [8:0];
+      set = {upd_overrun_event, 3'b000, ret_fallback_event, busy_timeout_event, par_err_event};
       clear = '0;
-      if (access && paddr == 12'h018) set |= pwdata[3:0] & lane0;
-      if (access && paddr == 12'h010) clear = pwdata[3:0] & lane0;
-      if (access && paddr == 12'h014) exp_enable <= (exp_enable & ~lane0) | (pwdata[3:0] & lane0);
-      exp_status <= (exp_status & ~clear) | set;
+      if (access && paddr == 12'h018) set |= pwdata[8:0] & lanes;
+      if (access && paddr == 12'h010) clear = pwdata[8:0] & lanes;
+      if (access && paddr == 12'h014) begin
+        exp_enable <= ((exp_enable & ~lanes) | (pwdata[8:0] & lanes)) & IRQ_BUILT;
+      end
+      exp_status <= ((exp_status & ~clear) | set) & IRQ_BUILT;
       exp_irq <= |(exp_status & exp_enable);
 
       exp_commit <= access && paddr == 12'h070 && pwdata[0] && pstrb[0];
       if (access && paddr == 12'h070 && pwdata[0] && pstrb[0]) exp_pending <= '1;
       else exp_pending <= exp_pending & ~tim_commit_done;
+
+      exp_clear <= access && paddr == 12'h214 && pwdata[31] && pstrb[3];
+      if (upd_overrun_event && exp_overrun != 16'hFFFF) exp_overrun <= exp_overrun + 1'b1;
     end
   end
 
@@ -335,17 +372,58 @@ module tb_regs;
       check(irq === exp_irq, $sformatf("irq_o %b, expected %b", irq, exp_irq));
       check(tim_commit === exp_commit, $sformatf(
             "tim_commit_o %b, expected %b", tim_commit, exp_commit));
+      check(ret_clear === exp_clear, $sformatf("ret_clear_o %b, expected %b", ret_clear, exp_clear
+            ));
+      check(!$isunknown({wrt_en, wrt_we}), "table port enable unknown");
     end else begin
       check(pready === 1'b0, "pready_o high in reset");
+      check(wrt_en === 1'b0 && ret_clear === 1'b0, "table port or clear active in reset");
     end
   end
 
-  // APB4 bus-functional model
+  // weak-row table RAM: one cycle read latency, other cycles return noise
+  wrt_entry_t table_ram[WRT_DEPTH];
+  wrt_entry_t exp_table[WRT_DEPTH];
+  int table_reads;
+  int table_writes;
+  logic [WRT_IDX_W-1:0] last_table_idx;
+  wrt_entry_t last_table_wdata;
+  bit in_transfer;
+
+  always @(posedge clk) begin
+    wrt_rdata <= $bits(wrt_entry_t)'({$urandom(), $urandom()});
+    if (rst_n && wrt_en === 1'b1) begin
+      check(in_transfer, "table access outside a transfer");
+      last_table_idx = wrt_idx;
+      if (wrt_we) begin
+        table_writes++;
+        last_table_wdata   = wrt_wdata;
+        table_ram[wrt_idx] = wrt_wdata;
+      end else begin
+        table_reads++;
+        wrt_rdata <= table_ram[wrt_idx];
+      end
+    end
+  end
+
+  // APB4 bus-functional model. A read of WR_DATA0 that is not refused takes one wait state
+  // and one table read, a write of WR_DATA1 that is not refused one table write.
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output logic err,
                             input bit expect_error = 1'b0);
+    bit table_read;
+    bit table_write;
+    int reads_before;
+    int writes_before;
+    int waits;
+
+    table_read  = !write && addr == 12'h234 && !expect_error;
+    table_write = write && addr == 12'h238 && !expect_error;
     @(negedge clk);
     bus_error_expected = expect_error;
+    in_transfer = 1'b1;
+    reads_before = table_reads;
+    writes_before = table_writes;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -355,15 +433,40 @@ module tb_regs;
     pprot = 3'($urandom());
     @(negedge clk);
     penable = 1'b1;
+    waits   = 0;
     @(posedge clk);
-    check(pready === 1'b1, $sformatf("pready_o low in the access phase at 0x%03h", addr));
+    while (pready !== 1'b1 && waits < 4) begin
+      check(pslverr === 1'b0 && prdata === '0, $sformatf(
+            "response while pready_o is low at 0x%03h", addr));
+      waits++;
+      @(posedge clk);
+    end
     rdata = prdata;
     err   = pslverr;
     psel <= 1'b0;
     penable <= 1'b0;
+    check(waits == int'(table_read), $sformatf(
+          "%s 0x%03h: %0d wait states, expected %0d",
+          write ? "write" : "read",
+          addr,
+          waits,
+          int'(table_read)
+          ));
     check(err === expect_error, $sformatf(
           "%s 0x%03h: pslverr %b, expected %b", write ? "write" : "read", addr, err, expect_error));
     if (err) check(rdata === '0, $sformatf("read data 0x%08h with pslverr at 0x%03h", rdata, addr));
+    #1;
+    in_transfer = 1'b0;
+    check(
+        table_reads - reads_before == int'(table_read), $sformatf(
+        "0x%03h: %0d table reads, expected %0d", addr, table_reads - reads_before, int'(table_read)
+        ));
+    check(table_writes - writes_before == int'(table_write), $sformatf(
+          "0x%03h: %0d table writes, expected %0d",
+          addr,
+          table_writes - writes_before,
+          int'(table_write)
+          ));
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
@@ -379,25 +482,82 @@ module tb_regs;
     apb_access(1'b0, addr, '0, '0, data, err, expect_error);
   endtask
 
+  // the wheel owns the table while the table method is asked for or in effect
+  function automatic bit window_locked();
+    return word("RET_CTRL") == 32'd3 || ret_status.mode == RET_TABLE;
+  endfunction
+
+  function automatic logic [WRT_IDX_W-1:0] window_index();
+    logic [31:0] addr_word;
+    addr_word = word("WR_ADDR");
+    return addr_word[WRT_IDX_W-1:0];
+  endfunction
+
+  // one access through the model: expected response, read data and side effects
+  task automatic access (input bit write, input int index, input logic [31:0] data = '0,
+                         input logic [3:0] strb = 4'hF, input string when = "");
+    logic [31:0] next;
+    logic [31:0] expected;
+    logic [31:0] rdata;
+    logic err;
+    logic [WRT_IDX_W-1:0] table_index;
+    logic [31:0] addr_word;
+    logic [31:0] high_word;
+    bit bad;
+    bit writable;
+
+    writable = regs[index].kind inside {KIND_RW, KIND_WINDOW};
+    next = merged(index, data, strb);
+    bad = regs[index].kind == KIND_WINDOW && window_locked();
+    if (write && writable && refused(index, next)) bad = 1'b1;
+    expected = bad ? '0 : expected_value(index);
+    table_index = window_index();
+
+    apb_access(write, regs[index].addr, data, strb, rdata, err, bad);
+    if (!write) begin
+      check(rdata === expected, $sformatf(
+            "%s%s read 0x%08h, expected 0x%08h", when, regs[index].name, rdata, expected));
+    end
+    if (bad) return;
+    if (write && writable) model[index] = next;
+
+    // table window side effects
+    if (regs[index].name == "WR_DATA0" && !write) begin
+      check(last_table_idx === table_index, $sformatf(
+            "table read of entry %0d, expected %0d", last_table_idx, table_index));
+      model[by_name["WR_DATA0"]] = exp_table[table_index][31:0];
+      model[by_name["WR_DATA1"]] = 32'(exp_table[table_index][38:32]);
+    end
+    if (regs[index].name == "WR_DATA1") begin
+      if (write) begin
+        high_word = word("WR_DATA1");
+        exp_table[table_index] = {high_word[6:0], word("WR_DATA0")};
+        check(last_table_idx === table_index && last_table_wdata === exp_table[table_index],
+              $sformatf(
+              "table write of 0x%h to entry %0d, expected 0x%h to %0d",
+              last_table_wdata,
+              last_table_idx,
+              exp_table[table_index],
+              table_index
+              ));
+      end
+      addr_word = word("WR_ADDR");
+      if (addr_word[31]) begin
+        addr_word[WRT_IDX_W-1:0]  = table_index + 1'b1;
+        model[by_name["WR_ADDR"]] = addr_word;
+      end
+    end
+  endtask
+
   // write through the model: refused writes expect pslverr and leave the model alone
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF);
-    int index;
-    logic [31:0] next;
-    bit bad;
-    if (!by_addr.exists(int'(addr))) begin
-      apb_write(addr, data, strb, 1'b1);
-      return;
-    end
-    index = by_addr[int'(addr)];
-    if (regs[index].kind == KIND_RW) begin
-      next = merged(index, data, strb);
-      bad  = refused(index, next);
-      apb_write(addr, data, strb, bad);
-      if (!bad) model[index] = next;
-    end else begin
-      apb_write(addr, data, strb);
-    end
+    if (!by_addr.exists(int'(addr))) apb_write(addr, data, strb, 1'b1);
+    else access (1'b1, by_addr[int'(addr)], data, strb);
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, input string when = "");
+    access (1'b0, by_addr[int'(addr)], '0, 4'h0, when);
   endtask
 
   task automatic expect_read(input logic [11:0] addr, input logic [31:0] expected, string what);
@@ -436,6 +596,24 @@ module tb_regs;
     end else if (name.substr(0, 12) == "STATS_PAR_ERR") begin
       value[15:0]  = pc_stats[pc].par_err_count;
       value[31:16] = pc_stats[pc].stray_rd_count;
+    end else if (name.substr(0, 9) == "PAR_REPLAY") begin
+      value[15:0] = pc_stats[pc].replay_count;
+    end else if (name == "RET_STATUS") begin
+      value[0]   = ret_status.fallback;
+      value[1]   = ret_status.changing;
+      value[6:4] = ret_status.first_cause;
+      value[9:8] = ret_status.mode;
+    end else if (name == "RET_COUNT0") begin
+      value = {ret_status.seq_gap_count, ret_status.crc_count};
+    end else if (name == "RET_COUNT1") begin
+      value = {ret_status.missed_count, ret_status.overflow_count};
+    end else if (name == "RET_COUNT2") begin
+      value = {ret_status.stray_frame_count, ret_status.busy_timeout_count};
+    end else if (name.substr(0, 6) == "RET_DLQ") begin
+      value[6:0]  = dlq_status[pc].count;
+      value[14:8] = dlq_status[pc].peak;
+    end else if (name == "PWR_STATE") begin
+      value[1:0] = pwr_state;
     end else begin
       $fatal(1, "no live value for %s", name);
     end
@@ -449,6 +627,11 @@ module tb_regs;
       KIND_LIVE: return live_value(regs[index].name);
       KIND_W1C: return 32'(exp_status);
       KIND_COMMIT: return {22'd0, exp_pending, 8'd0};
+      KIND_COUNT: return 32'(exp_overrun);
+      KIND_WINDOW: begin
+        if (regs[index].name == "WR_DATA0") return exp_table[window_index()][31:0];
+        return model[index];
+      end
       default: return '0;
     endcase
   endfunction
@@ -481,6 +664,9 @@ module tb_regs;
     logic [31:0] sched_page;
     logic [31:0] step;
     logic [31:0] par_ctrl;
+    cfg_ret_t ret;
+    cfg_power_t power;
+    logic [31:0] power_ctrl;
 
     @(negedge clk);
     for (int i = 0; i < 8; i++) tim[i] = word($sformatf("TIM%0d", i));
@@ -548,15 +734,29 @@ module tb_regs;
 
     check(par_lat === par_ctrl[3:0], $sformatf(
           "%s: par_lat_o %0d, expected %0d", when, par_lat, par_ctrl[3:0]));
+
+    ret.mode = ret_mode_e'(word("RET_CTRL") & 32'h3);
+    ret.window = 24'(word("RET_WINDOW"));
+    ret.urgent = 24'(word("RET_URGENT"));
+    ret.exit_sweeps = 8'(word("RET_EXIT"));
+    ret.slot_period = 24'(word("RET_WHEEL"));
+    ret.sweep_intervals = 16'(word("RET_SWEEP"));
+    ret.table_len = 14'(word("RET_TABLE_LEN"));
+    check(cfg_ret === ret, $sformatf("%s: cfg_ret_o 0x%h, expected 0x%h", when, cfg_ret, ret));
+
+    power_ctrl = word("PWR_CTRL");
+    power.pd_enable = power_ctrl[0];
+    power.sr_enable = power_ctrl[1];
+    power.pd_idle = 16'(word("PWR_PD_IDLE"));
+    power.sr_idle = word("PWR_SR_IDLE");
+    power.upd_window = 16'(word("UPD_WINDOW"));
+    power.upd_interval = word("UPD_INTERVAL");
+    check(cfg_power === power, $sformatf(
+          "%s: cfg_power_o 0x%h, expected 0x%h", when, cfg_power, power));
   endtask
 
   task automatic read_all(string when);
-    logic [31:0] data;
-    foreach (regs[i]) begin
-      apb_read(regs[i].addr, data);
-      check(data === expected_value(i), $sformatf(
-            "%s: %s read 0x%08h, expected 0x%08h", when, regs[i].name, data, expected_value(i)));
-    end
+    foreach (regs[i]) access (1'b0, i, '0, 4'h0, {when, ": "});
     check_outputs(when);
   endtask
 
@@ -576,8 +776,12 @@ module tb_regs;
     temp_shift = 2'($urandom());
     for (int pc = 0; pc < NUM_PC; pc++) begin
       ref_status[pc] = $bits(ref_status_t)'({$urandom(), $urandom(), $urandom(), $urandom()});
-      pc_stats[pc]   = $bits(pc_stats_t)'({$urandom(), $urandom(), $urandom(), $urandom()});
+      pc_stats[pc] =
+          $bits(pc_stats_t)'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+      dlq_status[pc] = $bits(dlq_status_t)'($urandom());
     end
+    ret_status = $bits(ret_status_t)'({$urandom(), $urandom(), $urandom(), $urandom()});
+    pwr_state  = pwr_state_e'($urandom_range(2));
   endfunction
 
   // merged result of a write, and whether the write is refused
@@ -590,6 +794,7 @@ module tb_regs;
   function automatic bit refused(int index, logic [31:0] next);
     if (regs[index].name == "PAR_CTRL") return next[3:0] < 1 || next[3:0] > 8;
     if (regs[index].name == "INIT_CTRL") return next[4:0] > 16;
+    if (regs[index].name == "RET_TABLE_LEN") return next[13:0] > 8192;
     if (regs[index].name.substr(0, 2) == "TIM" && regs[index].kind == KIND_RW) begin
       return exp_pending != '0;
     end
@@ -617,7 +822,6 @@ module tb_regs;
     int unsigned offset;
     int unsigned reset;
     bit seen[string];
-    logic [31:0] data;
 
     fd = $fopen(path, "r");
     check(fd != 0, {"cannot open header dump ", path});
@@ -640,13 +844,7 @@ module tb_regs;
         check(reset == documented_reset(name), $sformatf(
               "header reset of %s 0x%08h, chapter 0x%08h", name, reset, documented_reset(name)));
       end
-      apb_read(12'(offset), data);
-      if (regs[by_name[name]].kind != KIND_ABSENT) begin
-        check(data === expected_value(by_name[name]), $sformatf(
-              "%s at header offset 0x%03h read 0x%08h", name, offset, data));
-      end else begin
-        check(data === '0, $sformatf("%s at header offset 0x%03h read 0x%08h", name, offset, data));
-      end
+      access (1'b0, by_addr[int'(offset)], '0, 4'h0, "at the header offset: ");
     end
     $fclose(fd);
     check(count == regs.size(), $sformatf(
@@ -659,9 +857,6 @@ module tb_regs;
     int index;
     logic [31:0] data;
     logic [3:0] strb;
-    logic [31:0] next;
-    bit bad;
-    logic [31:0] readback;
 
     for (int n = 0; n < writes; n++) begin
       index = $urandom_range(regs.size() - 1);
@@ -674,30 +869,22 @@ module tb_regs;
         data[3:0] = 4'($urandom_range(9));
       if (regs[index].name == "INIT_CTRL" && $urandom_range(1) == 1)
         data[4:0] = 5'($urandom_range(17));
+      if (regs[index].name == "RET_TABLE_LEN" && $urandom_range(1) == 1)
+        data[13:0] = 14'($urandom_range(8194, 8190));
+
+      // the method in effect sometimes holds the table
+      if (n % 97 == 0) begin
+        @(negedge clk);
+        ret_status.mode = ret_mode_e'($urandom_range(3));
+      end
 
       case (regs[index].kind)
-        KIND_RW: begin
-          next = merged(index, data, strb);
-          bad  = refused(index, next);
-          apb_write(regs[index].addr, data, strb, bad);
-          if (!bad) model[index] = next;
-        end
-        KIND_RO, KIND_LIVE, KIND_ABSENT: apb_write(regs[index].addr, data, strb);
-        default: ;
+        KIND_W1C, KIND_W1S, KIND_COMMIT: ;
+        default: access (1'b1, index, data, strb);
       endcase
 
       if ($urandom_range(1) == 1) begin
-        apb_read(regs[index].addr, readback);
-        check(readback === expected_value(index), $sformatf(
-              "%s after write 0x%08h strobes %b: read 0x%08h, expected 0x%08h",
-              regs[index].name,
-              data,
-              strb,
-              readback,
-              expected_value(
-                  index
-              )
-              ));
+        access (1'b0, index, '0, 4'h0, $sformatf("after write 0x%08h strobes %b: ", data, strb));
       end
       check_outputs($sformatf("random write %0d", n));
     end
@@ -724,9 +911,7 @@ module tb_regs;
     int index;
     for (int addr = 0; addr < 4096; addr += 4) begin
       if (by_addr.exists(addr)) begin
-        apb_read(12'(addr), data);
-        if (regs[by_addr[addr]].kind == KIND_ABSENT)
-          check(data === '0, {"absent register ", regs[by_addr[addr]].name});
+        access (1'b0, by_addr[addr], '0, 4'h0, "decode: ");
       end else begin
         apb_read(12'(addr), data, 1'b1);
         apb_write(12'(addr), $urandom(), 4'($urandom()), 1'b1);
@@ -740,13 +925,18 @@ module tb_regs;
     read_all("after decode errors");
   endtask
 
-  task automatic pulse_events(logic [NUM_PC-1:0] par, logic [NUM_PC-1:0] busy);
+  task automatic pulse_events(logic [NUM_PC-1:0] par, logic [NUM_PC-1:0] busy,
+                              logic fallback = 1'b0, logic overrun = 1'b0);
     @(negedge clk);
     par_err_event = par;
     busy_timeout_event = busy;
+    ret_fallback_event = fallback;
+    upd_overrun_event = overrun;
     @(negedge clk);
     par_err_event = '0;
     busy_timeout_event = '0;
+    ret_fallback_event = 1'b0;
+    upd_overrun_event = 1'b0;
   endtask
 
   task automatic test_irq();
@@ -772,12 +962,38 @@ module tb_regs;
     repeat (2) @(negedge clk);
     check(irq === 1'b0, "irq_o after its source is cleared");
 
-    // set register and later-source bits
+    // set register, and the ecc bits that are not built
     write_reg(12'h018, 32'h0000_01F4);
-    expect_read(12'h010, 32'hE, "set of bit 2 and later sources");
+    expect_read(12'h010, 32'h11E, "set of bits 2, 4 to 8");
     expect_read(12'h018, 32'h0, "set register reads zero");
-    write_reg(12'h014, 32'h0000_01FF);
-    expect_read(12'h014, 32'hF, "enable of later sources");
+    write_reg(12'h014, 32'hFFFF_FFFF);
+    expect_read(12'h014, 32'h11F, "enable of every bit");
+    write_reg(12'h010, 32'h0000_0110);
+    expect_read(12'h010, 32'hE, "clear of bits 4 and 8");
+
+    // retention fallback and update overrun, each alone behind its enable
+    write_reg(12'h014, 32'h0000_0010);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b0, "irq_o with only bit 4 enabled and clear");
+    pulse_events(2'b00, 2'b00, 1'b0, 1'b1);
+    expect_read(12'h010, 32'h10E, "update overrun event");
+    check(irq === 1'b0, "irq_o from bit 8 while disabled");
+    pulse_events(2'b00, 2'b00, 1'b1, 1'b0);
+    expect_read(12'h010, 32'h11E, "retention fallback event");
+    check(irq === 1'b1, "irq_o from bit 4");
+    write_reg(12'h010, 32'h0000_0010);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b0, "irq_o after bit 4 is cleared");
+    write_reg(12'h014, 32'h0000_0100);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b1, "irq_o after bit 8 is enabled");
+    write_reg(12'h010, 32'h0000_0100, 4'b0001);
+    expect_read(12'h010, 32'h10E, "clear of bit 8 without lane 1");
+    write_reg(12'h010, 32'h0000_0100, 4'b0010);
+    expect_read(12'h010, 32'h00E, "clear of bit 8 through lane 1");
+    repeat (2) @(negedge clk);
+    check(irq === 1'b0, "irq_o after bit 8 is cleared");
+    write_reg(12'h014, 32'h0000_011F);
 
     // an event in the clear's access phase wins
     fork
@@ -791,21 +1007,40 @@ module tb_regs;
       end
     join
     expect_read(12'h010, 32'h8, "event beats clear");
+    fork
+      write_reg(12'h010, 32'h0000_01FF);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        ret_fallback_event = 1'b1;
+        upd_overrun_event  = 1'b1;
+        @(negedge clk);
+        ret_fallback_event = 1'b0;
+        upd_overrun_event  = 1'b0;
+      end
+    join
+    expect_read(12'h010, 32'h110, "fallback and overrun events beat clear");
 
     // random events under the cycle model
     for (int cycle = 0; cycle < 400; cycle++) begin
       @(negedge clk);
       par_err_event = 2'($urandom());
       busy_timeout_event = 2'($urandom());
+      ret_fallback_event = 1'($urandom());
+      upd_overrun_event = 1'($urandom());
       if (cycle % 37 == 0) begin
         par_err_event = '0;
         busy_timeout_event = '0;
+        ret_fallback_event = 1'b0;
+        upd_overrun_event = 1'b0;
         write_reg(12'h010, $urandom(), 4'($urandom()));
       end
       if (cycle % 53 == 0) write_reg(12'h014, $urandom());
     end
     par_err_event = '0;
     busy_timeout_event = '0;
+    ret_fallback_event = 1'b0;
+    upd_overrun_event = 1'b0;
     apb_read(12'h010, data);
     check(data === 32'(exp_status), "status after random events");
     write_reg(12'h010, 32'hFFFF_FFFF);
@@ -925,6 +1160,142 @@ module tb_regs;
     read_all("after reset with an immediate access");
   endtask
 
+  // weak-row table window
+  task automatic test_window();
+    logic [WRT_IDX_W-1:0] first;
+    wrt_entry_t entry;
+
+    write_reg(12'h200, 32'h0);
+    @(negedge clk);
+    ret_status.mode = RET_NONE;
+
+    // one entry written and read back through a fixed index
+    write_reg(12'h230, 32'h0000_1234);
+    write_reg(12'h234, 32'hCAFE_F00D);
+    write_reg(12'h238, 32'hFFFF_FF01);
+    check(exp_table[13'h1234] === 39'h01_CAFE_F00D, "entry written at a fixed index");
+    read_reg(12'h230, "fixed index: ");
+    write_reg(12'h234, 32'h0);
+    write_reg(12'h238, 32'h0, 4'h0);
+    read_reg(12'h234, "fixed index: ");
+    read_reg(12'h238, "fixed index: ");
+
+    // a write of WR_DATA1 without lane 0 keeps the held high bits
+    write_reg(12'h234, 32'h1357_9BDF);
+    write_reg(12'h238, 32'h0000_0000, 4'b1110);
+    read_reg(12'h234, "lane 0 off: ");
+    read_reg(12'h238, "lane 0 off: ");
+
+    // auto-increment over the wrap of the index, written then read
+    first = 13'h1FFD;
+    write_reg(12'h230, 32'h8000_0000 | 32'(first));
+    for (int n = 0; n < 6; n++) begin
+      entry = $bits(wrt_entry_t)'({$urandom(), $urandom()});
+      write_reg(12'h234, entry[31:0]);
+      write_reg(12'h238, 32'(entry[38:32]));
+      read_reg(12'h230, "auto-increment write: ");
+    end
+    check(window_index() == first + 13'd6, "index after six auto-increment writes");
+    write_reg(12'h230, 32'h8000_0000 | 32'(first));
+    for (int n = 0; n < 6; n++) begin
+      read_reg(12'h234, "auto-increment read: ");
+      read_reg(12'h238, "auto-increment read: ");
+    end
+    read_reg(12'h230, "after auto-increment reads: ");
+
+    // WR_DATA0 accesses alone do not advance the index
+    write_reg(12'h234, $urandom());
+    read_reg(12'h234, "data0 only: ");
+    read_reg(12'h230, "data0 only: ");
+
+    // back to back reads and writes, random indices and strobes
+    for (int n = 0; n < 300; n++) begin
+      case ($urandom_range(
+          4
+      ))
+        0: write_reg(12'h230, $urandom(), 4'($urandom()));
+        1: write_reg(12'h234, $urandom(), 4'($urandom()));
+        2: write_reg(12'h238, $urandom(), 4'($urandom()));
+        3: read_reg(12'h234, "random window: ");
+        default: read_reg(12'h238, "random window: ");
+      endcase
+    end
+
+    // locked by the table mode asked for, then by the table method in effect
+    for (int lock = 0; lock < 3; lock++) begin
+      if (lock == 0) write_reg(12'h200, 32'h3);
+      if (lock == 1) begin
+        write_reg(12'h200, 32'h1);
+        @(negedge clk);
+        ret_status.mode = RET_TABLE;
+      end
+      if (lock == 2) write_reg(12'h200, 32'h3);
+      check(window_locked(), "window locked");
+      write_reg(12'h230, 32'h8000_0005);
+      write_reg(12'h234, 32'h1111_1111);
+      write_reg(12'h238, 32'h0000_0001);
+      read_reg(12'h230, "locked: ");
+      read_reg(12'h234, "locked: ");
+      read_reg(12'h238, "locked: ");
+      read_reg(12'h23C, "locked: ");
+      write_reg(12'h23C, 32'h0000_0010);
+      read_reg(12'h23C, "locked: ");
+    end
+
+    // the other methods leave the window open
+    for (int mode = 0; mode < 3; mode++) begin
+      write_reg(12'h200, 32'(mode));
+      @(negedge clk);
+      ret_status.mode = ret_mode_e'(2 - mode);
+      check(!window_locked(), "window open");
+      write_reg(12'h234, $urandom());
+      write_reg(12'h238, $urandom());
+      read_reg(12'h234, "open: ");
+      read_reg(12'h238, "open: ");
+    end
+    read_all("after the window test");
+  endtask
+
+  // retention table length, clear pulse and update overrun count
+  task automatic test_retention();
+    write_reg(12'h23C, 32'h0000_2000);
+    read_reg(12'h23C, "table length 8192: ");
+    write_reg(12'h23C, 32'h0000_2001);
+    write_reg(12'h23C, 32'h0000_3FFF);
+    write_reg(12'h23C, 32'hFFFF_0001, 4'b0001);
+    read_reg(12'h23C, "table length after a strobed write: ");
+    write_reg(12'h23C, 32'h0000_0000);
+    write_reg(12'h23C, 32'h0000_2000);
+    write_reg(12'h23C, 32'h0000_0001, 4'b0001);
+    read_reg(12'h23C, "table length after a refused strobed write: ");
+    write_reg(12'h23C, 32'h0000_1FFF);
+    read_reg(12'h23C, "table length 8191: ");
+
+    // clear is a pulse from bit 31 in lane 3 only, checked by the cycle model
+    write_reg(12'h214, 32'h8000_0000);
+    write_reg(12'h214, 32'h8000_0000, 4'b0111);
+    write_reg(12'h214, 32'h7FFF_FFFF);
+    write_reg(12'h214, 32'hFFFF_FFFF, 4'b1000);
+    write_reg(12'h214, 32'h8000_0000);
+    read_reg(12'h214, "clear reads zero: ");
+
+    // the overrun count saturates
+    @(negedge clk);
+    upd_overrun_event = 1'b1;
+    repeat (65534 - int'(exp_overrun)) @(negedge clk);
+    upd_overrun_event = 1'b0;
+    read_reg(12'h308, "overrun count below saturation: ");
+    check(exp_overrun == 16'hFFFE, $sformatf("overrun model at 0x%04h", exp_overrun));
+    pulse_events(2'b00, 2'b00, 1'b0, 1'b1);
+    read_reg(12'h308, "overrun count at saturation: ");
+    repeat (3) pulse_events(2'b00, 2'b00, 1'b0, 1'b1);
+    read_reg(12'h308, "overrun count past saturation: ");
+    check(exp_overrun == 16'hFFFF, "overrun model saturated");
+    write_reg(12'h308, 32'h0);
+    read_reg(12'h308, "overrun count after a write: ");
+    write_reg(12'h010, 32'h0000_0100);
+  endtask
+
   string header_path;
 
   initial begin
@@ -944,6 +1315,20 @@ module tb_regs;
     par_err_event = '0;
     busy_timeout_event = '0;
     bus_error_expected = 1'b0;
+    ret_status = '0;
+    dlq_status = '0;
+    ret_fallback_event = 1'b0;
+    pwr_state = PWR_ACTIVE;
+    upd_overrun_event = 1'b0;
+    in_transfer = 1'b0;
+    table_reads = 0;
+    table_writes = 0;
+
+    // the table RAM is not reset, so it starts with noise that the model knows
+    for (int i = 0; i < WRT_DEPTH; i++) begin
+      table_ram[i] = $bits(wrt_entry_t)'({$urandom(), $urandom()});
+      exp_table[i] = table_ram[i];
+    end
 
     build_table();
     do_reset();
@@ -957,7 +1342,12 @@ module tb_regs;
     temp_shift = '0;
     ref_status = '0;
     pc_stats   = '0;
+    ret_status = '0;
+    dlq_status = '0;
+    pwr_state  = PWR_ACTIVE;
     test_decode();
+    test_window();
+    test_retention();
     test_irq();
     test_commit();
     test_reset_in_traffic();
