@@ -7,24 +7,28 @@ read-only views of the status and statistics that the pseudo channels report.
 The block decodes 4 KB (12 address bits). Every register is 32 bits wide and
 word aligned, and bits that no field names read as zero.
 
-The map covers every feature of the controller. Registers of units that are
-not built in this release are listed with their final fields and reset
-values, and each is marked "not implemented in this release: reads return
-zero, writes are ignored". The block answers them that way and holds no
-storage for them.
+The map covers every feature of the controller. The registers of the ECC
+datapath and the patrol scrub, which are not built in this release, are
+listed with their final fields and reset values, and each is marked "not
+implemented in this release: reads return zero, writes are ignored". The
+block answers them that way and holds no storage for them.
 
 Bus interface
 -------------
 
-Every access completes with zero wait states, so ``apb_pready_o`` is high in
-the access phase of every transfer. It is low while ``rst_ni`` is low and
+Every access completes with zero wait states, except a read of WR_DATA0 that
+reaches the weak-row table, which takes exactly one. ``apb_pready_o`` is
+therefore high in the access phase of every other transfer, and low in the
+first access cycle of a table read. It is low while ``rst_ni`` is low and
 rises at the first clock edge after reset is released, so a transfer whose
 setup phase falls in the first cycle after reset completes normally.
 
 The block decodes the address, checks the write and captures the read data
 in the setup phase, and it writes the register at the end of the access
 phase. A status register therefore returns the value that its source had in
-the setup phase.
+the setup phase. A table read drives ``wrt_en_o`` with ``wrt_we_o`` low in its
+setup phase and takes the entry from ``wrt_rdata_i`` in the wait cycle. A
+table write drives ``wrt_en_o`` and ``wrt_we_o`` in its access phase.
 
 ``apb_pstrb_i`` selects the byte lanes of a write. Bits of a writable field in
 a lane whose strobe is low keep their value. ``apb_pprot_i`` is ignored.
@@ -57,9 +61,17 @@ a lane whose strobe is low keep their value. ``apb_pprot_i`` is ignored.
    * - Write that would leave INIT_CTRL.STEP_COUNT above 16
      - 1
      - Nothing changes
+   * - Write that would leave RET_TABLE_LEN.LEN above 8192
+     - 1
+     - Nothing changes
+   * - Read or write of WR_ADDR, WR_DATA0 or WR_DATA1 while RET_CTRL.MODE
+       or RET_STATUS.MODE is 3
+     - 1
+     - Nothing changes, read data is zero, the table is not accessed
 
-The value checked for PAR_LAT and STEP_COUNT is the one the register would
-hold after the write, with the strobes applied. Outside the access phase
+The value checked for PAR_LAT, STEP_COUNT and LEN is the one the register
+would hold after the write, with the strobes applied. A refused access ends
+without a wait state. Outside the access phase
 ``apb_prdata_o`` and ``apb_pslverr_o`` are zero.
 
 Access types
@@ -107,7 +119,7 @@ the offset shown plus the stride.
    * - 0x004
      - VERSION
      - RO
-     - 0x00000100
+     - 0x00000200
      - Register map version
    * - 0x008
      - PARAMS
@@ -251,7 +263,7 @@ the offset shown plus the stride.
      - Parity report latency
    * - 0x148
      - PAR_REPLAY
-     - NI
+     - RO
      - 0x00000000
      - Parity replay count of PC0, PC1 at +0x4
    * - 0x160
@@ -286,64 +298,79 @@ the offset shown plus the stride.
      - Initialization steps, stride 0x4
    * - 0x200
      - RET_CTRL
-     - NI
+     - RW
      - 0x00000000
      - Retention mode
    * - 0x204
      - RET_WINDOW
-     - NI
+     - RW
      - 0x000061A8
      - Deadline window
    * - 0x208
      - RET_URGENT
-     - NI
+     - RW
      - 0x0000186A
      - Urgent slack threshold
    * - 0x20C
      - RET_EXIT
-     - NI
+     - RW
      - 0x00000002
      - Clean sweeps before fallback exit
    * - 0x210
      - RET_WHEEL
-     - NI
+     - RW
      - 0x0000061A
      - Timing wheel slot period
    * - 0x214
      - RET_STATUS
-     - NI
+     - RO, W1P
      - 0x00000000
-     - Fallback state and first cause
+     - Fallback, mode change, first cause and method in effect; cause clear
    * - 0x218
      - RET_COUNT0
-     - NI
+     - RO
      - 0x00000000
      - CRC error and sequence gap counts
    * - 0x21C
      - RET_COUNT1
-     - NI
+     - RO
      - 0x00000000
      - Queue overflow and missed deadline counts
    * - 0x220
      - RET_COUNT2
-     - NI
+     - RO
      - 0x00000000
-     - Busy timeout count
+     - Busy timeout and stray frame counts
+   * - 0x224
+     - RET_SWEEP
+     - RW
+     - 0x00002000
+     - All-bank refresh intervals per sweep
+   * - 0x228
+     - RET_DLQ0, RET_DLQ1
+     - RO
+     - 0x00000000
+     - Deadline queue fill of PC0, PC1 at +0x4
    * - 0x230
      - WR_ADDR
-     - NI
+     - RW
      - 0x00000000
      - Weak-row table index
    * - 0x234
      - WR_DATA0
-     - NI
+     - RW
      - 0x00000000
      - Weak-row entry bits 31 to 0
    * - 0x238
      - WR_DATA1
-     - NI
+     - RW
      - 0x00000000
      - Weak-row entry bits 38 to 32
+   * - 0x23C
+     - RET_TABLE_LEN
+     - RW
+     - 0x00000000
+     - Valid weak-row table entries
    * - 0x240
      - ERR_COUNT
      - NI
@@ -396,37 +423,37 @@ the offset shown plus the stride.
      - Patrol scrub interval
    * - 0x2C0
      - PWR_CTRL
-     - NI
+     - RW
      - 0x00000000
      - Power-down and self-refresh enables
    * - 0x2C4
      - PWR_PD_IDLE
-     - NI
+     - RW
      - 0x00000040
      - Idle time before power-down
    * - 0x2C8
      - PWR_SR_IDLE
-     - NI
+     - RW
      - 0x00061A80
      - Idle time before self-refresh
    * - 0x2CC
      - PWR_STATE
-     - NI
+     - RO
      - 0x00000000
      - Power state
    * - 0x300
      - UPD_WINDOW
-     - NI
+     - RW
      - 0x00000190
      - Maximum PHY update window
    * - 0x304
      - UPD_INTERVAL
-     - NI
+     - RW
      - 0x00000000
      - Controller update interval
    * - 0x308
      - UPD_OVERRUN
-     - NI
+     - RO
      - 0x00000000
      - Update window overrun count
 
@@ -508,8 +535,7 @@ IRQ_ENABLE, so it follows a change of either register by one cycle.
      - The same for PC1.
    * - 4
      - RET_FALLBACK
-     - The channel entered 4X retention fallback. Not implemented in this
-       release.
+     - The channel entered retention fallback.
    * - 5
      - ECC_CE
      - A correctable error was logged. Not implemented in this release.
@@ -522,10 +548,9 @@ IRQ_ENABLE, so it follows a change of either register by one cycle.
        this release.
    * - 8
      - UPD_OVERRUN
-     - A PHY update window ran past UPD_WINDOW.MAX. Not implemented in this
-       release.
+     - A PHY or controller update window ran past UPD_WINDOW.MAX.
 
-In all three registers bits 8:4 are not implemented in this release: they
+In all three registers bits 7:5 are not implemented in this release: they
 read zero and writes to them are ignored. Bits 31:9 are reserved.
 
 Timing set
@@ -877,8 +902,8 @@ cycle on the PHY port to its parity report on ``phy_par_err_i``. The legal
 range is 1 to 8, and a write outside it fails as described under the bus
 interface.
 
-PAR_REPLAY at 0x148 (PC0) and 0x14C (PC1) counts parity replays in bits 15:0.
-It is not implemented in this release: reads return zero, writes are ignored.
+PAR_REPLAY at 0x148 (PC0) and 0x14C (PC1) is read only and holds in bits
+15:0 the number of parity recoveries of the pseudo channel.
 
 The statistics registers are read only and count from reset. The counters wrap
 and are not cleared by software.
@@ -949,92 +974,207 @@ INIT_STEP4 to INIT_STEP15 reset to 0x30000000 (WAIT of 0 cycles).
 Retention
 ---------
 
-The retention registers are not implemented in this release: reads return
-zero, writes are ignored. Their final layout is given here.
+The retention registers set the method by which weak rows are kept alive and
+report the state of the retention unit. A write of RET_CTRL.MODE that differs
+from the method in effect starts a mode change, and RET_STATUS.MODE shows the
+method in effect.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 10 12 48
+   :widths: 14 16 10 8 12 40
 
    * - Register
      - Field
      - Bits
+     - Access
      - Reset
      - Description
    * - RET_CTRL
      - MODE
      - 1:0
+     - RW
      - 0
      - 0 none, 1 busy, 2 address message, 3 controller-held table
    * - RET_WINDOW
      - WINDOW
      - 23:0
+     - RW
      - 25000
      - Cycles from a message to its deadline
    * - RET_URGENT
      - SLACK
      - 23:0
+     - RW
      - 6250
      - Slack in cycles below which an entry is urgent
    * - RET_EXIT
      - SWEEPS
      - 7:0
+     - RW
      - 2
-     - Clean 4X sweeps before fallback ends
+     - Clean 4X sweeps before fallback ends, 0 acts as 1
    * - RET_WHEEL
      - SLOT_PERIOD
      - 23:0
+     - RW
      - 1562
-     - Cycles per timing wheel slot
+     - Cycles per timing wheel slot at 1X
    * - RET_STATUS
      - FALLBACK
      - 0
+     - RO
      - 0
-     - The channel is in 4X fallback (RO)
+     - The channel is in fallback
+   * - RET_STATUS
+     - CHANGING
+     - 1
+     - RO
+     - 0
+     - A mode change is in progress
    * - RET_STATUS
      - FIRST_CAUSE
      - 6:4
+     - RO
      - 0
-     - First cause since the last clear (RO): 0 none, 1 CRC error,
+     - First cause since reset or the last clear: 0 none, 1 CRC error,
        2 sequence gap, 3 queue overflow, 4 missed deadline, 5 busy timeout
+   * - RET_STATUS
+     - MODE
+     - 9:8
+     - RO
+     - 0
+     - Method in effect, coded as RET_CTRL.MODE
    * - RET_STATUS
      - CLEAR
      - 31
+     - W1P
      - 0
-     - Writing 1 clears FIRST_CAUSE and the cause counts (W1P)
+     - Clears FIRST_CAUSE and the cause counts, not the fallback state
    * - RET_COUNT0
      - CRC
      - 15:0
+     - RO
      - 0
-     - CRC errors (RO)
+     - CRC errors
    * - RET_COUNT0
      - SEQ_GAP
      - 31:16
+     - RO
      - 0
-     - Sequence gaps (RO)
+     - Sequence gaps
    * - RET_COUNT1
      - OVERFLOW
      - 15:0
+     - RO
      - 0
-     - Deadline queue overflows (RO)
+     - Deadline queue and timing wheel overflows
    * - RET_COUNT1
      - MISSED
      - 31:16
+     - RO
      - 0
-     - Missed deadlines (RO)
+     - Missed deadlines
    * - RET_COUNT2
      - BUSY_TIMEOUT
      - 15:0
+     - RO
      - 0
-     - Busy timeouts (RO)
+     - Busy timeouts
+   * - RET_COUNT2
+     - STRAY
+     - 31:16
+     - RO
+     - 0
+     - Frames received while the message method is not in effect
+   * - RET_SWEEP
+     - INTERVALS
+     - 15:0
+     - RW
+     - 8192
+     - All-bank refresh intervals in one sweep, 0 acts as 1
+   * - RET_DLQ0
+     - COUNT
+     - 6:0
+     - RO
+     - 0
+     - Deadline queue entries in use
+   * - RET_DLQ0
+     - PEAK
+     - 14:8
+     - RO
+     - 0
+     - Most entries in use since reset
+   * - RET_TABLE_LEN
+     - LEN
+     - 13:0
+     - RW
+     - 0
+     - Valid weak-row table entries, 0 to 8192
 
-The weak-row table of 8,192 entries is reached through an indirect window.
-WR_ADDR.INDEX (bits 12:0) selects the entry, and WR_ADDR.AUTO_INC (bit 31)
-makes the index advance by one after each access to WR_DATA1. An entry is 39
-bits. WR_DATA0 holds entry bits 31:0 and WR_DATA1 entry bits 38:32. The
-entry is read when WR_DATA0 is read and written when WR_DATA1 is written, so
-software writes WR_DATA0 first. The table may be written only while
-RET_CTRL.MODE is not 3.
+The cause counts are 16 bits wide and saturate. RET_DLQ0 describes the
+deadline queue of PC0, and RET_DLQ1 at 0x22C holds the same fields for PC1.
+
+Writing 1 to RET_STATUS.CLEAR (bit 31 with lane 3 strobed) pulses
+``ret_clear_o`` for one cycle, starting in the cycle after the access phase.
+
+Weak-row table window
+^^^^^^^^^^^^^^^^^^^^^
+
+The weak-row table of 8,192 entries is reached through an indirect window of
+three registers. An entry is 39 bits, held as entry bits 31:0 in WR_DATA0 and
+entry bits 38:32 in WR_DATA1. The first RET_TABLE_LEN entries are valid and
+must be sorted by slot in ascending order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 10 8 12 42
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - WR_ADDR
+     - INDEX
+     - 12:0
+     - RW
+     - 0
+     - Entry reached by the next table access
+   * - WR_ADDR
+     - AUTO_INC
+     - 31
+     - RW
+     - 0
+     - Advance INDEX by one after each access to WR_DATA1
+   * - WR_DATA0
+     - DATA
+     - 31:0
+     - RW
+     - 0
+     - Entry bits 31:0
+   * - WR_DATA1
+     - DATA
+     - 6:0
+     - RW
+     - 0
+     - Entry bits 38:32
+
+WR_DATA0 and WR_DATA1 are holding registers. A write of WR_DATA0 only loads
+it. A write of WR_DATA1 loads it and then writes the entry at INDEX with both
+holding registers, so software writes WR_DATA0 first. A read of WR_DATA0 reads
+the entry at INDEX, returns entry bits 31:0 and loads both holding registers
+from the entry. It takes one wait state. A read of WR_DATA1 returns its
+holding register and does not reach the table, so software reads WR_DATA0
+first. With AUTO_INC set, a read or write of WR_DATA1 advances INDEX by one,
+and INDEX wraps from 8191 to 0. Accesses of WR_ADDR and WR_DATA0 never move
+INDEX.
+
+The timing wheel owns the table while the table method is asked for or in
+effect. While RET_CTRL.MODE or RET_STATUS.MODE is 3, every access of WR_ADDR,
+WR_DATA0 or WR_DATA1 fails with ``apb_pslverr_o``, reads zero, changes no
+register and does not reach the table. Software therefore loads the table,
+then writes RET_TABLE_LEN and RET_CTRL.MODE. The table is not reset.
 
 .. list-table:: Weak-row table entry
    :header-rows: 1
@@ -1104,8 +1244,73 @@ Each record is a pair of read-only registers. The ADDR register holds WORD
 (bits 2:0, the 64-bit word of the line), SLOT (7:3), ROW (23:8), BANK (28:24),
 PC (29) and VALID (31). The SYND register holds the syndrome in bits 7:0.
 
-Scrub, power and updates
-------------------------
+Power and updates
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 10 8 12 40
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - PWR_CTRL
+     - PD_ENABLE
+     - 0
+     - RW
+     - 0
+     - Power-down on idle
+   * - PWR_CTRL
+     - SR_ENABLE
+     - 1
+     - RW
+     - 0
+     - Self-refresh on idle
+   * - PWR_PD_IDLE
+     - CYCLES
+     - 15:0
+     - RW
+     - 64
+     - Idle cycles before power-down
+   * - PWR_SR_IDLE
+     - CYCLES
+     - 31:0
+     - RW
+     - 400000
+     - Idle cycles before self-refresh
+   * - PWR_STATE
+     - STATE
+     - 1:0
+     - RO
+     - 0
+     - 0 active, 1 power-down, 2 self-refresh
+   * - UPD_WINDOW
+     - MAX
+     - 15:0
+     - RW
+     - 400
+     - Longest update window in cycles
+   * - UPD_INTERVAL
+     - INTERVAL
+     - 31:0
+     - RW
+     - 0
+     - Cycles between controller updates, 0 disables them
+   * - UPD_OVERRUN
+     - COUNT
+     - 15:0
+     - RO
+     - 0
+     - Update windows that ran past MAX
+
+UPD_OVERRUN counts from reset, saturates at 65535 and is not cleared by
+software. Each overrun also sets interrupt bit 8.
+
+Patrol scrub
+------------
 
 These registers are not implemented in this release: reads return zero,
 writes are ignored. Their final layout is given here.
@@ -1129,43 +1334,3 @@ writes are ignored. Their final layout is given here.
      - 31:0
      - 1024
      - Cycles between scrub entries
-   * - PWR_CTRL
-     - PD_ENABLE
-     - 0
-     - 0
-     - Power-down on idle
-   * - PWR_CTRL
-     - SR_ENABLE
-     - 1
-     - 0
-     - Self-refresh on idle
-   * - PWR_PD_IDLE
-     - CYCLES
-     - 15:0
-     - 64
-     - Idle cycles before power-down
-   * - PWR_SR_IDLE
-     - CYCLES
-     - 31:0
-     - 400000
-     - Idle cycles before self-refresh
-   * - PWR_STATE
-     - STATE
-     - 1:0
-     - 0
-     - 0 active, 1 power-down, 2 self-refresh (RO)
-   * - UPD_WINDOW
-     - MAX
-     - 15:0
-     - 400
-     - Longest PHY update window in cycles
-   * - UPD_INTERVAL
-     - INTERVAL
-     - 31:0
-     - 0
-     - Cycles between controller updates, 0 disables them
-   * - UPD_OVERRUN
-     - COUNT
-     - 15:0
-     - 0
-     - PHY update windows that ran past MAX (RO)
