@@ -1,2 +1,3 @@
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeram7_2048x39.sv
