@@ -24,7 +24,9 @@ rtl/bhm_phy_port.sv
 rtl/bhm_pc.sv
 rtl/bhm_init.sv
 rtl/bhm_sb_rx.sv
+rtl/bhm_ram_sp.sv
 rtl/bhm_wrt.sv
+rtl/bhm_sweep_timer.sv
 rtl/bhm_ret_ctrl.sv
 rtl/bhm_retention.sv
 rtl/bhm_power.sv
