@@ -34,7 +34,7 @@ module bhm_ret_ctrl
 );
 
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned INC_W = 2;
+  localparam int unsigned INC_W = 3;
 
   typedef enum logic [1:0] {
     CHANGE_IDLE   = 2'd0,
@@ -85,7 +85,7 @@ module bhm_ret_ctrl
   logic                       in_msg;
   logic          [NUM_PC-1:0] crc_event;
   logic          [NUM_PC-1:0] seq_event;
-  logic          [NUM_PC-1:0] stray_event;
+  logic          [NUM_PC-1:0] bad_frame_stray;
   logic          [  NUM_PC:0] overflow_event;
   logic                       any_cause;
   ret_cause_e                 lowest_cause;
@@ -102,7 +102,7 @@ module bhm_ret_ctrl
   assign in_msg = (mode_q == RET_MSG);
   assign crc_event = in_msg ? crc_err_i : '0;
   assign seq_event = in_msg ? seq_gap_i : '0;
-  assign stray_event = stray_frame_i | (in_msg ? '0 : crc_err_i);
+  assign bad_frame_stray = in_msg ? '0 : crc_err_i;
   assign overflow_event = {wheel_overflow_i, overflow_i};
 
   assign any_cause = (crc_event != '0) || (seq_event != '0) || (overflow_event != '0) ||
@@ -141,7 +141,9 @@ module bhm_ret_ctrl
       );
       missed_count_q <= count_add(missed_count_q, ones(missed_i), clear_i);
       busy_count_q <= count_add(busy_count_q, ones(busy_timeout_i), clear_i);
-      stray_count_q <= count_add(stray_count_q, ones(stray_event), clear_i);
+      stray_count_q <= count_add(
+          stray_count_q, ones(stray_frame_i) + ones(bad_frame_stray), clear_i
+      );
     end
   end
 
