@@ -689,6 +689,16 @@ module tb_retention_ctrl;
     clear = 1'b1;
     cycle();
     run_until_fallback_ends(20 * sweep_cycles());
+
+    // a last slot that takes exactly its cycles is not late at the wrap
+    slots.delete();
+    for (int k = 0; k < 4; k++) slots.push_back(WHEEL_SLOTS - 1);
+    load_table(slots);
+    start_overflow = seen_overflow;
+    change_mode(RET_TABLE);
+    run(WHEEL_SLOTS * 4 + 50);
+    need(seen_overflow == start_overflow, "full last slot without overflow");
+    change_mode(RET_NONE);
     $display("tb_retention_ctrl: overflow done, %0d overflows, errors %0d",
              seen_overflow - start_overflow, errors);
   endtask
