@@ -770,19 +770,61 @@ until the write-back is acknowledged.
 Retention
 =========
 
-The retention unit is not built in this release. Its interface is fixed here.
-
 Modes
 -----
 
-The mode is set at run time: none, device-appended refreshes (busy),
-address messages, or a controller-held table. A mode change first raises the
-channel to 4X while the old method keeps running, with its deadline entries,
-for one full 4X sweep. Then the controller writes the mode register that tells
-the base die the new method, switches its own handling, and stays at 4X for one
-full period of the new method (one wheel revolution in table mode, one 4X
-sweep otherwise) before it returns to the programmed rate. ``dev_busy_i`` is
-honoured in every mode.
+The retention method is set at run time in RET_CTRL.MODE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Method
+     - Weak rows are refreshed by
+   * - 0
+     - none
+     - the normal sweep only
+   * - 1
+     - busy
+     - the base die, appended to REF and REFpb under ``dev_busy_i``
+   * - 2
+     - address messages
+     - the controller, from sideband frames through the deadline queues
+   * - 3
+     - controller-held table
+     - the controller, from the timing wheel through the deadline queues
+
+The base die takes its method from mode register 15 (MRS with bank[3:0] = 15
+and row[7:0] = the mode code). After reset the method in effect is none, and
+MR15 is written only during a mode change. The base die ignores frames and
+appends until it sees MR15 = 1 or 2. ``dev_busy_i`` is honoured in every mode.
+
+A write of RET_CTRL.MODE that differs from the method being moved to starts a
+change in three steps.
+
+1. Both pseudo channels refresh at four times the temperature rate while the
+   old method stays in effect, with its deadline entries still served, for one
+   4X sweep.
+2. MR15 is written with the new code. The MRS needs every bank closed and every
+   refresh ended, so the power unit stops both schedulers, issues PREA and then
+   MRS on both pseudo channels and enables them again. The new method takes
+   effect in the cycle after the MRS is done.
+3. The channel stays at 4X for one period of the new method, which is one
+   wheel revolution in table mode and one 4X sweep otherwise. It then returns
+   to the temperature rate unless fallback is active.
+
+RET_STATUS.CHANGING is high from the write to the end of step 3, and
+RET_STATUS.MODE gives the method in effect. A write during a change does not
+alter it. When the change ends and RET_CTRL.MODE differs from the method in
+effect, the next change starts, so only the last value written counts.
+
+One 4X sweep is RET_SWEEP.INTERVALS (0 acts as 1) intervals of
+tREFI >> (temperature shift + 2) cycles, at least one cycle each. Each interval
+takes tREFI and the temperature shift at its start, and each sweep takes
+INTERVALS at its start. A step that lasts a sweep counts from the cycle after
+it begins, and cycles before initialization has finished are not counted, so a
+mode written before then waits for it. Long test runs divide RET_SWEEP.INTERVALS
+by the same factor as the retention.
 
 Sideband frames
 ---------------
@@ -836,24 +878,95 @@ weak rows.
 Controller-held table
 ---------------------
 
-Software loads the weak-row SRAM (8,192 entries of pseudo channel, bank, row
-and wheel slot, 39 bits each, sorted by slot) through the register window while
-the mode is off. The table covers at most 8,192 weak rows per channel, which is
-1.56 % of the default stack. A stack with more weak rows must use a
-device-initiated mode. The timing wheel has 2,048 slots, and its slot period is
-the programmed period divided by the temperature rate, so a revolution keeps
-pace with the shortened retention at 2X and 4X.
+The weak-row table holds 8,192 entries of 39 bits in an SRAM. RET_TABLE_LEN
+gives the number of valid entries, which must be sorted by slot in ascending
+order. The table covers at most 8,192 weak rows per channel, which is 1.56 % of
+the default stack, and a stack with more weak rows must use a device-initiated
+mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 38:33
+     - reserved, stored and read back
+   * - 32
+     - pseudo channel
+   * - 31:27
+     - bank
+   * - 26:11
+     - row
+   * - 10:0
+     - wheel slot
+
+Software reaches the table through WR_ADDR, WR_DATA0 and WR_DATA1 while the
+wheel is stopped, that is while the method in effect is not table mode. An
+access while the wheel runs answers PSLVERR. The table is not cleared by reset.
+
+The timing wheel has 2,048 slots. It starts at slot 0, with the scan at entry
+0, in the cycle after table mode takes effect. A slot lasts
+RET_WHEEL.SLOT_PERIOD >> temperature shift cycles (at least one), taken in the
+cycle before the slot begins, so a revolution keeps pace with the shortened
+retention at 2X and 4X. The wheel stops when another method takes effect and
+starts again from slot 0 at the next change to table mode.
+
+The scan reads one entry per cycle in table order. An entry whose slot is at or
+before the current slot is pushed into the deadline queue of its pseudo
+channel. While that queue is full the scan waits, even if the other queue has
+room. An entry is late when a slot starts while it is still unscanned and its
+slot is an earlier one. Each slot start that finds a late entry is one overflow
+event, and the scan goes on with the late entries. When the wheel returns to
+slot 0 the scan goes back to entry 0, and entries of the last revolution that
+are still unscanned are dropped with one overflow event.
+
+Software must choose SLOT_PERIOD and RET_WINDOW so that
+2,048 · SLOT_PERIOD + RET_WINDOW does not exceed the weak-row retention at 1X,
+and should place no more entries in a slot than it has cycles.
 
 Fallback
 --------
 
-A CRC error, a sequence gap, a full deadline queue at a good frame, a missed
-deadline or a busy timeout drops the whole channel to the fallback rate, four
-times the temperature rate. The cause is logged with a count per cause and the
-first cause, and an interrupt is raised. The channel returns to its programmed
-rate after the programmed number of clean fallback sweeps. A lost message
-cannot be recovered, so its row may decay. ECC then reports the row when it is
-read.
+Fallback raises the whole channel to four times the temperature rate. It is
+entered on any of the cause events below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - Event
+   * - 1
+     - CRC error
+     - a frame with a bad CRC, sync or type, or a strobe gap, in message mode
+   * - 2
+     - sequence gap
+     - a good frame with an unexpected sequence number, in message mode
+   * - 3
+     - queue overflow
+     - a good frame while its deadline queue is full (the frame is dropped),
+       or a wheel overflow event
+   * - 4
+     - missed deadline
+     - a deadline reached by an entry that is still pending
+   * - 5
+     - busy timeout
+     - ``dev_busy_i`` held past ``busy_limit``, in every mode
+
+Outside message mode every frame, good or bad, is counted as stray and causes
+no fallback. Each event increments its 16-bit saturating count, and events of
+both pseudo channels in one cycle count separately. RET_STATUS.FIRST_CAUSE
+holds the code of the first event after reset or after a write of
+RET_STATUS.CLEAR, the lowest code when several come in one cycle. CLEAR sets
+the counts and FIRST_CAUSE to zero and leaves the fallback state alone. An
+event in the cycle of a CLEAR is counted after it.
+
+An event outside fallback enters it and sets the interrupt RET_FALLBACK
+(bit 4). Fallback ends after RET_EXIT.SWEEPS (0 acts as 1) consecutive clean
+4X sweeps, timed from the last cause event, and every further event starts the
+count again. The deadline queues keep being served in fallback. A lost message
+cannot be recovered, so its row may decay, and ECC then reports the row when
+it is read.
 
 Budgets
 =======

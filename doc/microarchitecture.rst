@@ -51,6 +51,9 @@ wrapper keeps arrays of up to 4,096 bits in flops and maps larger ones onto
 64-bit wide one-read one-write register files of 64 or 128 words, whose
 behavioural models are in ``rtl/macros/``. Its read is registered, and a read
 of the word being written in the same cycle returns undefined data.
+The single-port wrapper ``bhm_ram_sp`` keeps the same flop limit and maps
+larger arrays of 39-bit words onto 2048 × 39 single-port RAMs. Its read data
+appears in the cycle after the read and is undefined after a write.
 
 Host port
 =========
@@ -386,6 +389,72 @@ DONE       ``init_done`` high, scheduling and refresh enabled
 The exit wait reads tXP and tXS from the shadow set, while the tracker
 enforces the active set.
 
+Weak-row table and timing wheel
+===============================
+
+``bhm_wrt`` holds the weak-row table in a ``bhm_ram_sp`` of 8,192 × 39 bits,
+four 2048 × 39 RAMs selected by index bits 12:11. The RAM select of the output
+is registered with each read. The single port belongs to the register window
+while the wheel is stopped and to the scan while it runs.
+
+The wheel keeps the current slot and a slot timer that counts down from the
+period minus one, loaded at the start of the wheel and at every slot start
+from ``slot_period`` >> temperature shift. The scan keeps a pointer to the
+next unscanned entry and reads that entry ahead of its use. The start of the
+wheel and each return to slot 0 read entry 0, and each push reads the next
+entry, so the head is the RAM output in the cycle after a read and a held copy
+of it after that. The head is pushed in the cycle its slot is at or before the
+current slot and the queue of its pseudo channel is ready, and the same
+decision selects the next RAM address. This gives one push per cycle with a
+RAM latency of one, at the cost of a path from the RAM output to the RAM
+address.
+
+=================  ==============================================================
+Cycle              Action
+=================  ==============================================================
+*s*                last cycle of a slot, timer at zero
+*s* + 1            new slot, head compared with it for the overflow check
+*s* + 2            overflow event registered, counted by the control
+=================  ==============================================================
+
+At the return to slot 0 the head already holds entry 0, so the overflow check
+is made in the last cycle of slot 2047 on the pointer after that cycle's push.
+The revolution event is registered from the same cycle and shows in the first
+cycle of slot 0. ``wake_o`` is the push condition without the queue ready.
+
+Retention control
+=================
+
+``bhm_ret_ctrl`` runs the mode change, the fallback and the cause log. The
+mode change is a four-state machine.
+
+=======  ==============================================================
+State    Action
+=======  ==============================================================
+IDLE     start a change when RET_CTRL.MODE differs from the method in
+         effect, latching it as the target
+DRAIN    old method at 4X until the change timer ends a sweep
+MRS      ``mrs_valid_o`` with the target until ``mrs_done_i``, then
+         switch the method in effect
+SETTLE   new method at 4X until a revolution (table mode) or the end
+         of a sweep
+=======  ==============================================================
+
+Two ``bhm_sweep_timer`` instances time the sweeps, one for the change and one
+for the clean sweeps of the fallback. Each counts an interval of
+tREFI >> (temperature shift + 2) cycles down and counts the intervals of a
+sweep in a second counter, so the sweep length needs neither a multiplier nor
+a divider. Both count only after initialization. The change timer restarts
+when a change starts and at the switch, and the fallback timer restarts at
+every cause event.
+
+The cause events are reduced to one per cause and a lowest code in the cycle
+they arrive. CRC errors and sequence gaps are masked outside message mode, and
+bad frames there are added to the stray count. Each count is a 16-bit
+saturating adder with an increment of up to four, because both pseudo
+channels and the wheel can report in one cycle. The rate boost is registered
+from the next fallback state and the next change state.
+
 Registers
 =========
 
@@ -438,6 +507,7 @@ write line, completion FIFOs    4 lines each                     flops
 insert FIFO, ROB skid           2 lines each                     flops
 B table                         16 bursts                        flops
 read return, per PC             21 tags, 4 bursts, 1 line        flops
+weak-row table                  8,192 × 39 bits                  four 2048 × 39 single-port RAMs
 ==============================  ===============================  ====================================
 
 Cross-unit timing paths
@@ -465,6 +535,8 @@ insert FIFO to queue             same-line compare over all queue entries
 splitter to reorder buffer       map into the decode-error flag, ID into the 128-entry tail
                                  lookup
 ``dev_busy_i`` to tracker        input ends a due refresh at the next edge
+wheel to deadline queues         RAM read data through the slot compare and the queue ready
+                                 into the push and the next RAM address
 ===============================  ==============================================================
 
 Special cases
