@@ -38,14 +38,256 @@ module bhm_dlq
     output dlq_status_t status_o
 );
 
-  assign push_ready_o = 1'b1;
-  assign req_valid_o  = 1'b0;
-  assign req_cmd_o    = '0;
-  assign req_urgent_o = 1'b0;
-  assign req_high_o   = 1'b0;
-  assign empty_o      = 1'b1;
-  assign soon_o       = 1'b0;
-  assign missed_o     = 1'b0;
-  assign status_o     = '0;
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned IDX_W = $clog2(DLQ_DEPTH);
+  localparam int unsigned PTR_W = IDX_W + 1;
+
+  // deadlines carry one bit more than the window, so a passed deadline reads as negative slack
+  localparam int unsigned STAMP_W = RET_TIME_W + 1;
+  localparam int unsigned HIGH_LEVEL = DLQ_DEPTH / 2;
+
+  // entries, a ring in arrival order
+  logic [DLQ_DEPTH-1:0]               pending_q;
+  logic [DLQ_DEPTH-1:0]               pending_d;
+  logic [DLQ_DEPTH-1:0]               issued_q;
+  logic [DLQ_DEPTH-1:0]               issued_d;
+  logic [DLQ_DEPTH-1:0]               missed_q;
+  logic [DLQ_DEPTH-1:0]               missed_d;
+  logic [DLQ_DEPTH-1:0][  BANK_W-1:0] bank_q;
+  logic [DLQ_DEPTH-1:0][ROW_BITS-1:0] row_q;
+  logic [DLQ_DEPTH-1:0][ STAMP_W-1:0] deadline_q;
+  logic [    PTR_W-1:0]               head_q;
+  logic [    PTR_W-1:0]               head_d;
+  logic [    PTR_W-1:0]               tail_q;
+  logic [    PTR_W-1:0]               tail_d;
+  logic [  STAMP_W-1:0]               now_q;
+  logic [    PTR_W-1:0]               count;
+
+  assign count        = tail_q - head_q;
+  assign push_ready_o = count < PTR_W'(DLQ_DEPTH);
+
+  // first set bit of a mask at or after a start index, wrapping around
+  function automatic logic [IDX_W:0] first_from(logic [DLQ_DEPTH-1:0] mask,
+                                                logic [IDX_W-1:0] start);
+    logic [DLQ_DEPTH-1:0] upper;
+    logic [DLQ_DEPTH-1:0] pick;
+    logic [IDX_W-1:0] index;
+    upper = mask & ~((DLQ_DEPTH'(1) << start) - 1'b1);
+    if (upper != '0) pick = upper & ~(upper - 1'b1);
+    else pick = mask & ~(mask - 1'b1);
+    index = '0;
+    for (int unsigned i = 0; i < DLQ_DEPTH; i++) index = index | (pick[i] ? IDX_W'(i) : '0);
+    return {mask != '0, index};
+  endfunction
+
+  // retirement by acknowledged activations
+  logic                 ack_act;
+  logic [   BANK_W-1:0] ack_bank;
+  logic [ ROW_BITS-1:0] ack_row;
+  logic [DLQ_DEPTH-1:0] retire;
+
+  assign ack_act  = ack_row_cmd_i.op == ROW_ACT;
+  assign ack_bank = ack_row_cmd_i.bank[BANK_W-1:0];
+  assign ack_row  = ack_row_cmd_i.row[ROW_BITS-1:0];
+
+  always_comb begin
+    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+      retire[i] = ack_act && bank_q[i] == ack_bank && row_q[i] == ack_row;
+    end
+  end
+
+  // push; a row that is already open needs no entry
+  logic [  BANK_W-1:0] push_bank;
+  logic [ROW_BITS-1:0] push_row;
+  logic                push_take;
+  logic                push_open;
+  logic                alloc;
+  logic [   IDX_W-1:0] tail_idx;
+
+  assign push_bank = push_row_i.bank[BANK_W-1:0];
+  assign push_row = push_row_i.row[ROW_BITS-1:0];
+  assign push_take = push_valid_i && push_ready_o;
+  assign push_open = (bank_open_i[push_bank] && open_row_i[push_bank] == push_row) ||
+      (ack_act && ack_bank == push_bank && ack_row == push_row);
+  assign alloc = push_take && !push_open;
+  assign tail_idx = tail_q[IDX_W-1:0];
+
+  // request register
+  logic                 req_valid_q;
+  logic                 req_valid_d;
+  row_cmd_t             req_cmd_q;
+  row_cmd_t             req_cmd_d;
+  logic     [IDX_W-1:0] req_idx_q;
+  logic                 issue;
+
+  assign issue = req_gnt_i && req_valid_q && req_cmd_q.op == ROW_ACT;
+
+  // the oldest pending entry frees the ring up to itself a cycle after older entries retire
+  logic [IDX_W:0] oldest;
+  logic           oldest_wrap;
+
+  assign oldest      = first_from(pending_q, head_q[IDX_W-1:0]);
+  assign oldest_wrap = oldest[IDX_W-1:0] < head_q[IDX_W-1:0] ? !head_q[IDX_W] : head_q[IDX_W];
+
+  // slack of the oldest pending entry, registered in two steps
+  logic                      oldest_valid_q;
+  logic        [  IDX_W-1:0] oldest_idx_q;
+  logic        [STAMP_W-1:0] oldest_deadline_q;
+  logic signed [STAMP_W-1:0] slack;
+  logic                      oldest_live;
+  logic                      missed_event;
+  logic                      urgent_q;
+  logic                      soon_q;
+  logic                      missed_q_out;
+
+  assign slack = $signed(oldest_deadline_q - now_q);
+  assign oldest_live = oldest_valid_q && pending_q[oldest_idx_q];
+  assign missed_event = oldest_live && !missed_q[oldest_idx_q] && slack <= 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_valid_q    <= 1'b0;
+      oldest_idx_q      <= '0;
+      oldest_deadline_q <= '0;
+      urgent_q          <= 1'b0;
+      soon_q            <= 1'b0;
+      missed_q_out      <= 1'b0;
+    end else begin
+      oldest_valid_q    <= oldest[IDX_W];
+      oldest_idx_q      <= oldest[IDX_W-1:0];
+      oldest_deadline_q <= deadline_q[oldest[IDX_W-1:0]];
+      urgent_q          <= oldest_live && slack < $signed({1'b0, urgent_i});
+      soon_q            <= oldest_live && slack < $signed({1'b0, soon_i});
+      missed_q_out      <= missed_event;
+    end
+  end
+
+  always_comb begin
+    pending_d = pending_q & ~retire;
+    issued_d  = issued_q;
+    missed_d  = missed_q;
+    tail_d    = tail_q;
+    head_d    = oldest[IDX_W] ? {oldest_wrap, oldest[IDX_W-1:0]} : tail_q;
+    if (issue) issued_d[req_idx_q] = 1'b1;
+    if (alloc) begin
+      pending_d[tail_idx] = 1'b1;
+      issued_d[tail_idx]  = 1'b0;
+      missed_d[tail_idx]  = 1'b0;
+      tail_d              = tail_q + 1'b1;
+    end
+    if (missed_event) missed_d[oldest_idx_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      issued_q  <= '0;
+      missed_q  <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
+      now_q     <= '0;
+    end else begin
+      pending_q <= pending_d;
+      issued_q  <= issued_d;
+      missed_q  <= missed_d;
+      head_q    <= head_d;
+      tail_q    <= tail_d;
+      now_q     <= now_q + 1'b1;
+    end
+  end
+
+  // entry fields need no reset, because an entry is read only while it is pending
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      bank_q[tail_idx]     <= push_bank;
+      row_q[tail_idx]      <= push_row;
+      deadline_q[tail_idx] <= now_q + STAMP_W'(window_i);
+    end
+  end
+
+  // offer: oldest entry that is pending and not issued, registered before the row decision
+  logic [     IDX_W:0] offer;
+  logic                offer_valid_q;
+  logic [   IDX_W-1:0] offer_idx_q;
+  logic [  BANK_W-1:0] offer_bank_q;
+  logic [ROW_BITS-1:0] offer_row_q;
+  logic                offer_open;
+  logic                offer_row_open;
+
+  assign offer = first_from(pending_q & ~issued_q, head_q[IDX_W-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= 1'b0;
+      offer_idx_q   <= '0;
+      offer_bank_q  <= '0;
+      offer_row_q   <= '0;
+    end else begin
+      offer_valid_q <= offer[IDX_W];
+      offer_idx_q   <= offer[IDX_W-1:0];
+      offer_bank_q  <= bank_q[offer[IDX_W-1:0]];
+      offer_row_q   <= row_q[offer[IDX_W-1:0]];
+    end
+  end
+
+  // ACT when the bank is closed, PRE when it is open on another row, nothing when the row is
+  // open; a granted request is not shown in the next cycle, because the offer behind it is a
+  // cycle old
+  assign offer_open     = bank_open_i[offer_bank_q];
+  assign offer_row_open = offer_open && open_row_i[offer_bank_q] == offer_row_q;
+
+  always_comb begin
+    req_valid_d = offer_valid_q && pending_q[offer_idx_q] && !issued_q[offer_idx_q] &&
+        !offer_row_open && !req_gnt_i;
+    req_cmd_d = '{
+        op: offer_open ? ROW_PRE : ROW_ACT,
+        bank: MAX_BANK_W'(offer_bank_q),
+        row: offer_open ? '0 : MAX_ROW_W'(offer_row_q),
+        par: 1'b0
+    };
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_cmd_q   <= '0;
+      req_idx_q   <= '0;
+    end else begin
+      req_valid_q <= req_valid_d;
+      req_cmd_q   <= req_cmd_d;
+      req_idx_q   <= offer_idx_q;
+    end
+  end
+
+  // status
+  logic [DLQ_COUNT_W-1:0] peak_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) peak_q <= '0;
+    else if (DLQ_COUNT_W'(count) > peak_q) peak_q <= DLQ_COUNT_W'(count);
+  end
+
+  assign req_valid_o  = req_valid_q;
+  assign req_cmd_o    = req_valid_q ? req_cmd_q : '0;
+  assign req_urgent_o = req_valid_q && urgent_q;
+  assign req_high_o   = req_valid_q && count > PTR_W'(HIGH_LEVEL);
+  assign empty_o      = count == '0;
+  assign soon_o       = soon_q;
+  assign missed_o     = missed_q_out;
+  assign status_o     = '{count: DLQ_COUNT_W'(count), peak: peak_q};
+
+  logic unused_push;
+  assign unused_push = ^{push_row_i, ack_row_cmd_i};
+
+  `BHM_ASSERT(CountInRange, count <= PTR_W'(DLQ_DEPTH))
+  `BHM_ASSERT(TailSlotFree, push_ready_o |-> !pending_q[tail_idx])
+  `BHM_ASSERT(GrantOnlyRequested, req_gnt_i |-> req_valid_o)
+  `BHM_ASSERT(IssuedNotOffered, req_valid_o |-> !issued_q[req_idx_q])
+  `BHM_ASSERT(RequestPending, req_valid_o |-> pending_q[req_idx_q] || ($past(retire)
+                              & (DLQ_DEPTH'(1) << req_idx_q)) != '0)
+  `BHM_ASSERT_KNOWN(RequestKnown, req_valid_o)
+  `BHM_COVER(Full, !push_ready_o)
+  `BHM_COVER(Urgent, req_urgent_o)
+  `BHM_COVER(Missed, missed_o)
 
 endmodule
