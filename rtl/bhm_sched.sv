@@ -89,6 +89,7 @@ module bhm_sched
   col_op_e [NUM_ENTRIES-1:0] second_op_q;
   logic    [  NUM_BANKS-1:0] pre_want_q;
   logic    [  NUM_BANKS-1:0] bank_hits_q;
+  logic    [  NUM_BANKS-1:0] bank_req_q;
   logic                      rd_ready_any_q;
   logic                      wr_ready_any_q;
   logic                      rd_hit_any_q;
@@ -123,6 +124,7 @@ module bhm_sched
       .second_op_o       (second_op_q),
       .pre_want_o        (pre_want_q),
       .bank_hits_o       (bank_hits_q),
+      .bank_req_o        (bank_req_q),
       .rd_ready_any_o    (rd_ready_any_q),
       .wr_ready_any_o    (wr_ready_any_q),
       .rd_hit_any_o      (rd_hit_any_q),
@@ -216,9 +218,57 @@ module bhm_sched
     end
   end
 
+  // weak-row requests; a weak PRE closes a bank with queued hits only when urgent, and one
+  // without hits at the high level, and like a refresh PRE it waits a cycle for the column mask
+  logic [BANK_W-1:0] wk_bank;
+  logic wk_act;
+  logic wk_pre_allowed;
+  logic [NUM_BANKS-1:0] wk_pre_bank;
+  logic [NUM_BANKS-1:0] wk_pre_bank_q;
+  logic wk_ready;
+  logic wk_urgent_ready;
+  logic wk_high_ready;
+  logic wk_idle_ready;
+
+  // an urgent weak-row entry owns its bank, and host activations of that bank wait
+  logic [NUM_BANKS-1:0] wk_hold_q;
+
+  assign wk_bank = wk_req_cmd_i.bank[BANK_W-1:0];
+  assign wk_act = wk_req_cmd_i.op == ROW_ACT;
+  assign wk_pre_allowed = wk_req_urgent_i || (wk_req_high_i && !bank_hits_q[wk_bank]);
+
+  always_comb begin
+    wk_pre_bank = '0;
+    if (wk_req_valid_i && wk_req_cmd_i.op == ROW_PRE && wk_pre_allowed) wk_pre_bank[wk_bank] = 1'b1;
+    unique case (wk_req_cmd_i.op)
+      ROW_ACT: wk_ready = act_ok_i[wk_bank] && !ref_hold_i[wk_bank] && !ref_urgent_q;
+      ROW_PRE:
+      wk_ready = pre_ok_i[wk_bank] && wk_pre_bank[wk_bank] && wk_pre_bank_q[wk_bank] &&
+          !cont_bank[wk_bank];
+      default: wk_ready = 1'b0;
+    endcase
+    wk_ready        = wk_ready && wk_req_valid_i && run;
+    wk_urgent_ready = wk_ready && wk_req_urgent_i;
+    wk_high_ready   = wk_ready && wk_req_high_i;
+
+    // at normal priority only an ACT into a bank that no host request waits for
+    wk_idle_ready   = wk_ready && wk_act && !bank_req_q[wk_bank] && !host_block_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wk_pre_bank_q <= '0;
+      wk_hold_q     <= '0;
+    end else begin
+      wk_pre_bank_q <= wk_pre_bank;
+      wk_hold_q     <= '0;
+      if (wk_req_valid_i && wk_req_urgent_i) wk_hold_q[wk_bank] <= 1'b1;
+    end
+  end
+
   always_comb begin
     col_block = pre_want_q | close_want_q | ref_pre_bank_q | {NUM_BANKS{ref_prea_q}} |
-        ref_urgent_hold_q;
+        ref_urgent_hold_q | wk_pre_bank_q;
     bank_rd_ready = rd_ok_i & ~col_block & {NUM_BANKS{rd_credit_ok_i}};
     bank_wr_ready = wr_ok_i & ~col_block;
   end
@@ -343,7 +393,8 @@ module bhm_sched
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      act_ready[i] = act_cand_q[i] && !ref_urgent_q && (bank_onehot[i] & act_ok_i & ~ref_hold_i) != '0;
+      act_ready[i] = act_cand_q[i] && !ref_urgent_q &&
+          (bank_onehot[i] & act_ok_i & ~ref_hold_i & ~wk_hold_q) != '0;
       pre_ready[i] = pre_cand_q[i] && (bank_onehot[i] & pre_ok_i & ~cont_bank) != '0;
       row_req[i] = (act_ready[i] || pre_ready[i]) && run && !host_block_i;
     end
@@ -422,22 +473,41 @@ module bhm_sched
 
   assign entry_row_valid = row_pick != '0;
 
+  row_cmd_t wk_row_cmd;
+
+  assign wk_row_cmd = '{
+          op: wk_act ? ROW_ACT : ROW_PRE,
+          bank: MAX_BANK_W'(wk_bank),
+          row: wk_act ? wk_req_cmd_i.row : '0,
+          par: 1'b0
+      };
+
   always_comb begin
     row_cmd_o     = '0;
     ref_req_gnt_o = 1'b0;
+    wk_req_gnt_o  = 1'b0;
     close_taken   = 1'b0;
     if (!run) begin
       if (init_cmd_ready_o) row_cmd_o = init_cmd_i;
     end else if (ref_ready && ref_req_urgent_i) begin
       row_cmd_o     = ref_req_cmd_i;
       ref_req_gnt_o = 1'b1;
+    end else if (wk_urgent_ready) begin
+      row_cmd_o    = wk_row_cmd;
+      wk_req_gnt_o = 1'b1;
     end else if (starving_ready) begin
       row_cmd_o = entry_row_cmd;
     end else if (ref_ready) begin
       row_cmd_o     = ref_req_cmd_i;
       ref_req_gnt_o = 1'b1;
+    end else if (wk_high_ready) begin
+      row_cmd_o    = wk_row_cmd;
+      wk_req_gnt_o = 1'b1;
     end else if (entry_row_valid) begin
       row_cmd_o = entry_row_cmd;
+    end else if (wk_idle_ready) begin
+      row_cmd_o    = wk_row_cmd;
+      wk_req_gnt_o = 1'b1;
     end else if (close_valid) begin
       row_cmd_o.op   = ROW_PRE;
       row_cmd_o.bank = MAX_BANK_W'(close_bank);
@@ -619,13 +689,9 @@ module bhm_sched
     end
   end
 
-  // weak-row requests are not taken yet
-  assign wk_req_gnt_o = 1'b0;
-
   logic unused_inputs;
   assign unused_inputs = ^{cfg_sched_i.age_cap, ins_event_bank_i, ins_event_row_i, close_gnt,
-                           ref_req_cmd_i.row, ref_req_cmd_i.par, wk_req_valid_i, wk_req_cmd_i,
-                           wk_req_urgent_i, wk_req_high_i};
+                           ref_req_cmd_i.row, ref_req_cmd_i.par, wk_req_cmd_i};
 
   `BHM_ASSERT(ColPickOneHot, $onehot0(col_pick))
   `BHM_ASSERT(IssueEntryMatches,
@@ -644,9 +710,20 @@ module bhm_sched
       OnlySecondHalfInFlight,
       cont_valid_q && col_issue_o.op != COL_NOP |-> col_issue_o.qidx == cont_q.qidx && col_issue_o.half)
   `BHM_ASSERT(GrantOnlyRequested, ref_req_gnt_o |-> ref_req_valid_i)
+  `BHM_ASSERT(WeakGrantOnlyRequested, wk_req_gnt_o |-> wk_req_valid_i)
+  `BHM_ASSERT(OneRowGrant, !(wk_req_gnt_o && ref_req_gnt_o))
+  `BHM_ASSERT(WeakPreShownBefore, wk_req_gnt_o && wk_req_cmd_i.op == ROW_PRE |-> $past
+                                  (wk_req_valid_i) && $past(wk_req_cmd_i.op) == ROW_PRE && $past
+                                  (wk_req_cmd_i.bank) == wk_req_cmd_i.bank)
+  `BHM_ASSERT(
+      WeakPreNotInColumn,
+      wk_req_gnt_o && wk_req_cmd_i.op == ROW_PRE |-> !col_device || col_issue_o.bank != wk_req_cmd_i.bank)
+  `BHM_ASSERT(WeakIdleOnlyAct, wk_req_gnt_o && !wk_req_urgent_i && !wk_req_high_i |-> wk_act)
   `BHM_ASSERT(RowCmdParityZero, row_cmd_o.par == 1'b0)
   `BHM_COVER(DirectionSwitch, dir_write_q != dir_write_d)
   `BHM_COVER(StarvingRow, starving_ready && run)
   `BHM_COVER(IdleClose, close_taken)
+  `BHM_COVER(WeakUrgentGrant, wk_req_gnt_o && wk_req_urgent_i)
+  `BHM_COVER(WeakPreGrant, wk_req_gnt_o && wk_req_cmd_i.op == ROW_PRE)
 
 endmodule

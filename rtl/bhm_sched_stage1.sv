@@ -31,6 +31,7 @@ module bhm_sched_stage1
     output col_op_e [NUM_ENTRIES-1:0] second_op_o,
     output logic    [  NUM_BANKS-1:0] pre_want_o,
     output logic    [  NUM_BANKS-1:0] bank_hits_o,
+    output logic    [  NUM_BANKS-1:0] bank_req_o,
     output logic                      rd_ready_any_o,
     output logic                      wr_ready_any_o,
     output logic                      rd_hit_any_o,
@@ -106,12 +107,15 @@ module bhm_sched_stage1
   logic [NUM_BANKS-1:0] bank_hits;
   logic [NUM_BANKS-1:0] dir_hits;
   logic [NUM_BANKS-1:0] bank_cur_miss;
+  logic [NUM_BANKS-1:0] bank_req;
 
   always_comb begin
     bank_hits     = '0;
     dir_hits      = '0;
     bank_cur_miss = '0;
+    bank_req      = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      if (valid_i[i] && entries_i[i].phase != BURST_DONE) bank_req = bank_req | bank_onehot[i];
       if (hit_live[i]) bank_hits = bank_hits | bank_onehot[i];
       if (dir_hit_live[i]) dir_hits = dir_hits | bank_onehot[i];
       if (miss_cur[i]) bank_cur_miss = bank_cur_miss | bank_onehot[i];
@@ -194,6 +198,7 @@ module bhm_sched_stage1
       second_op_o        <= {NUM_ENTRIES{COL_NOP}};
       pre_want_o         <= '0;
       bank_hits_o        <= '0;
+      bank_req_o         <= '0;
       rd_ready_any_o     <= 1'b0;
       wr_ready_any_o     <= 1'b0;
       rd_hit_any_o       <= 1'b0;
@@ -210,6 +215,7 @@ module bhm_sched_stage1
       second_op_o        <= second_op;
       pre_want_o         <= pre_want;
       bank_hits_o        <= bank_hits | act_bank_i;
+      bank_req_o         <= bank_req;
       rd_ready_any_o     <= rd_ready_any;
       wr_ready_any_o     <= wr_ready_any;
       rd_hit_any_o       <= rd_first != '0;
