@@ -6,3 +6,4 @@ rtl/bhm_sched_stage1.sv
 rtl/bhm_sched.sv
 rtl/bhm_timing_timer.sv
 rtl/bhm_timing.sv
+rtl/bhm_dlq.sv

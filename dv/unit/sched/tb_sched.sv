@@ -19,29 +19,44 @@ module tb_sched;
   always #1.25 clk = ~clk;
 
   // stimulus
-  cfg_timing_t                 cfg_timing;
-  cfg_sched_t                  cfg_sched;
-  logic                        enable;
-  logic                        init_valid;
-  row_cmd_t                    init_cmd;
-  logic                        init_ready;
-  logic                        ins_valid;
-  line_req_t                   ins_req;
-  logic                        ins_ready;
-  logic                        ref_valid;
-  row_cmd_t                    ref_cmd;
-  logic                        ref_urgent;
-  logic                        ref_gnt;
-  logic        [NUM_BANKS-1:0] ref_hold;
-  logic                        rd_credit_ok;
-  logic                        fwd_credit_ok;
-  logic                        rd_done_valid;
-  logic        [   QIDX_W-1:0] rd_done_qidx;
+  cfg_timing_t                  cfg_timing;
+  cfg_sched_t                   cfg_sched;
+  logic                         enable;
+  logic                         init_valid;
+  row_cmd_t                     init_cmd;
+  logic                         init_ready;
+  logic                         ins_valid;
+  line_req_t                    ins_req;
+  logic                         ins_ready;
+  logic                         ref_valid;
+  row_cmd_t                     ref_cmd;
+  logic                         ref_urgent;
+  logic                         ref_gnt;
+  logic        [ NUM_BANKS-1:0] ref_hold;
+  logic                         rd_credit_ok;
+  logic                         fwd_credit_ok;
+  logic                         rd_done_valid;
+  logic        [    QIDX_W-1:0] rd_done_qidx;
+
+  // weak rows
+  logic                         push_valid;
+  weak_row_t                    push_row;
+  logic                         push_ready;
+  logic        [RET_TIME_W-1:0] wk_window;
+  logic        [RET_TIME_W-1:0] wk_urgent_slack;
+  row_cmd_t                     ack_cmd;
+  logic                         wk_valid;
+  row_cmd_t                     wk_cmd;
+  logic                         wk_urgent;
+  logic                         wk_high;
+  logic                         wk_gnt;
+  logic                         dlq_missed;
+  dlq_status_t                  dlq_status;
 
   // design outputs
-  row_cmd_t                    row_cmd;
-  col_issue_t                  col_issue;
-  col_cmd_t                    col_cmd;
+  row_cmd_t                     row_cmd;
+  col_issue_t                   col_issue;
+  col_cmd_t                     col_cmd;
 
   assign col_cmd = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
 
@@ -148,11 +163,11 @@ module tb_sched;
       .ref_req_urgent_i    (ref_urgent),
       .ref_req_gnt_o       (ref_gnt),
       .ref_hold_i          (ref_hold),
-      .wk_req_valid_i      (1'b0),
-      .wk_req_cmd_i        ('0),
-      .wk_req_urgent_i     (1'b0),
-      .wk_req_high_i       (1'b0),
-      .wk_req_gnt_o        (),
+      .wk_req_valid_i      (wk_valid),
+      .wk_req_cmd_i        (wk_cmd),
+      .wk_req_urgent_i     (wk_urgent),
+      .wk_req_high_i       (wk_high),
+      .wk_req_gnt_o        (wk_gnt),
       .rd_credit_ok_i      (rd_credit_ok),
       .fwd_credit_ok_i     (fwd_credit_ok),
       .row_cmd_o           (row_cmd),
@@ -190,6 +205,32 @@ module tb_sched;
       .busy_ext_valid_o (busy_ext_valid),
       .busy_ext_cycles_o(busy_ext_cycles),
       .busy_timeout_o   (busy_timeout)
+  );
+
+  bhm_dlq #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) u_dlq (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .window_i     (wk_window),
+      .urgent_i     (wk_urgent_slack),
+      .soon_i       (wk_urgent_slack),
+      .push_valid_i (push_valid),
+      .push_row_i   (push_row),
+      .push_ready_o (push_ready),
+      .bank_open_i  (bank_open),
+      .open_row_i   (open_row),
+      .ack_row_cmd_i(ack_cmd),
+      .req_valid_o  (wk_valid),
+      .req_cmd_o    (wk_cmd),
+      .req_urgent_o (wk_urgent),
+      .req_high_o   (wk_high),
+      .req_gnt_i    (wk_gnt),
+      .empty_o      (),
+      .soon_o       (),
+      .missed_o     (dlq_missed),
+      .status_o     (dlq_status)
   );
 
   sched_timing_checker #(
@@ -636,6 +677,168 @@ module tb_sched;
     end
   end
 
+  // weak-row driver: pushes, acknowledgements and the row-slot monitor
+
+  localparam int ACK_LATENCY = 6;
+
+  typedef struct {
+    int bank;
+    int row;
+    int t_push;
+    int deadline;
+    int t_act;
+    bit late;
+  } weak_t;
+
+  weak_t    weak_rows          [          $];
+  weak_t    weak_wanted        [          $];
+  row_cmd_t ack_pipe           [ACK_LATENCY];
+  int       weak_urgent_grants;
+  int       weak_high_grants;
+  int       weak_idle_grants;
+  int       weak_pre_hits;
+  int       weak_missed_events;
+  bit       prev_wk_valid;
+  row_cmd_t prev_wk_cmd;
+  bit       prev_wk_urgent;
+
+  assign ack_cmd = ack_pipe[ACK_LATENCY-1];
+
+  function automatic void want_weak(int bank, int row);
+    weak_t w;
+    w.bank = bank;
+    w.row = row;
+    w.t_push = NONE;
+    w.deadline = NONE;
+    w.t_act = NONE;
+    w.late = 0;
+    weak_wanted.push_back(w);
+  endfunction
+
+  // a host request that stage 1 has seen for the bank, judged with a cycle of margin
+  function automatic bit bank_has_request(int bank);
+    foreach (reqs[id]) begin
+      if (reqs[id].bank == bank && reqs[id].t_ins <= cycle - 3 &&
+          (!reqs[id].half_done[1] || reqs[id].t_last >= cycle - 1))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void weak_act_seen(int bank, int row);
+    foreach (weak_rows[k]) begin
+      if (weak_rows[k].t_act == NONE && weak_rows[k].t_push != NONE &&
+          weak_rows[k].bank == bank && weak_rows[k].row == row) begin
+        weak_rows[k].t_act = cycle;
+        if (cycle > weak_rows[k].deadline)
+          fail($sformatf(
+               "weak row %0d/%0d activated %0d cycles after its deadline",
+               bank,
+               row,
+               cycle - weak_rows[k].deadline
+               ));
+      end
+    end
+  endfunction
+
+  function automatic void check_weak_grant();
+    int b;
+    b = int'(row_cmd.bank);
+    if (row_cmd != wk_cmd) fail("weak-row grant does not issue the requested command");
+    if (wk_urgent) weak_urgent_grants++;
+    else if (wk_high) weak_high_grants++;
+    else weak_idle_grants++;
+    if (row_cmd.op == ROW_PRE) begin
+      if (!prev_wk_valid || prev_wk_cmd.op != ROW_PRE || prev_wk_cmd.bank != row_cmd.bank)
+        fail("weak-row PRE granted before it was shown for a cycle");
+      if (!wk_urgent && !wk_high) fail("weak-row PRE granted at normal priority");
+      // the tracker still shows the row this PRE closes
+      if (bank_open[b] && queued_row_hits(b, int'(open_row[b])) > 0) begin
+        weak_pre_hits++;
+        if (!wk_urgent) fail("weak-row PRE closed a row with queued hits without urgency");
+      end
+    end else if (!wk_urgent && !wk_high && bank_has_request(b)) begin
+      fail($sformatf("normal-priority weak-row ACT to bank %0d, which has host requests", b));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid <= 1'b0;
+      push_row   <= '0;
+      foreach (ack_pipe[i]) ack_pipe[i] <= '0;
+      prev_wk_valid  <= 1'b0;
+      prev_wk_cmd    <= '0;
+      prev_wk_urgent <= 1'b0;
+    end else begin
+      // a push is taken at the edge; a row open at that moment is served at once
+      if (push_valid && push_ready) begin
+        weak_t w;
+        int    b;
+        w = weak_wanted.pop_front();
+        b = int'(push_row.bank);
+        w.t_push = cycle;
+        w.deadline = cycle + int'(wk_window);
+        if (bank_open[b] && int'(open_row[b]) == int'(push_row.row)) w.t_act = cycle;
+        weak_rows.push_back(w);
+      end
+      push_valid <= weak_wanted.size() > 0;
+      if (weak_wanted.size() > 0) begin
+        push_row <= '{
+            bank: MAX_BANK_W'(weak_wanted[0].bank),
+            row: MAX_ROW_W'(weak_wanted[0].row)
+        };
+      end
+
+      // acknowledge every row command a fixed time after its choice
+      ack_pipe[0] <= row_cmd;
+      for (int i = 1; i < ACK_LATENCY; i++) ack_pipe[i] <= ack_pipe[i-1];
+
+      // the monitor sees the row command of this cycle
+      if (wk_gnt) check_weak_grant();
+      if (row_cmd.op == ROW_ACT) begin
+        weak_act_seen(int'(row_cmd.bank), int'(row_cmd.row));
+        if (!wk_gnt && prev_wk_valid && prev_wk_urgent && prev_wk_cmd.bank == row_cmd.bank)
+          fail("host ACT to a bank held by an urgent weak-row entry");
+      end
+      if (wk_gnt && wk_cmd.op == ROW_PRE && col_issue.op != COL_NOP && col_issue.op != COL_FWD &&
+          col_issue.bank == wk_cmd.bank)
+        fail("column command to the bank of a weak-row PRE in the same cycle");
+      foreach (weak_rows[k]) begin
+        if (weak_rows[k].t_act == NONE && !weak_rows[k].late && cycle > weak_rows[k].deadline) begin
+          weak_rows[k].late = 1;
+          fail($sformatf(
+               "weak row %0d/%0d not activated by its deadline", weak_rows[k].bank, weak_rows[k].row
+               ));
+        end
+      end
+      if (dlq_missed) weak_missed_events++;
+      prev_wk_valid  <= wk_valid;
+      prev_wk_cmd    <= wk_cmd;
+      prev_wk_urgent <= wk_urgent;
+    end
+  end
+
+  function automatic int weak_open();
+    int n;
+    n = weak_wanted.size();
+    foreach (weak_rows[k]) if (weak_rows[k].t_act == NONE) n++;
+    return n;
+  endfunction
+
+  task automatic drain_weak(int limit = 100000);
+    int guard;
+    guard = 0;
+    while (weak_open() > 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > limit) begin
+        fail($sformatf("%0d weak rows never activated", weak_open()));
+        break;
+      end
+    end
+  endtask
+
   // test control
 
   function automatic void clear_books();
@@ -662,6 +865,13 @@ module tb_sched;
     fwd_count = 0;
     ref_grants = 0;
     next_id = 0;
+    weak_rows.delete();
+    weak_wanted.delete();
+    weak_urgent_grants = 0;
+    weak_high_grants = 0;
+    weak_idle_grants = 0;
+    weak_pre_hits = 0;
+    weak_missed_events = 0;
   endfunction
 
   task automatic start_test(string name, cfg_timing_t timing, cfg_sched_t sched);
@@ -676,6 +886,8 @@ module tb_sched;
     ret_extra_max = 0;
     ref_period = 0;
     ref_bank_next = 0;
+    wk_window = RET_DEFAULT.window;
+    wk_urgent_slack = RET_DEFAULT.urgent;
     repeat (4) @(posedge clk);
     clear_books();
     u_checker.clear();
@@ -1098,7 +1310,7 @@ module tb_sched;
     if (turns < 10) fail("too few row turnarounds at the minimum tRP");
   endtask
 
-  task automatic test_random(string name, cfg_timing_t timing, int cycles);
+  task automatic test_random(string name, cfg_timing_t timing, int cycles, int weak_per_mille = 0);
     cfg_sched_t s;
     int rows;
     int slots;
@@ -1111,6 +1323,10 @@ module tb_sched;
     s.idle_min = 10'd4;
     s.idle_max = 10'd64;
     start_test(name, timing, s);
+    if (weak_per_mille > 0) begin
+      wk_window = 24'd2000;
+      wk_urgent_slack = 24'd1200;
+    end
     rd_credit_limit = 8;
     credit_stall_pct = 10;
     ret_extra_max = 4;
@@ -1129,14 +1345,162 @@ module tb_sched;
         want(write, full, $urandom_range(0, banks - 1), $urandom_range(0, rows - 1) * 37,
              $urandom_range(0, slots - 1));
       end
+      if ($urandom_range(0, 999) < weak_per_mille) begin
+        want_weak($urandom_range(0, banks - 1), $urandom_range(0, 7) * 37);
+      end
       @(posedge clk);
     end
     ref_period = 0;
     drain();
+    drain_weak();
     $display("tb: %s %0d requests, %0d forwarded, %0d refresh grants", name, next_id, fwd_count,
              ref_grants);
+    if (weak_per_mille > 0) begin
+      $display("tb: %s weak rows %0d, grants urgent %0d high %0d normal %0d", name,
+               weak_rows.size(), weak_urgent_grants, weak_high_grants, weak_idle_grants);
+      if (weak_urgent_grants + weak_high_grants + weak_idle_grants == 0)
+        fail("random run granted no weak-row request");
+      if (weak_missed_events != 0) fail("deadline queue reported a missed deadline");
+    end
     if (fwd_count == 0) fail("random run forwarded nothing");
     if (ref_grants == 0) fail("random run granted no refresh request");
+  endtask
+
+  // weak rows: idle ACT slots at normal priority
+  task automatic test_weak_idle();
+    start_test("weak_idle", TIMING_DEFAULT, sched_base);
+    wk_window = 24'd4000;
+    wk_urgent_slack = 24'd500;
+    run_init();
+    enable_now();
+    for (int n = 0; n < 400; n++) begin
+      want(0, 1, $urandom_range(0, NUM_BANKS / 2 - 1), $urandom_range(0, 3) * 11, $urandom_range(
+           0, 27));
+      if (n % 4 == 0) want_weak($urandom_range(0, NUM_BANKS - 1), 1000 + n);
+      repeat (6) @(posedge clk);
+    end
+    drain();
+    drain_weak();
+    $display("tb: weak_idle grants urgent %0d high %0d normal %0d", weak_urgent_grants,
+             weak_high_grants, weak_idle_grants);
+    if (weak_idle_grants == 0) fail("no weak-row ACT at normal priority");
+    if (weak_missed_events != 0) fail("deadline queue reported a missed deadline");
+  endtask
+
+  // DR-2, weak-row half: an urgent entry precharges a bank with queued hits, and host
+  // activations of that bank wait
+  task automatic test_weak_urgent();
+    int t_pre;
+    start_test("weak_urgent_hits", TIMING_DEFAULT, sched_base);
+    wk_window = 24'd600;
+    wk_urgent_slack = 24'd500;
+    run_init();
+    enable_now();
+    for (int i = 0; i < 20; i++) want(0, 1, 0, 1, i % 28);
+    wait_inserted();
+    want_weak(0, 2);
+    for (int i = 0; i < 300; i++) want(0, 1, 0, 1, (i + 20) % 28);
+    wait_inserted();
+    drain();
+    drain_weak();
+    t_pre = find_row(ROW_PRE, 0, weak_rows[0].t_push);
+    $display("tb: urgent weak row served %0d cycles after its push, %0d PREs with hits queued",
+             weak_rows[0].t_act - weak_rows[0].t_push, weak_pre_hits);
+    if (weak_pre_hits == 0) fail("urgent weak-row PRE met no queued hits");
+    if (weak_urgent_grants < 2) fail("urgent weak row not served by an urgent PRE and ACT");
+    if (t_pre == NONE || weak_rows[0].t_act == NONE || t_pre > weak_rows[0].t_act)
+      fail("no precharge ahead of the urgent weak-row ACT");
+  endtask
+
+  // more than half a queue of weak rows ranks above host misses
+  task automatic test_weak_high();
+    start_test("weak_high", TIMING_DEFAULT, sched_base);
+    wk_window = 24'd30000;
+    wk_urgent_slack = 24'd100;
+    run_init();
+    enable_now();
+    for (int n = 0; n < 48; n++) want_weak($urandom_range(0, NUM_BANKS - 1), 2000 + n);
+    for (int c = 0; c < 3000; c++) begin
+      if (ins_fifo.size() < 4)
+        want(0, 1, $urandom_range(0, NUM_BANKS - 1), $urandom_range(0, 500), $urandom_range(0, 27));
+      @(posedge clk);
+    end
+    drain();
+    drain_weak();
+    $display("tb: weak_high grants urgent %0d high %0d normal %0d, peak %0d", weak_urgent_grants,
+             weak_high_grants, weak_idle_grants, dlq_status.peak);
+    if (weak_high_grants == 0) fail("no weak-row grant at the high level");
+    if (weak_urgent_grants != 0) fail("weak rows turned urgent with ample slack");
+  endtask
+
+  // random 64-byte reads, bounded by tFAW, with a share of weak rows
+  localparam int PERF_WARMUP = 2000;
+  localparam int PERF_CYCLES = 60000;
+
+  task automatic perf_run(string name, int weak_per_million, output int reads);
+    int host_seed;
+    int weak_seed;
+    int start;
+    start_test(name, TIMING_DEFAULT, sched_base);
+    wk_window = RET_DEFAULT.window;
+    wk_urgent_slack = RET_DEFAULT.urgent;
+    host_seed = 7;
+    weak_seed = 11;
+    run_init();
+    enable_now();
+    start = 0;
+    for (int c = 0; c < PERF_WARMUP + PERF_CYCLES; c++) begin
+      while (ins_fifo.size() < 4) begin
+        int unsigned bank;
+        int unsigned row;
+        int unsigned slot;
+        bank = $unsigned($random(host_seed)) % NUM_BANKS;
+        row  = $unsigned($random(host_seed)) % (1 << ROW_BITS);
+        slot = $unsigned($random(host_seed)) % DATA_SLOTS;
+        want(0, 1, bank, row, slot);
+      end
+      if ($unsigned($random(weak_seed)) % 1000000 < weak_per_million) begin
+        want_weak($unsigned($random(weak_seed)) % NUM_BANKS, $unsigned($random(weak_seed)
+                  ) % (1 << ROW_BITS));
+      end
+      if (c == PERF_WARMUP) start = col_log_t.size();
+      @(posedge clk);
+    end
+    reads = (col_log_t.size() - start) / 2;
+    $display("tb: %s %0d reads in %0d cycles, %0.1f %% of the tFAW bound, weak grants %0d/%0d/%0d",
+             name, reads, PERF_CYCLES,
+             100.0 * real'(reads) * real'(TIMING_DEFAULT.tfaw) / (4.0 * real'(PERF_CYCLES)),
+             weak_urgent_grants, weak_high_grants, weak_idle_grants);
+    drain();
+    drain_weak();
+    if (weak_missed_events != 0) fail($sformatf("%s: missed deadline events", name));
+  endtask
+
+  // frames per cycle at a weak fraction: three extra refreshes per nominal retention
+  function automatic int weak_rate(real fraction);
+    return int'(1.0e6 * 3.0 * fraction * real'(NUM_BANKS) * real'(1 << ROW_BITS) / 8192.0 /
+                real'(TIMING_DEFAULT.trefi));
+  endfunction
+
+  task automatic test_weak_perf();
+    int  base;
+    int  one;
+    int  ten;
+    real loss_one;
+    real loss_ten;
+    if (NUM_BANKS != 16 || ROW_BITS != 14) begin
+      $display("tb: weak-row bandwidth skipped, its budget applies to the default geometry only");
+      return;
+    end
+    perf_run("perf_weak_0", 0, base);
+    perf_run("perf_weak_1", weak_rate(0.01), one);
+    perf_run("perf_weak_10", weak_rate(0.10), ten);
+    loss_one = 100.0 * (1.0 - real'(one) / real'(base));
+    loss_ten = 100.0 * (1.0 - real'(ten) / real'(base));
+    $display("FIGURE weak_row_loss_1pct %0.2f %%", loss_one);
+    $display("FIGURE weak_row_loss_10pct %0.2f %%", loss_ten);
+    if (loss_one > 1.0) fail($sformatf("1 %% weak rows cost %0.2f %% of the bandwidth", loss_one));
+    if (loss_ten > 4.0) fail($sformatf("10 %% weak rows cost %0.2f %% of the bandwidth", loss_ten));
   endtask
 
   initial begin
@@ -1156,6 +1520,8 @@ module tb_sched;
     ret_extra_max = 0;
     ref_period = 0;
     ref_bank_next = 0;
+    wk_window = RET_DEFAULT.window;
+    wk_urgent_slack = RET_DEFAULT.urgent;
     clear_books();
 
     // bank-group timing differs from the default profile
@@ -1179,6 +1545,11 @@ module tb_sched;
     test_row_turnaround();
     test_random("random_default", TIMING_DEFAULT, RANDOM_CYCLES);
     test_random("random_bank_groups", tight, RANDOM_CYCLES);
+    test_weak_idle();
+    test_weak_urgent();
+    test_weak_high();
+    test_random("random_weak", TIMING_DEFAULT, RANDOM_CYCLES, 20);
+    test_weak_perf();
 
     errors += u_checker.errors;
     $display("tb: timing checker ran %0d checks", u_checker.checked);
