@@ -156,9 +156,12 @@ module bhm_dlq
       oldest_valid_q    <= oldest[IDX_W];
       oldest_idx_q      <= oldest[IDX_W-1:0];
       oldest_deadline_q <= deadline_q[oldest[IDX_W-1:0]];
-      urgent_q          <= oldest_live && slack < $signed({1'b0, urgent_i});
-      soon_q            <= oldest_live && slack < $signed({1'b0, soon_i});
-      missed_q_out      <= missed_event;
+      // the flags hold for the cycle in which the entry they follow retires
+      if (oldest_live || !oldest_valid_q) begin
+        urgent_q <= oldest_live && slack < $signed({1'b0, urgent_i});
+        soon_q   <= oldest_live && slack < $signed({1'b0, soon_i});
+      end
+      missed_q_out <= missed_event;
     end
   end
 

@@ -1,0 +1,3 @@
++incdir+include
+-f dv/unit/retention/rtl.f
+dv/unit/retention/tb_retention.sv
