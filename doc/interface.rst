@@ -365,9 +365,20 @@ line execute in insertion order.
      - the write waits until the read's data has returned
    * - scrub entry and host write to one line
      - same-line order; the scrub never overwrites newer host data
-   * - weak-row ACT and an open row in the same bank
-     - an open weak row retires its pending entry; an urgent entry may close
-       another row with queued hits
+   * - weak-row entry and an ACT of its row from any source
+     - the acknowledged ACT retires the entry
+   * - weak row pushed while its row is open
+     - retired at once, without a command
+   * - urgent weak-row entry and queued hits to another row of its bank
+     - the entry precharges the bank, and host ACTs to that bank wait until
+       the entry's ACT has been issued
+   * - weak-row entries and host misses
+     - a weak-row ACT takes an ACT slot only when no host request waits for
+       its bank, until more than 32 entries are in use or the oldest turns
+       urgent; it never passes an urgent refresh
+   * - weak-row PRE and a column command to its bank
+     - the PRE is granted only after it has been requested for a cycle, and
+       the bank takes no column command in the cycle of the PRE
    * - REFpb and queued row hits
      - a REFpb goes to a bank with no queued hits unless refresh is at its
        postponement limit
@@ -805,26 +816,65 @@ significant nibble first. The link carries at most one frame per 12 cycles.
    * - 31:27
      - bank
    * - 26:24
-     - zero
+     - zero, ignored by the receiver
    * - 23:8
      - row
    * - 7:0
      - CRC-8 of bits 47:8, polynomial x\ :sup:`8` + x\ :sup:`2` + x + 1,
        initial value zero, most significant bit first
 
-A frame starts at a strobe while the receiver is idle. A strobe gap of more
-than four cycles inside a frame discards it as a CRC error. The first good
-frame after reset or after self-refresh sets the expected sequence number.
+A frame starts at a strobe while the receiver is idle, and every cycle with the
+strobe high takes the next nibble. The receiver is idle from reset, after the
+12th nibble and after a discard. Inside a frame, up to four consecutive cycles
+without a strobe are allowed. The fifth discards the frame as a CRC error, and
+the next strobe starts a new frame.
+
+A frame is good when its sync, type and CRC are correct, and a CRC error
+otherwise. A good frame is delivered with its bank and row. Its sequence number
+is compared with the expected one, which is the previous good frame's number
+plus one. A mismatch is a sequence gap, and the frame is still delivered. The
+first good frame after reset or after self-refresh exit sets the expected
+number without a gap. A bad frame leaves the expected number unchanged.
+
+Each outcome is a one-cycle event in the cycle after the 12th nibble or after
+the fifth cycle without a strobe. The bank field uses the low
+log2(``NUM_BANKS``) bits and the row field the low ``ROW_BITS`` bits.
 
 Deadlines
 ---------
 
-A good frame becomes a deadline-queue entry whose deadline is its arrival time
-plus the programmed window. The queue holds 64 entries per pseudo channel. An
-entry turns urgent when its slack falls below the programmed threshold, and
-every entry ranks above host misses while the queue is more than half full.
-Any acknowledged ACT of the entry's row, or its row being open while the entry
-waits, retires the entry.
+Each pseudo channel has a deadline queue of 64 entries. Good frames enter it
+while address messages are the method in effect, and so do the entries of the
+timing wheel, one per cycle at most. An entry holds the bank, the row and a deadline, which is the push cycle
+plus ``RET_WINDOW``. Entries are allocated in arrival order and retire in any
+order. An entry is in use from its push until it and every older entry have
+retired, so entries are freed in arrival order a cycle after they become the
+oldest retired ones. The queue accepts a push while fewer than 64 entries are
+in use. A good frame that finds all 64 in use is dropped as an overflow.
+
+An entry retires when an acknowledged ACT of its bank and row is seen, whatever
+the ACT's source. A row that is open when it is pushed needs no entry. The
+queue offers the oldest entry that has not retired and has not been issued to
+the scheduler's row slot: an ACT when its bank is closed, a PRE when the bank
+is open on another row, and nothing while its own row is open. A granted ACT
+marks the entry issued, and an issued entry is never offered again, even when
+its ACT is replayed after a parity error. The row stays open after the ACT,
+and the page policy closes it.
+
+Deadlines are in arrival order, so only the oldest entry that has not retired
+is compared with the clock. The queue is urgent while that entry's slack (its
+deadline minus the current cycle) is below ``RET_URGENT.SLACK``. Its requests
+rank above host misses while more than 32 entries are in use. When the oldest
+entry reaches its deadline before it retires, a missed-deadline event is
+raised once for that entry, and the entry stays and is still served. A
+younger entry that passed its deadline meanwhile is reported when it becomes
+the oldest. The slack follows the oldest entry two cycles late.
+
+For the update window, a soon flag is raised while the oldest entry's slack is
+below ``RET_URGENT.SLACK`` plus the update window. The queue is empty when no
+entry is in use. ``RET_DLQ0`` and ``RET_DLQ1`` show the entries in use and the
+peak since reset. Deadlines are kept to 25 bits, so an entry must retire
+within 2\ :sup:`24` cycles of its deadline.
 
 At a fraction *p* of weak rows, a pseudo channel receives about
 3 · *p* · ``NUM_BANKS`` · 2\ :sup:`ROW_BITS` / 8,192 frames per tREFI, because

@@ -6,8 +6,8 @@ Banff-HBMC is one top level, ``bhm_top``, that holds the channel units and two
 instances of the pseudo-channel wrapper ``bhm_pc``. The channel units are the
 host port, the reorder buffer, the register block, the initialization
 sequencer and the temperature filter. Each ``bhm_pc`` contains the transaction
-queue, the scheduler, the bank and timing tracker, the refresh engine and the
-PHY command port with its read return. The pins, the registers and the rules
+queue, the scheduler, the bank and timing tracker, the refresh engine, the deadline
+queue and the PHY command port with its read return. The pins, the registers and the rules
 seen from outside are specified in ``interface.rst`` and ``registers.rst``.
 
 ::
@@ -207,10 +207,24 @@ in this order:
 
 #. an initialization command, only while scheduling is disabled
 #. an urgent refresh request
+#. an urgent weak-row request
 #. the row command of a starving entry
 #. a refresh request
+#. a weak-row request while the deadline queue is more than half full
 #. the row command of any other entry
+#. a weak-row ACT into a closed bank for which no host request waits
 #. an idle close, round-robin over the banks that want one
+
+A weak-row request comes from the deadline queue's register and is checked
+against the live readiness like a refresh request. A weak-row ACT needs its
+bank ready for ACT and not held by refresh, and it waits while refresh is
+urgent. A weak-row PRE is taken only when the entry is urgent, or when the
+queue is more than half full and the bank has no queued hits. Like a refresh
+PRE, it is granted only after it has been requested for a cycle, and its bank
+is left out of the column pick from a register in between. An urgent entry
+holds its bank against host ACTs, and it may close a row that still has queued
+hits. Stage 1 provides the banks with any host request, which gate the
+normal-priority weak-row ACT.
 
 The scheduler switches to writes when writes are ready and the pending write
 count has reached ``wr_high``, no read is ready, or the oldest write is
@@ -228,6 +242,74 @@ for the row just closed by an idle close or an auto-precharge. It stays
 between ``idle_min`` and ``idle_max``, and only banks whose limit is at
 ``idle_min`` use auto-precharge. The policy follows the chosen commands one
 cycle late, which keeps it off the pick path.
+
+Sideband receiver
+=================
+
+``bhm_sb_rx`` is placed once per pseudo channel in the retention unit. A
+nibble counter, a strobe-gap counter, a 40-bit header shift register and a
+CRC register follow the link. The CRC register takes one nibble per strobe
+cycle over all 12 nibbles, and a frame whose CRC field is correct leaves it at
+zero, so the check is a compare with zero in the cycle of the last nibble. The
+sync, type and sequence compares use the header register in the same cycle.
+The events, the frame fields and the expected sequence number are registered,
+and ``idle_o`` is the inverted busy flag.
+
+=================  ======  ==================================================
+Port               Dir     Description
+=================  ======  ==================================================
+``sb_data_i``      in      nibble of the link
+``sb_strobe_i``    in      the nibble is valid
+``resync_i``       in      the next good frame sets the expected number
+``frame_*_o``      out     good frame and its bank and row, one cycle
+``crc_err_o``      out     CRC, sync or type error, or strobe gap, one cycle
+``seq_gap_o``      out     good frame with an unexpected number, one cycle
+``idle_o``         out     no frame in progress
+=================  ======  ==================================================
+
+Deadline queue
+==============
+
+``bhm_dlq`` is placed once per pseudo channel in ``bhm_pc``. Its 64 entries
+are a ring of flops with a head and a tail pointer. A push writes the tail
+entry (bank, row and a 25-bit deadline from a free-running cycle counter plus
+the window) and sets its pending flag, unless the tracker shows the row open
+or the acknowledged command of the same cycle is an ACT of it. Each
+acknowledged ACT is compared with all 64 entries and clears the pending flag
+of every match. The count of entries in use is the pointer difference.
+
+Two rotating priority encoders start at the head. The first finds the oldest
+pending entry. Its index moves the head over the retired entries ahead of it
+in the next cycle, and its deadline is registered. The slack (the registered
+deadline minus the counter) then sets the urgent and soon flags and the
+missed-deadline event, each from a register. A per-entry missed flag keeps the
+event to one per entry. The flags hold their value in the cycle in which the
+entry they follow retires, so that they do not drop while the head moves on.
+
+The second encoder finds the oldest entry that is pending and not issued. Its
+index, bank and row are registered, and in the next cycle the tracker's open
+flag and row of that bank choose ACT, PRE or no request, which is registered
+as the request to the scheduler. A grant of an ACT sets the entry's issued
+flag. Because the registered offer is a cycle old, no request is shown in the
+cycle after a grant.
+
+==================  ======  ==================================================
+Port                Dir     Description
+==================  ======  ==================================================
+``window_i``        in      ``RET_WINDOW``
+``urgent_i``        in      ``RET_URGENT.SLACK``
+``soon_i``          in      slack limit of the soon flag
+``push_*``          in      new weak row, with ``push_ready_o``
+``bank_open_i``     in      open flags of the tracker
+``open_row_i``      in      open rows of the tracker
+``ack_row_cmd_i``   in      row command acknowledged by the PHY port
+``req_*_o``         out     row-slot request, urgency and high level
+``req_gnt_i``       in      the scheduler took the request
+``empty_o``         out     no entry in use
+``soon_o``          out     the oldest entry's slack is below ``soon_i``
+``missed_o``        out     the oldest entry reached its deadline, one cycle
+``status_o``        out     entries in use and peak
+==================  ======  ==================================================
 
 Bank and timing tracker
 =======================
@@ -428,6 +510,7 @@ Storage
 ==============================  ===============================  ====================================
 Array                           Size                             Implementation
 ==============================  ===============================  ====================================
+deadline queue, per PC          64 × (bank, row, 25-bit stamp)   flops
 reorder-buffer data             128 × 512 bits                   eight 128 × 64 register files
 write data buffer               2 × 64 × 576 bits                nine 64 × 64 register files per copy
 reorder-buffer entries          128                              flops
@@ -489,13 +572,13 @@ reads then return no data, and the read return waits on their tags.
 Units not built in this release
 ===============================
 
-The retention unit, the ECC datapath, the scrub walker and error log, the
+The retention unit apart from the sideband receivers and the deadline queues,
+the ECC datapath, the scrub walker and error log, the
 parity replay buffer and recovery, and power management with the PHY and
 controller update windows are not built in this release. Their behaviour is
 fixed by the sections Inline ECC, Retention, Parity and replay, and Power and
 updates of ``interface.rst``, by its ordering table for scrub entries, and by
 the scrub and error-log registers of ``registers.rst``. In the built design the
-fallback input of each refresh engine is tied low, the sideband inputs are
-unused, the poison flag of the decoded lines is zero, the merge port of the
-write buffer is tied off, the internal queue entries stay idle, and
+fallback input of each refresh engine is tied low, the poison flag of the
+decoded lines is zero, the merge port of the write buffer is tied off, the internal queue entries stay idle, and
 ``phy_upd_ack_o`` and ``ctl_upd_req_o`` are held low.
