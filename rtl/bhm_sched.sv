@@ -38,7 +38,9 @@ module bhm_sched
     input logic                               ref_ok_i,
     input logic                               mrs_ok_i,
     input logic [NUM_BANKS-1:0]               refpb_ok_i,
+    input logic                               pde_ok_i,
     input logic                               pdx_ok_i,
+    input logic                               sre_ok_i,
     input logic                               srx_ok_i,
 
     // initialization
@@ -409,7 +411,9 @@ module bhm_sched
       ROW_MRS:  init_ok = mrs_ok_i;
       ROW_PREA: init_ok = prea_ok_i;
       ROW_REF:  init_ok = ref_ok_i;
+      ROW_PDE:  init_ok = pde_ok_i;
       ROW_PDX:  init_ok = pdx_ok_i;
+      ROW_SRE:  init_ok = sre_ok_i;
       ROW_SRX:  init_ok = srx_ok_i;
       default:  init_ok = 1'b0;
     endcase
