@@ -161,6 +161,7 @@ module bhm_top
   logic         [    NUM_PC-1:0]                  mnt_cmd_valid;
   row_cmd_t     [    NUM_PC-1:0]                  mnt_cmd;
   logic         [    NUM_PC-1:0]                  mnt_cmd_ready;
+  logic         [    NUM_PC-1:0]                  pwr_cmd_ready;
   logic         [    NUM_PC-1:0]                  sched_enable;
   logic         [    NUM_PC-1:0]                  host_block;
   logic         [    NUM_PC-1:0]                  self_refresh;
@@ -365,6 +366,7 @@ module bhm_top
   end
 
   assign init_cmd_ready = init_done ? '0 : mnt_cmd_ready;
+  assign pwr_cmd_ready  = init_done ? mnt_cmd_ready : '0;
 
   // a deadline entry that turns urgent within the longest update window is served first
   assign dlq_soon_slack = cfg_ret.urgent + RET_TIME_W'(cfg_power.upd_window);
@@ -422,7 +424,7 @@ module bhm_top
       .self_refresh_o (self_refresh),
       .cmd_valid_o    (pwr_cmd_valid),
       .cmd_o          (pwr_cmd),
-      .cmd_ready_i    (mnt_cmd_ready),
+      .cmd_ready_i    (pwr_cmd_ready),
       .sb_resync_o    (sb_resync),
       .phy_upd_req_i  (phy_upd_req_i),
       .phy_upd_ack_o  (phy_upd_ack_o),
