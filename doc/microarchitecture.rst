@@ -417,8 +417,9 @@ Cycle              Action
 *s* + 2            overflow event registered, counted by the control
 =================  ==============================================================
 
-At the return to slot 0 the head already holds entry 0, so the overflow check
-is made in the last cycle of slot 2047 on the pointer after that cycle's push.
+At the return to slot 0 the pointer is reset and entry 0 is read in the last
+cycle of slot 2047, so the overflow check of that slot is made in the same
+cycle, on the pointer after its push.
 The revolution event is registered from the same cycle and shows in the first
 cycle of slot 0. ``wake_o`` is the push condition without the queue ready.
 
