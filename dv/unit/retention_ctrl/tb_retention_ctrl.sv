@@ -8,7 +8,7 @@ module tb_retention_ctrl;
   localparam int COUNT_MAX = 65535;
   localparam int MAX_ERRORS = 50;
 
-  // cycle watchdog: a passing run takes about 190,000 cycles
+  // cycle watchdog: a passing run takes about 205,000 cycles
   localparam int WATCHDOG_CYCLES = 1_000_000;
 
   logic clk = 1'b0;
