@@ -1001,10 +1001,12 @@ entered on any of the cause events below.
      - a deadline reached by an entry that is still pending
    * - 5
      - busy timeout
-     - ``dev_busy_i`` held past ``busy_limit``, in every mode
+     - ``dev_busy_i`` held past ``busy_limit``, in busy mode
 
 Outside message mode every frame, good or bad, is counted as stray and causes
-no fallback. Each event increments its 16-bit saturating count, and events of
+no fallback. Outside busy mode a busy timeout is logged in the refresh status
+and raises BUSY_TIMEOUT, but it causes no fallback, because the refresh it
+ends carries no appended weak-row refreshes. Each event increments its 16-bit saturating count, and events of
 both pseudo channels in one cycle count separately. RET_STATUS.FIRST_CAUSE
 holds the code of the first event after reset or after a write of
 RET_STATUS.CLEAR, the lowest code when several come in one cycle. CLEAR sets

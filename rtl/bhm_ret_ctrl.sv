@@ -85,6 +85,7 @@ module bhm_ret_ctrl
   logic                       in_msg;
   logic          [NUM_PC-1:0] crc_event;
   logic          [NUM_PC-1:0] seq_event;
+  logic          [NUM_PC-1:0] busy_event;
   logic          [NUM_PC-1:0] bad_frame_stray;
   logic          [  NUM_PC:0] overflow_event;
   logic                       any_cause;
@@ -105,12 +106,15 @@ module bhm_ret_ctrl
   assign bad_frame_stray = in_msg ? '0 : crc_err_i;
   assign overflow_event = {wheel_overflow_i, overflow_i};
 
+  // a busy timeout loses appended weak-row refreshes only while the busy method is in effect
+  assign busy_event = (mode_q == RET_BUSY) ? busy_timeout_i : '0;
+
   assign any_cause = (crc_event != '0) || (seq_event != '0) || (overflow_event != '0) ||
-      (missed_i != '0) || (busy_timeout_i != '0);
+      (missed_i != '0) || (busy_event != '0);
 
   always_comb begin
     lowest_cause = CAUSE_NONE;
-    if (busy_timeout_i != '0) lowest_cause = CAUSE_BUSY;
+    if (busy_event != '0) lowest_cause = CAUSE_BUSY;
     if (missed_i != '0) lowest_cause = CAUSE_MISSED;
     if (overflow_event != '0) lowest_cause = CAUSE_OVERFLOW;
     if (seq_event != '0) lowest_cause = CAUSE_SEQ_GAP;
@@ -140,7 +144,7 @@ module bhm_ret_ctrl
           overflow_count_q, ones(overflow_i) + inc_t'(wheel_overflow_i), clear_i
       );
       missed_count_q <= count_add(missed_count_q, ones(missed_i), clear_i);
-      busy_count_q <= count_add(busy_count_q, ones(busy_timeout_i), clear_i);
+      busy_count_q <= count_add(busy_count_q, ones(busy_event), clear_i);
       stray_count_q <= count_add(
           stray_count_q, ones(stray_frame_i) + ones(bad_frame_stray), clear_i
       );

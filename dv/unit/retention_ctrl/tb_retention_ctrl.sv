@@ -378,7 +378,7 @@ module tb_retention_ctrl;
     stray_n = ones(stray_frame) + (in_msg ? 0 : ones(crc_err));
     overflow_n = ones(frame_overflow) + int'(exp_overflow);
     missed_n = ones(missed);
-    busy_n = ones(busy_timeout);
+    busy_n = (m_mode == RET_BUSY) ? ones(busy_timeout) : 0;
     any_cause = (crc_n + seq_n + overflow_n + missed_n + busy_n) > 0;
     lowest = (crc_n > 0) ? CAUSE_CRC : (seq_n > 0) ? CAUSE_SEQ_GAP :
         (overflow_n > 0) ? CAUSE_OVERFLOW : (missed_n > 0) ? CAUSE_MISSED :
