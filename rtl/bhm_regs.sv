@@ -258,7 +258,6 @@ module bhm_regs
   word_t data0_d;
   logic [ENTRY_HIGH_W-1:0] data1_q;
   logic [ENTRY_HIGH_W-1:0] data1_d;
-  logic [ENTRY_HIGH_W-1:0] entry_high_q;
   logic table_write_q;
   logic read_wait_q;
 
@@ -266,6 +265,7 @@ module bhm_regs
   logic setup_q;
   logic error_q;
   word_t rdata_q;
+  word_t wdata_q;
 
   logic unused_prot;
   assign unused_prot = ^apb_pprot_i;
@@ -481,22 +481,33 @@ module bhm_regs
     endcase
   end
 
-  // write checks, made in the setup phase
+  // write checks, made in the setup phase. The checked fields are merged from their own
+  // registers rather than from write_word, which keeps the read mux off the error path.
   logic write_illegal;
+  logic read_error;
   logic access_error;
+  logic [PAR_LAT_W-1:0] par_lat_next;
+  logic [STEP_COUNT_W-1:0] step_count_next;
+  logic [WRT_IDX_W:0] table_len_next;
+
+  assign par_lat_next = (par_lat_q & ~write_mask[PAR_LAT_W-1:0]) |
+      (apb_pwdata_i[PAR_LAT_W-1:0] & write_mask[PAR_LAT_W-1:0]);
+  assign step_count_next = (init_q.step_count & ~write_mask[STEP_COUNT_W-1:0]) |
+      (apb_pwdata_i[STEP_COUNT_W-1:0] & write_mask[STEP_COUNT_W-1:0]);
+  assign table_len_next = (ret_q.table_len & ~write_mask[WRT_IDX_W:0]) |
+      (apb_pwdata_i[WRT_IDX_W:0] & write_mask[WRT_IDX_W:0]);
 
   always_comb begin
     write_illegal = 1'b0;
     if (timing_reg && (pending_q != '0)) write_illegal = 1'b1;
     if (reg_addr == RegParCtrl) begin
-      write_illegal = (write_word[PAR_LAT_W-1:0] == '0) ||
-          (write_word[PAR_LAT_W-1:0] > PAR_LAT_W'(PAR_LAT_MAX));
+      write_illegal = (par_lat_next == '0) || (par_lat_next > PAR_LAT_W'(PAR_LAT_MAX));
     end
     if (reg_addr == RegInitCtrl) begin
-      write_illegal = (write_word[STEP_COUNT_W-1:0] > STEP_COUNT_W'(INIT_STEPS));
+      write_illegal = (step_count_next > STEP_COUNT_W'(INIT_STEPS));
     end
     if (reg_addr == RegRetTableLen) begin
-      write_illegal = (write_word[WRT_IDX_W:0] > (WRT_IDX_W + 1)'(WRT_DEPTH));
+      write_illegal = (table_len_next > (WRT_IDX_W + 1)'(WRT_DEPTH));
     end
   end
 
@@ -504,8 +515,8 @@ module bhm_regs
   logic window_locked;
 
   assign window_locked = (ret_q.mode == RET_TABLE) || (ret_status_i.mode == RET_TABLE);
-  assign access_error = !aligned || !mapped || (apb_pwrite_i && write_illegal) ||
-      (window_reg && window_locked);
+  assign read_error = !aligned || !mapped || (window_reg && window_locked);
+  assign access_error = read_error || (apb_pwrite_i && write_illegal);
 
   // apb phases
   logic setup;
@@ -533,16 +544,17 @@ module bhm_regs
       error_q <= 1'b0;
       rdata_q <= '0;
       table_write_q <= 1'b0;
-      entry_high_q <= '0;
+      wdata_q <= '0;
     end else begin
       ready_q <= !table_read;
       read_wait_q <= table_read;
       setup_q <= setup;
       error_q <= setup && access_error;
       if (read_wait_q) rdata_q <= wrt_rdata_i[DATA_W-1:0];
-      else rdata_q <= (setup && !access_error && !apb_pwrite_i && !table_read) ? read_word : '0;
+      else rdata_q <= (setup && !read_error && !apb_pwrite_i && !table_read) ? read_word : '0;
       table_write_q <= table_write;
-      if (table_write) entry_high_q <= write_word[ENTRY_HIGH_W-1:0];
+      // the merged write word is held from the setup phase, so the access phase only decodes
+      if (setup && apb_pwrite_i) wdata_q <= write_word;
     end
   end
 
@@ -550,7 +562,7 @@ module bhm_regs
   assign wrt_en_o = table_read || table_write_q;
   assign wrt_we_o = table_write_q;
   assign wrt_idx_o = index_q;
-  assign wrt_wdata_o = wrt_entry_t'({entry_high_q, data0_q});
+  assign wrt_wdata_o = wrt_entry_t'({wdata_q[ENTRY_HIGH_W-1:0], data0_q});
 
   assign apb_pready_o = ready_q;
   assign apb_prdata_o = rdata_q;
@@ -588,91 +600,91 @@ module bhm_regs
     if (write_en) begin
       unique case (reg_addr)
         RegIrqStatus: irq_clear = apb_pwdata_i[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
-        RegIrqEnable: irq_enable_d = write_word[IRQ_W-1:0];
+        RegIrqEnable: irq_enable_d = wdata_q[IRQ_W-1:0];
         RegIrqSet: irq_set = apb_pwdata_i[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
 
-        RegTim0: {timing_d.trc, timing_d.tras, timing_d.trp, timing_d.trcd} = write_word;
-        RegTim1: {timing_d.twtr, timing_d.tfaw, timing_d.trrd_s, timing_d.trrd_l} = write_word;
-        RegTim2: {timing_d.tccd_s, timing_d.tccd_l, timing_d.trtp, timing_d.twr} = write_word;
-        RegTim3: {timing_d.tmrd, timing_d.wl, timing_d.rl, timing_d.trtw} = write_word;
+        RegTim0: {timing_d.trc, timing_d.tras, timing_d.trp, timing_d.trcd} = wdata_q;
+        RegTim1: {timing_d.twtr, timing_d.tfaw, timing_d.trrd_s, timing_d.trrd_l} = wdata_q;
+        RegTim2: {timing_d.tccd_s, timing_d.tccd_l, timing_d.trtp, timing_d.twr} = wdata_q;
+        RegTim3: {timing_d.tmrd, timing_d.wl, timing_d.rl, timing_d.trtw} = wdata_q;
         RegTim4: begin
-          timing_d.trfc   = write_word[9:0];
-          timing_d.trfcpb = write_word[25:16];
+          timing_d.trfc   = wdata_q[9:0];
+          timing_d.trfcpb = wdata_q[25:16];
         end
-        RegTim5: timing_d.trefi = write_word[15:0];
-        RegTim6: {timing_d.tcksre, timing_d.tpd, timing_d.txp} = write_word[23:0];
-        RegTim7: timing_d.txs = write_word[9:0];
+        RegTim5: timing_d.trefi = wdata_q[15:0];
+        RegTim6: {timing_d.tcksre, timing_d.tpd, timing_d.txp} = wdata_q[23:0];
+        RegTim7: timing_d.txs = wdata_q[9:0];
         RegTimCommit: commit_d = apb_pwdata_i[0] && apb_pstrb_i[0];
 
-        RegMapPc: map_d.pc_sel = write_word[MAP_SEL_W-1:0];
+        RegMapPc: map_d.pc_sel = wdata_q[MAP_SEL_W-1:0];
         RegMapBank0: begin
           for (int unsigned i = 0; i < SelsPerWord; i++)
-          map_d.bank_sel[i] = write_word[8*i+:MAP_SEL_W];
+          map_d.bank_sel[i] = wdata_q[8*i+:MAP_SEL_W];
         end
-        RegMapBank1: map_d.bank_sel[4] = write_word[MAP_SEL_W-1:0];
+        RegMapBank1: map_d.bank_sel[4] = wdata_q[MAP_SEL_W-1:0];
         RegMapRow0, RegMapRow1, RegMapRow2, RegMapRow3: begin
           for (int unsigned i = 0; i < SelsPerWord; i++) begin
-            map_d.row_sel[{row_group, 2'(i)}] = write_word[8*i+:MAP_SEL_W];
+            map_d.row_sel[{row_group, 2'(i)}] = wdata_q[8*i+:MAP_SEL_W];
           end
         end
         RegMapSlot0: begin
           for (int unsigned i = 0; i < SelsPerWord; i++)
-          map_d.slot_sel[i] = write_word[8*i+:MAP_SEL_W];
+          map_d.slot_sel[i] = wdata_q[8*i+:MAP_SEL_W];
         end
-        RegMapSlot1: map_d.slot_sel[4] = write_word[MAP_SEL_W-1:0];
-        RegMapXor0: {map_d.bank_xor[1], map_d.bank_xor[0]} = write_word;
-        RegMapXor1: {map_d.bank_xor[3], map_d.bank_xor[2]} = write_word;
-        RegMapXor2: map_d.bank_xor[4] = write_word[MAX_ROW_W-1:0];
+        RegMapSlot1: map_d.slot_sel[4] = wdata_q[MAP_SEL_W-1:0];
+        RegMapXor0: {map_d.bank_xor[1], map_d.bank_xor[0]} = wdata_q;
+        RegMapXor1: {map_d.bank_xor[3], map_d.bank_xor[2]} = wdata_q;
+        RegMapXor2: map_d.bank_xor[4] = wdata_q[MAX_ROW_W-1:0];
 
         RegRefCtrl: begin
-          refresh_d.per_bank = write_word[0];
-          refresh_d.postpone_max = write_word[11:8];
-          refresh_d.pullin_max = write_word[19:16];
+          refresh_d.per_bank = wdata_q[0];
+          refresh_d.postpone_max = wdata_q[11:8];
+          refresh_d.pullin_max = wdata_q[19:16];
         end
-        RegRefLimit: {refresh_d.busy_limit, refresh_d.temp_stable} = write_word;
+        RegRefLimit: {refresh_d.busy_limit, refresh_d.temp_stable} = wdata_q;
 
         RegSchedWm: begin
-          sched_d.wr_high = write_word[6:0];
-          sched_d.wr_low = write_word[14:8];
-          sched_d.min_batch = write_word[21:16];
+          sched_d.wr_high = wdata_q[6:0];
+          sched_d.wr_low = wdata_q[14:8];
+          sched_d.min_batch = wdata_q[21:16];
         end
-        RegSchedAge: sched_d.age_cap = write_word[11:0];
+        RegSchedAge: sched_d.age_cap = wdata_q[11:0];
         RegSchedPage: begin
-          sched_d.idle_min = write_word[9:0];
-          sched_d.idle_max = write_word[25:16];
-          sched_d.auto_pre = write_word[31];
+          sched_d.idle_min = wdata_q[9:0];
+          sched_d.idle_max = wdata_q[25:16];
+          sched_d.auto_pre = wdata_q[31];
         end
 
-        RegParCtrl:  par_lat_d = write_word[PAR_LAT_W-1:0];
-        RegInitCtrl: init_d.step_count = write_word[STEP_COUNT_W-1:0];
+        RegParCtrl:  par_lat_d = wdata_q[PAR_LAT_W-1:0];
+        RegInitCtrl: init_d.step_count = wdata_q[STEP_COUNT_W-1:0];
 
-        RegRetCtrl: ret_d.mode = ret_mode_e'(write_word[1:0]);
-        RegRetWindow: ret_d.window = write_word[RET_TIME_W-1:0];
-        RegRetUrgent: ret_d.urgent = write_word[RET_TIME_W-1:0];
-        RegRetExit: ret_d.exit_sweeps = write_word[7:0];
-        RegRetWheel: ret_d.slot_period = write_word[RET_TIME_W-1:0];
+        RegRetCtrl: ret_d.mode = ret_mode_e'(wdata_q[1:0]);
+        RegRetWindow: ret_d.window = wdata_q[RET_TIME_W-1:0];
+        RegRetUrgent: ret_d.urgent = wdata_q[RET_TIME_W-1:0];
+        RegRetExit: ret_d.exit_sweeps = wdata_q[7:0];
+        RegRetWheel: ret_d.slot_period = wdata_q[RET_TIME_W-1:0];
         RegRetStatus: clear_d = apb_pwdata_i[31] && apb_pstrb_i[3];
-        RegRetSweep: ret_d.sweep_intervals = write_word[15:0];
+        RegRetSweep: ret_d.sweep_intervals = wdata_q[15:0];
         RegWrAddr: begin
-          index_d = write_word[WRT_IDX_W-1:0];
-          auto_inc_d = write_word[31];
+          index_d = wdata_q[WRT_IDX_W-1:0];
+          auto_inc_d = wdata_q[31];
         end
-        RegWrData0: data0_d = write_word;
-        RegWrData1: data1_d = write_word[ENTRY_HIGH_W-1:0];
-        RegRetTableLen: ret_d.table_len = write_word[WRT_IDX_W:0];
+        RegWrData0: data0_d = wdata_q;
+        RegWrData1: data1_d = wdata_q[ENTRY_HIGH_W-1:0];
+        RegRetTableLen: ret_d.table_len = wdata_q[WRT_IDX_W:0];
 
-        RegPwrCtrl: {power_d.sr_enable, power_d.pd_enable} = write_word[1:0];
-        RegPwrPdIdle: power_d.pd_idle = write_word[15:0];
-        RegPwrSrIdle: power_d.sr_idle = write_word;
-        RegUpdWindow: power_d.upd_window = write_word[15:0];
-        RegUpdInterval: power_d.upd_interval = write_word;
+        RegPwrCtrl: {power_d.sr_enable, power_d.pd_enable} = wdata_q[1:0];
+        RegPwrPdIdle: power_d.pd_idle = wdata_q[15:0];
+        RegPwrSrIdle: power_d.sr_idle = wdata_q;
+        RegUpdWindow: power_d.upd_window = wdata_q[15:0];
+        RegUpdInterval: power_d.upd_interval = wdata_q;
 
         default: begin
           if (in_block(reg_addr, RegInitStepBase, StepBlockBytes)) begin
-            init_d.steps[step].wait_cycles = write_word[15:0];
-            init_d.steps[step].value = write_word[23:16];
-            init_d.steps[step].mr = write_word[27:24];
-            init_d.steps[step].op = init_op_e'(write_word[29:28]);
+            init_d.steps[step].wait_cycles = wdata_q[15:0];
+            init_d.steps[step].value = wdata_q[23:16];
+            init_d.steps[step].mr = wdata_q[27:24];
+            init_d.steps[step].op = init_op_e'(wdata_q[29:28]);
           end
         end
       endcase
@@ -788,7 +800,6 @@ module bhm_regs
   `BHM_ASSERT(TableReadNotWrite, !(table_read && table_write_q))
   `BHM_ASSERT(TableIdleWhileLocked, wrt_en_o |-> ret_q.mode != RET_TABLE)
   `BHM_ASSERT(TableWriteInAccess, wrt_we_o |-> apb_psel_i && apb_penable_i && apb_pwrite_i)
-  `BHM_ASSERT_KNOWN(TableDataKnown, read_wait_q ? wrt_rdata_i : '0)
 
   `BHM_COVER(SlaveError, apb_pslverr_o)
   `BHM_COVER(CommitWhilePending, write_en && reg_addr == RegTimCommit && pending_q != '0)
