@@ -252,7 +252,7 @@ module bhm_sched
     wk_high_ready   = wk_ready && wk_req_high_i;
 
     // at normal priority only an ACT into a bank that no host request waits for
-    wk_idle_ready   = wk_ready && wk_act && !bank_req_q[wk_bank] && !host_block_i;
+    wk_idle_ready   = wk_ready && wk_act && !bank_req_q[wk_bank];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
