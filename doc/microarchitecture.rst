@@ -274,7 +274,9 @@ Deadline queue
 are a ring of flops with a head and a tail pointer. A push writes the tail
 entry (bank, row and a 25-bit deadline from a free-running cycle counter plus
 the window) and sets its pending flag, unless the tracker shows the row open
-or the acknowledged command of the same cycle is an ACT of it. Each
+or the acknowledged command of the same cycle is an ACT of it. The window is
+registered ahead of the adder, so a new ``RET_WINDOW`` applies to pushes from
+the cycle after the write. Each
 acknowledged ACT is compared with all 64 entries and clears the pending flag
 of every match. The count of entries in use is the pointer difference.
 

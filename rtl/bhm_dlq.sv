@@ -199,12 +199,21 @@ module bhm_dlq
     end
   end
 
+  // the window is registered to keep the setting's wires off the deadline adder, so a new
+  // window applies from the cycle after it is written; the reset value is the register's
+  logic [RET_TIME_W-1:0] window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) window_q <= RET_DEFAULT.window;
+    else window_q <= window_i;
+  end
+
   // entry fields need no reset, because an entry is read only while it is pending
   always_ff @(posedge clk_i) begin
     if (alloc) begin
       bank_q[tail_idx]     <= push_bank;
       row_q[tail_idx]      <= push_row;
-      deadline_q[tail_idx] <= now_q + STAMP_W'(window_i);
+      deadline_q[tail_idx] <= now_q + STAMP_W'(window_q);
     end
   end
 

@@ -207,6 +207,7 @@ module tb_retention;
 
   entry_t q              [        $];
   int     m_now;
+  int     window_prev;
   int     m_peak;
   int     oldest_hist    [      LAG];
   int     offer_hist     [      LAG];
@@ -231,8 +232,9 @@ module tb_retention;
 
   function automatic void dlq_model_reset();
     q.delete();
-    m_now  = 0;
+    m_now = 0;
     m_peak = 0;
+    window_prev = int'(RET_DEFAULT.window);
     for (int i = 0; i < LAG; i++) begin
       oldest_hist[i] = NONE;
       offer_hist[i]  = NONE;
@@ -402,7 +404,7 @@ module tb_retention;
         entry_t e;
         e.bank = b;
         e.row = r;
-        e.deadline = m_now + int'(window);
+        e.deadline = m_now + window_prev;
         e.retired = 0;
         e.retire_edge = NONE;
         e.issued = 0;
@@ -426,6 +428,7 @@ module tb_retention;
     soon_hist[0] = k != NONE && slack < int'(soon);
     urgent_hist[0] = k != NONE && slack < int'(urgent);
     gnt_prev = gnt;
+    window_prev = int'(window);
     for (int b = 0; b < NUM_BANKS; b++) begin
       tb_open_prev[b] = bank_open[b];
       tb_row_prev[b]  = int'(open_row[b]);
@@ -729,6 +732,7 @@ module tb_retention;
     soon = 24'd350;
     gnt_pct = 0;
     host_pct = 0;
+    @(posedge clk);
     for (int n = 0; n < 6; n++) push_direct(n % NUM_BANKS, 200 + n);
     repeat (500) @(posedge clk);
     if (n_missed != 1)
