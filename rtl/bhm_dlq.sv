@@ -138,7 +138,7 @@ module bhm_dlq
   logic                      missed_event;
   logic                      urgent_q;
   logic                      soon_q;
-  logic                      missed_q_out;
+  logic                      missed_event_q;
 
   assign slack = $signed(oldest_deadline_q - now_q);
   assign oldest_live = oldest_valid_q && pending_q[oldest_idx_q];
@@ -151,7 +151,7 @@ module bhm_dlq
       oldest_deadline_q <= '0;
       urgent_q          <= 1'b0;
       soon_q            <= 1'b0;
-      missed_q_out      <= 1'b0;
+      missed_event_q    <= 1'b0;
     end else begin
       oldest_valid_q    <= oldest[IDX_W];
       oldest_idx_q      <= oldest[IDX_W-1:0];
@@ -161,10 +161,11 @@ module bhm_dlq
         urgent_q <= oldest_live && slack < $signed({1'b0, urgent_i});
         soon_q   <= oldest_live && slack < $signed({1'b0, soon_i});
       end
-      missed_q_out <= missed_event;
+      missed_event_q <= missed_event;
     end
   end
 
+  // ring update
   always_comb begin
     pending_d = pending_q & ~retire;
     issued_d  = issued_q;
@@ -285,7 +286,7 @@ module bhm_dlq
   assign req_high_o   = req_valid_q && count > PTR_W'(HIGH_LEVEL);
   assign empty_o      = count == '0;
   assign soon_o       = soon_q;
-  assign missed_o     = missed_q_out;
+  assign missed_o     = missed_event_q;
   assign status_o     = '{count: DLQ_COUNT_W'(count), peak: peak_q};
 
   logic unused_push;
