@@ -338,7 +338,8 @@ module bhm_pc
                         cfg_ret_i.sweep_intervals, cfg_ret_i.table_len};
 
   assign queue_empty_o = txq_valid == '0;
-  assign ref_due_o = ref_req_valid;
+  // a refresh stays due while any is owed, also while a busy extension holds the request back
+  assign ref_due_o = ref_req_valid || (ref_status_o.owed != '0);
   assign banks_closed_o = bank_open == '0;
 
   // the queue's hit bits lag the row command by a cycle
