@@ -467,7 +467,8 @@ module bhm_power
   `BHM_ASSERT_KNOWN(ReadyKnown, cmd_ready_i)
   `BHM_ASSERT(NoScheduleBeforeInit, !init_done_i |-> sched_enable_o == '0 && cmd_valid_o == '0)
   `BHM_ASSERT(OfferOnlyWhileDisabled, cmd_valid_o != '0 |-> sched_enable_o == '0)
-  `BHM_ASSERT(TakeOnlyOffered, (cmd_ready_i & ~cmd_valid_o) == '0)
+  // before init done the ready of the shared path answers the initialization sequencer
+  `BHM_ASSERT(TakeOnlyOffered, init_done_i |-> (cmd_ready_i & ~cmd_valid_o) == '0)
   `BHM_ASSERT(AckOnlyStopped, phy_upd_ack_o || ctl_upd_req_o |-> sched_enable_o == '0)
   `BHM_ASSERT(AckStartsIdle, $rose(phy_upd_ack_o) || $rose(ctl_upd_req_o) |-> $past(&port_idle_i))
   `BHM_ASSERT(NotBothWindows, !(phy_upd_ack_o && ctl_upd_req_o))
