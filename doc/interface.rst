@@ -976,18 +976,127 @@ the first R beat, against a target of RL + 14.
 Power and updates
 =================
 
-Power-down is entered on both pseudo channels after a programmed idle time and
-left for a request or a due refresh. Self-refresh is entered after a longer
-idle time, once the deadline queues are empty, the sideband receivers are idle
-and every bank is closed. Refresh rounds, owed counts, the wheel, the fallback
-state and the logs carry across both states. A PHY update request is
-acknowledged within a bounded time, after every owed refresh has been issued,
-every deadline entry that would turn urgent within the maximum window has been
-served, no command is in flight and all read data has returned. The window
-lasts while the request is held, up to a programmed maximum, and an overrun is
-logged.
+Power management, the update windows and the retention mode-register write
+share one rule: the controller first stops choosing host commands, then stops
+scheduling, and then issues its own row commands on both pseudo channels under
+the usual timing rules. Scheduling resumes when both pseudo channels have taken
+the last of them. No power step, update or mode-register write starts while a
+parity recovery runs on either pseudo channel.
 
-Power management and the update handshakes are not built in this release.
-``phy_upd_ack_o`` and ``ctl_upd_req_o`` stay low.
+Power-down
+----------
+
+With ``PWR_CTRL.PD_ENABLE`` set, the channel enters power-down after
+``PWR_PD_IDLE`` consecutive idle cycles (0 acts as 1). A cycle is idle when, on
+both pseudo channels, the transaction queue is empty, no refresh is owed, the
+deadline queue is empty, the PHY command port has no command in flight and no
+read outstanding, and no recovery runs, and when no update, mode-register write
+or wheel wake is pending. Scheduling stops in the cycle after the last idle
+cycle of the count, and PDE is issued on both pseudo channels. Banks may stay
+open in power-down.
+
+The channel leaves power-down with PDX on both pseudo channels when a queue
+receives a request, a refresh becomes owed, a deadline queue receives an entry,
+an update or a mode-register write is requested, the wheel wakes, or
+``PD_ENABLE`` is cleared. Scheduling resumes once both have taken PDX, and the
+tracker holds every command for tXP. An exit condition that appears before
+either pseudo channel has taken PDE abandons the entry, and no PDE is issued.
+Once one pseudo channel has taken PDE, both complete the entry and then exit.
+
+Self-refresh
+------------
+
+With ``PWR_CTRL.SR_ENABLE`` set, self-refresh is due when every host queue has
+been empty for ``PWR_SR_IDLE`` consecutive cycles (0 acts as 1). Only a host
+request restarts this count. Refreshes, deadline entries, updates and the wheel
+hold off the entry but do not restart the count, because they recur in an idle
+channel. The entry starts when, in addition, both deadline queues are empty,
+both sideband receivers have been idle for three cycles, no update,
+mode-register write or wheel wake is pending and no recovery runs. From
+power-down the channel first issues PDX. Scheduling stops, and PREA and then
+SRE are issued on both pseudo channels. A refresh owed at the entry stays owed.
+
+Pending supplemental refreshes delay the entry: while a deadline queue holds an
+entry, the scheduler keeps running and serves it, and the entry starts only
+once both queues are empty. A frame that arrives during the entry, or any exit
+condition below, abandons the entry as long as neither pseudo channel has taken
+the PREA or the SRE that is currently issued.
+
+Each refresh engine is told of self-refresh from its SRE to its SRX. It keeps
+its owed and pulled-in counts and its round, and accrues nothing while the
+device refreshes itself. The channel leaves self-refresh with SRX on both
+pseudo channels when a queue receives a request, a deadline queue receives an
+entry, an update or a mode-register write is requested, the wheel wakes, or
+``SR_ENABLE`` is cleared. A refresh that falls due does not end self-refresh.
+In table mode the wheel keeps running in self-refresh, so its wake ends it.
+After SRX the tracker holds every command for tXS, and the sideband receivers
+resynchronize, so that the first good frame sets the expected sequence number.
+
+``PWR_STATE`` reads 1 from the cycle after the last PDE is taken to the cycle
+in which the last PDX is taken, and 2 likewise from SRE to SRX. When several
+actions are due in the active state, they are taken in this order: the
+mode-register write, a PHY update, a controller update, self-refresh entry,
+power-down entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Commands on each pseudo channel
+   * - power-down
+     - PDE, then PDX at the exit
+   * - self-refresh from the active state
+     - PREA, SRE, then SRX at the exit
+   * - self-refresh from power-down
+     - PDX, PREA, SRE, then SRX at the exit
+   * - retention mode-register write
+     - PREA, MRS with bank[3:0] = 15 and row[7:0] = value
+
+A reset in power-down or self-refresh leaves the device there, and
+initialization issues PDX and SRX.
+
+PHY update
+----------
+
+When ``phy_upd_req_i`` rises, the controller stops choosing host row and column
+commands on both pseudo channels, while refresh, weak-row and idle-close
+commands continue. It waits until no refresh is owed and no deadline entry is
+soon on either pseudo channel. An entry is soon when its slack is below
+``RET_URGENT.SLACK`` + ``UPD_WINDOW.MAX``, so that it cannot turn urgent during
+the window. Scheduling then stops, and once both PHY command ports have no
+command in flight and no read outstanding, ``phy_upd_ack_o`` rises. The
+acknowledgement therefore follows the request within the time needed to issue
+at most ``postpone_max`` owed refreshes, serve the soon deadline entries and
+return the reads in flight.
+
+The acknowledgement stays high while the request is held, for at most
+``UPD_WINDOW.MAX`` cycles (0 acts as 1). It falls in the cycle after the
+request falls, and scheduling resumes. A request still high at the maximum is
+an overrun: the acknowledgement falls, ``UPD_OVERRUN.COUNT`` counts it,
+interrupt bit 8 (UPD_OVERRUN) is set, and scheduling resumes. That request gets
+no second window, so the PHY must lower it before it asks again. A request
+that falls before the acknowledgement ends the drain.
+
+Controller update
+-----------------
+
+With ``UPD_INTERVAL`` not 0, a controller update falls due every
+``UPD_INTERVAL`` cycles, counted without pause from the end of initialization.
+The controller drains as for a PHY update, raises ``ctl_upd_req_o`` and holds
+it until ``ctl_upd_ack_i`` has risen and fallen, or for at most
+``UPD_WINDOW.MAX`` cycles, which counts as an overrun. An interval that ends
+while a controller update is pending or in progress is merged into it. A
+pending PHY request is served first.
+
+Mode-register write
+-------------------
+
+The retention unit's write of mode register 15 is issued as PREA and then MRS
+on both pseudo channels. In the active state the controller first stops host
+commands and waits until both PHY command ports are idle, so that no second
+burst of a line is left waiting for a bank that PREA closes. This relies on
+the second burst following the first within the three cycles of the port, so
+tCCD_L and tCCD_S must not be programmed above 3 while a retention mode change
+can take place.
 
 .. include:: registers.rst

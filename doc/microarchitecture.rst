@@ -5,7 +5,7 @@ Banff-HBMC microarchitecture
 Banff-HBMC is one top level, ``bhm_top``, that holds the channel units and two
 instances of the pseudo-channel wrapper ``bhm_pc``. The channel units are the
 host port, the reorder buffer, the register block, the initialization
-sequencer and the temperature filter. Each ``bhm_pc`` contains the transaction
+sequencer, the power unit and the temperature filter. Each ``bhm_pc`` contains the transaction
 queue, the scheduler, the bank and timing tracker, the refresh engine and the
 PHY command port with its read return. The pins, the registers and the rules
 seen from outside are specified in ``interface.rst`` and ``registers.rst``.
@@ -205,7 +205,7 @@ no entry ACT is chosen, so that tRTP, tWR and tFAW cannot hold the refresh
 past its postponement limit. The row slot is granted
 in this order:
 
-#. an initialization command, only while scheduling is disabled
+#. an initialization or maintenance command, only while scheduling is disabled
 #. an urgent refresh request
 #. the row command of a starving entry
 #. a refresh request
@@ -386,6 +386,68 @@ DONE       ``init_done`` high, scheduling and refresh enabled
 The exit wait reads tXP and tXS from the shadow set, while the tracker
 enforces the active set.
 
+Power and updates
+=================
+
+``bhm_power`` sequences power-down, self-refresh, the PHY and controller update
+windows and the retention mode-register write for the whole channel. It drives
+the enable and the host block of both schedulers and offers one row command at
+a time to both on the maintenance path. In ``bhm_top`` that path belongs to
+``bhm_init`` until initialization is done and to ``bhm_power`` afterwards. Each
+scheduler takes the offered PREA, MRS, PDE, PDX, SRE or SRX in its row slot
+while it is disabled and the tracker allows it, and the unit moves on when
+both have taken it. The offer and the taken flags are registers, and the ready
+of a scheduler returns into the taken flags in the same cycle.
+
+=========  ========  ============  ========================================================
+State      Enable    Host block    Action
+=========  ========  ============  ========================================================
+INIT       low       low           wait for the end of initialization
+ACTIVE     high      low           count idle cycles, start the next action
+PDE        low       low           offer PDE, withdrawn on an exit condition while untaken
+PD         low       low           wait for an exit condition or self-refresh
+PDX        low       low           offer PDX, then go to SR_PREA or ACTIVE
+SR_PREA    low       low           offer PREA, withdrawn while untaken
+SRE        low       low           offer SRE, withdrawn while untaken
+SR         low       low           wait for an exit condition
+SRX        low       low           offer SRX, then pulse the sideband resync
+DRAIN      high      high          wait for no owed refresh and no soon deadline entry, or
+                                   for idle ports before the mode-register write
+QUIESCE    low       high          wait for idle ports
+UPD_PHY    low       high          ``phy_upd_ack_o`` high
+UPD_CTL    low       high          ``ctl_upd_req_o`` high
+MRS_PREA   low       low           offer PREA
+MRS        low       low           offer MRS of mode register 15, then pulse done
+=========  ========  ============  ========================================================
+
+The power-down count is 16 bits and runs only in ACTIVE. Any cycle that is not
+idle clears it. The self-refresh count is 32 bits and is cleared only while a
+host queue holds a request, so that it keeps counting through power-down,
+refreshes and updates. The window count restarts in each update window, and
+the interval count restarts at each controller update interval. All counts
+saturate. The thresholds are formed from the settings by a subtraction, so a
+setting of 0 acts as 1.
+
+A withdrawal is decided against the ready of the same cycle, so an offer that a
+scheduler takes in the cycle of an exit condition is completed. Withdrawal
+applies only to PDE and to the PREA and SRE of a self-refresh entry. The
+self-refresh entry also requires the sideband idle inputs of the two previous
+cycles, because a frame that has just ended reaches its deadline queue a cycle
+or two after its receiver turns idle.
+
+The overrun, resync and done outputs are one-cycle pulses from registers. The
+retention unit lowers its request in the cycle after the done pulse, and the
+unit ignores the request in the cycle of the pulse. After an overrun of a PHY
+window a flag ignores the request until it falls.
+
+Before the mode-register write in the active state, the host block lets the
+scheduler issue a waiting second burst, and the wait for idle ports makes sure
+it has. Because the second burst of a read or write follows the first within
+tCCD, and the first keeps the port busy for three cycles, the ports cannot be
+idle while a second burst waits as long as tCCD_L and tCCD_S are at most 3.
+A PHY or controller update does not need this, because no bank is closed for
+it, and a second burst left waiting is issued after the window.
+
 Registers
 =========
 
@@ -489,13 +551,11 @@ reads then return no data, and the read return waits on their tags.
 Units not built in this release
 ===============================
 
-The retention unit, the ECC datapath, the scrub walker and error log, the
-parity replay buffer and recovery, and power management with the PHY and
-controller update windows are not built in this release. Their behaviour is
-fixed by the sections Inline ECC, Retention, Parity and replay, and Power and
-updates of ``interface.rst``, by its ordering table for scrub entries, and by
+The retention unit, the ECC datapath, the scrub walker and error log, and the
+parity replay buffer and recovery are not built in this release. Their
+behaviour is fixed by the sections Inline ECC, Retention, and Parity and
+replay of ``interface.rst``, by its ordering table for scrub entries, and by
 the scrub and error-log registers of ``registers.rst``. In the built design the
 fallback input of each refresh engine is tied low, the sideband inputs are
 unused, the poison flag of the decoded lines is zero, the merge port of the
-write buffer is tied off, the internal queue entries stay idle, and
-``phy_upd_ack_o`` and ``ctl_upd_req_o`` are held low.
+write buffer is tied off, and the internal queue entries stay idle.
