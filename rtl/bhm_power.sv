@@ -108,16 +108,29 @@ module bhm_power
   logic     [INTERVAL_W-1:0]             interval_d;
   logic     [  SB_QUIET-1:0][NUM_PC-1:0] sb_idle_q;
 
-  // thresholds, a count of zero acting as one
-  logic     [PD_COUNT_W-1:0]             pd_limit;
-  logic     [SR_COUNT_W-1:0]             sr_limit;
-  logic     [  WINDOW_W-1:0]             window_limit;
-  logic     [INTERVAL_W-1:0]             interval_limit;
+  // thresholds are registered from the settings to keep the subtractions off the
+  // sequencing paths, so a new setting takes effect a cycle later
+  logic     [PD_COUNT_W-1:0]             pd_limit_q;
+  logic     [SR_COUNT_W-1:0]             sr_limit_q;
+  logic     [  WINDOW_W-1:0]             window_limit_q;
+  logic     [INTERVAL_W-1:0]             interval_limit_q;
+  logic                                  interval_on_q;
 
-  assign pd_limit       = (cfg_i.pd_idle == '0) ? '0 : cfg_i.pd_idle - 1'b1;
-  assign sr_limit       = (cfg_i.sr_idle == '0) ? '0 : cfg_i.sr_idle - 1'b1;
-  assign window_limit   = (cfg_i.upd_window == '0) ? '0 : cfg_i.upd_window - 1'b1;
-  assign interval_limit = cfg_i.upd_interval - 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_limit_q       <= '0;
+      sr_limit_q       <= '0;
+      window_limit_q   <= '0;
+      interval_limit_q <= '0;
+      interval_on_q    <= 1'b0;
+    end else begin
+      pd_limit_q       <= (cfg_i.pd_idle == '0) ? '0 : cfg_i.pd_idle - 1'b1;
+      sr_limit_q       <= (cfg_i.sr_idle == '0) ? '0 : cfg_i.sr_idle - 1'b1;
+      window_limit_q   <= (cfg_i.upd_window == '0) ? '0 : cfg_i.upd_window - 1'b1;
+      interval_limit_q <= cfg_i.upd_interval - 1'b1;
+      interval_on_q    <= cfg_i.upd_interval != '0;
+    end
+  end
 
   // channel conditions
   logic any_recovering;
@@ -151,16 +164,15 @@ module bhm_power
       !request;
   assign sr_ready = dlq_idle && sb_quiet;
 
-  assign pd_start = cfg_i.pd_enable && pd_idle_now && pd_count_q >= pd_limit;
-  assign sr_start = cfg_i.sr_enable && host_idle && !request && sr_ready && sr_count_q >= sr_limit &&
+  assign pd_start = cfg_i.pd_enable && pd_idle_now && pd_count_q >= pd_limit_q;
+  assign sr_start = cfg_i.sr_enable && host_idle && !request && sr_ready && sr_count_q >= sr_limit_q &&
       !any_recovering;
 
   assign pd_wake = !host_idle || ref_due_i != '0 || !dlq_idle || request || !cfg_i.pd_enable;
   assign sr_wake = !host_idle || !dlq_idle || request || !cfg_i.sr_enable;
 
-  assign window_done = window_q >= window_limit;
-  assign interval_done = state_q != ST_INIT && cfg_i.upd_interval != '0 &&
-      interval_q >= interval_limit;
+  assign window_done = window_q >= window_limit_q;
+  assign interval_done = state_q != ST_INIT && interval_on_q && interval_q >= interval_limit_q;
 
   // maintenance command offer, one command to both pseudo channels
   logic offering;
@@ -394,7 +406,7 @@ module bhm_power
     end
 
     interval_d = '0;
-    if (state_q != ST_INIT && cfg_i.upd_interval != '0 && !interval_done) begin
+    if (state_q != ST_INIT && interval_on_q && !interval_done) begin
       interval_d = interval_q + 1'b1;
     end
   end

@@ -145,6 +145,8 @@ module tb_power;
   longint                    m_window;
   longint                    m_interval;
   bit           [NUM_PC-1:0] m_sb_prev1;
+  // settings as the design sees them, a cycle late
+  cfg_power_t                m_cfg;
   bit           [NUM_PC-1:0] m_sb_prev2;
 
   function automatic void model_reset();
@@ -167,6 +169,7 @@ module tb_power;
     m_interval = 0;
     m_sb_prev1 = '0;
     m_sb_prev2 = '0;
+    m_cfg      = '0;
   endfunction
 
   function automatic bit m_offering();
@@ -256,15 +259,15 @@ module tb_power;
     request = phy_pending || m_ctl_due || mrs_pending || wheel_wake_i;
     quiet = &sb_idle_i && &m_sb_prev1 && &m_sb_prev2;
     pd_idle = host_idle && dlq_idle && ref_due_i == '0 && &port_idle_i && !recovering && !request;
-    pd_go = cfg_i.pd_enable && pd_idle && (m_pd_count + 1 >= longint'(cfg_i.pd_idle));
+    pd_go = cfg_i.pd_enable && pd_idle && (m_pd_count + 1 >= longint'(m_cfg.pd_idle));
     sr_go = cfg_i.sr_enable && host_idle && !request && dlq_idle && quiet && !recovering &&
-        (m_sr_count + 1 >= longint'(cfg_i.sr_idle));
+        (m_sr_count + 1 >= longint'(m_cfg.sr_idle));
     pd_wake = !host_idle || ref_due_i != '0 || !dlq_idle || request || !cfg_i.pd_enable;
     sr_wake = !host_idle || !dlq_idle || request || !cfg_i.sr_enable;
-    window_max = (cfg_i.upd_window == 0) ? 1 : longint'(cfg_i.upd_window);
+    window_max = (m_cfg.upd_window == 0) ? 1 : longint'(m_cfg.upd_window);
     window_full = m_window + 1 >= window_max;
-    tick = cfg_i.upd_interval != 0 && m_state != M_INIT &&
-        (m_interval + 1 >= longint'(cfg_i.upd_interval));
+    tick = m_cfg.upd_interval != 0 && m_state != M_INIT &&
+        (m_interval + 1 >= longint'(m_cfg.upd_interval));
     ctl_busy = m_drain == FOR_CTL && m_state inside {M_DRAIN, M_QUIESCE, M_UPD_CTL};
 
     // single-cycle outputs
@@ -280,7 +283,7 @@ module tb_power;
     // counters see the state before the edge
     m_pd_count = (m_state == M_ACTIVE && pd_idle) ? m_pd_count + 1 : 0;
     m_sr_count = (m_state != M_INIT && host_idle) ? m_sr_count + 1 : 0;
-    m_interval = (cfg_i.upd_interval != 0 && m_state != M_INIT && !tick) ? m_interval + 1 : 0;
+    m_interval = (m_cfg.upd_interval != 0 && m_state != M_INIT && !tick) ? m_interval + 1 : 0;
     if (!phy_upd_req_i) m_stale = 1'b0;
 
     next = m_state;
@@ -416,6 +419,7 @@ module tb_power;
     m_state    = next;
     m_sb_prev2 = m_sb_prev1;
     m_sb_prev1 = sb_idle_i;
+    m_cfg      = cfg_i;
   endfunction
 
   // the model takes the same edge as the design, with the inputs the design samples
