@@ -1077,6 +1077,12 @@ interrupt bit 8 (UPD_OVERRUN) is set, and scheduling resumes. That request gets
 no second window, so the PHY must lower it before it asks again. A request
 that falls before the acknowledgement ends the drain.
 
+Refreshes fall due during the window and are issued after it, so
+``UPD_WINDOW.MAX`` must not exceed ``postpone_max`` refresh intervals of the
+mode at the highest rate in use. In per-bank mode with the default timing and
+``postpone_max`` of 8 that is 776 cycles at 1X, 384 at 2X and 192 at 4X, so the
+reset value of 400 suits all-bank refresh and per-bank refresh at 1X only.
+
 Controller update
 -----------------
 

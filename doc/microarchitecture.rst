@@ -425,8 +425,9 @@ idle clears it. The self-refresh count is 32 bits and is cleared only while a
 host queue holds a request, so that it keeps counting through power-down,
 refreshes and updates. The window count restarts in each update window, and
 the interval count restarts at each controller update interval. All counts
-saturate. The thresholds are formed from the settings by a subtraction, so a
-setting of 0 acts as 1.
+saturate. The thresholds are registered from the settings, one less than each
+setting, so a setting of 0 acts as 1 and a new setting takes effect a cycle
+later.
 
 A withdrawal is decided against the ready of the same cycle, so an offer that a
 scheduler takes in the cycle of an exit condition is completed. Withdrawal
