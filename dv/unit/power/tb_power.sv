@@ -1005,6 +1005,27 @@ module tb_power;
     run(30);
   endtask
 
+  // a parity recovery in progress holds off every step
+  task automatic test_recovery_holds();
+    cfg_power_t cfg;
+    cfg = base_cfg();
+    start(cfg);
+    env_idle();
+    recovering_i[1] = 1'b1;
+    run(int'(cfg.pd_idle) * 3);
+    if (sched_enable_o != '1 || cmd_valid_o != '0) fail("power-down started during a recovery");
+    phy_upd_req_i   = 1'b1;
+    ret_mrs_valid_i = 1'b1;
+    run(40);
+    if (host_block_o != '0 || phy_upd_ack_o) fail("update or MRS started during a recovery");
+    recovering_i = '0;
+    wait_state(M_MRS, "MRS after the recovery");
+    wait_state(M_UPD_PHY, "update after the recovery");
+    phy_upd_req_i = 1'b0;
+    wait_state(M_ACTIVE, "active");
+    run(20);
+  endtask
+
   // random inputs against the model
   task automatic test_random(int cycles);
     cfg_power_t cfg;
@@ -1096,6 +1117,7 @@ module tb_power;
     test_ctl_updates(200, 1'b0);
     test_ctl_updates(150, 1'b1);
     test_mrs();
+    test_recovery_holds();
     for (int s = M_PDE; s <= M_MRS; s++) test_reset_in(model_state_e'(s));
     for (int i = 0; i < 6; i++) test_random(20000);
 
@@ -1111,7 +1133,8 @@ module tb_power;
       $display("FIGURE state %s cycles %0d", state.name(), visits[s]);
       if (visits[s] == 0) fail($sformatf("state %s never visited", state.name()));
     end
-    if (errors == 0 && overruns_seen > 2 && resyncs_seen > 5 && ctl_rises > 10) begin
+    if (errors == 0 && checks > 100000 && overruns_seen > 2 && resyncs_seen > 5 && ctl_rises > 10)
+        begin
       $display("PASSED");
     end else begin
       $display("FAILED with %0d errors", errors);
