@@ -365,9 +365,20 @@ line execute in insertion order.
      - the write waits until the read's data has returned
    * - scrub entry and host write to one line
      - same-line order; the scrub never overwrites newer host data
-   * - weak-row ACT and an open row in the same bank
-     - an open weak row retires its pending entry; an urgent entry may close
-       another row with queued hits
+   * - weak-row entry and an ACT of its row from any source
+     - the acknowledged ACT retires the entry
+   * - weak row pushed while its row is open
+     - retired at once, without a command
+   * - urgent weak-row entry and queued hits to another row of its bank
+     - the entry precharges the bank, and host ACTs to that bank wait until
+       the entry's ACT has been issued
+   * - weak-row entries and host misses
+     - a weak-row ACT takes an ACT slot only when no host request waits for
+       its bank, until more than 32 entries are in use or the oldest turns
+       urgent; it never passes an urgent refresh
+   * - weak-row PRE and a column command to its bank
+     - the PRE is granted only after it has been requested for a cycle, and
+       the bank takes no column command in the cycle of the PRE
    * - REFpb and queued row hits
      - a REFpb goes to a bank with no queued hits unless refresh is at its
        postponement limit
@@ -770,19 +781,61 @@ until the write-back is acknowledged.
 Retention
 =========
 
-The retention unit is not built in this release. Its interface is fixed here.
-
 Modes
 -----
 
-The mode is set at run time: none, device-appended refreshes (busy),
-address messages, or a controller-held table. A mode change first raises the
-channel to 4X while the old method keeps running, with its deadline entries,
-for one full 4X sweep. Then the controller writes the mode register that tells
-the base die the new method, switches its own handling, and stays at 4X for one
-full period of the new method (one wheel revolution in table mode, one 4X
-sweep otherwise) before it returns to the programmed rate. ``dev_busy_i`` is
-honoured in every mode.
+The retention method is set at run time in RET_CTRL.MODE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Method
+     - Weak rows are refreshed by
+   * - 0
+     - none
+     - the normal sweep only
+   * - 1
+     - busy
+     - the base die, appended to REF and REFpb under ``dev_busy_i``
+   * - 2
+     - address messages
+     - the controller, from sideband frames through the deadline queues
+   * - 3
+     - controller-held table
+     - the controller, from the timing wheel through the deadline queues
+
+The base die takes its method from mode register 15 (MRS with bank[3:0] = 15
+and row[7:0] = the mode code). After reset the method in effect is none, and
+MR15 is written only during a mode change. The base die ignores frames and
+appends until it sees MR15 = 1 or 2. ``dev_busy_i`` is honoured in every mode.
+
+A write of RET_CTRL.MODE that differs from the method being moved to starts a
+change in three steps.
+
+1. Both pseudo channels refresh at four times the temperature rate while the
+   old method stays in effect, with its deadline entries still served, for one
+   4X sweep.
+2. MR15 is written with the new code. The MRS needs every bank closed and every
+   refresh ended, so the power unit stops both schedulers, issues PREA and then
+   MRS on both pseudo channels and enables them again. The new method takes
+   effect in the cycle after the MRS is done.
+3. The channel stays at 4X for one period of the new method, which is one
+   wheel revolution in table mode and one 4X sweep otherwise. It then returns
+   to the temperature rate unless fallback is active.
+
+RET_STATUS.CHANGING is high from the write to the end of step 3, and
+RET_STATUS.MODE gives the method in effect. A write during a change does not
+alter it. When the change ends and RET_CTRL.MODE differs from the method in
+effect, the next change starts, so only the last value written counts.
+
+One 4X sweep is RET_SWEEP.INTERVALS (0 acts as 1) intervals of
+tREFI >> (temperature shift + 2) cycles, at least one cycle each. Each interval
+takes tREFI and the temperature shift at its start, and each sweep takes
+INTERVALS at its start. A step that lasts a sweep counts from the cycle after
+it begins, and cycles before initialization has finished are not counted, so a
+mode written before then waits for it. Long test runs divide RET_SWEEP.INTERVALS
+by the same factor as the retention.
 
 Sideband frames
 ---------------
@@ -805,26 +858,65 @@ significant nibble first. The link carries at most one frame per 12 cycles.
    * - 31:27
      - bank
    * - 26:24
-     - zero
+     - zero, ignored by the receiver
    * - 23:8
      - row
    * - 7:0
      - CRC-8 of bits 47:8, polynomial x\ :sup:`8` + x\ :sup:`2` + x + 1,
        initial value zero, most significant bit first
 
-A frame starts at a strobe while the receiver is idle. A strobe gap of more
-than four cycles inside a frame discards it as a CRC error. The first good
-frame after reset or after self-refresh sets the expected sequence number.
+A frame starts at a strobe while the receiver is idle, and every cycle with the
+strobe high takes the next nibble. The receiver is idle from reset, after the
+12th nibble and after a discard. Inside a frame, up to four consecutive cycles
+without a strobe are allowed. The fifth discards the frame as a CRC error, and
+the next strobe starts a new frame.
+
+A frame is good when its sync, type and CRC are correct, and a CRC error
+otherwise. A good frame is delivered with its bank and row. Its sequence number
+is compared with the expected one, which is the previous good frame's number
+plus one. A mismatch is a sequence gap, and the frame is still delivered. The
+first good frame after reset or after self-refresh exit sets the expected
+number without a gap. A bad frame leaves the expected number unchanged.
+
+Each outcome is a one-cycle event in the cycle after the 12th nibble or after
+the fifth cycle without a strobe. The bank field uses the low
+log2(``NUM_BANKS``) bits and the row field the low ``ROW_BITS`` bits.
 
 Deadlines
 ---------
 
-A good frame becomes a deadline-queue entry whose deadline is its arrival time
-plus the programmed window. The queue holds 64 entries per pseudo channel. An
-entry turns urgent when its slack falls below the programmed threshold, and
-every entry ranks above host misses while the queue is more than half full.
-Any acknowledged ACT of the entry's row, or its row being open while the entry
-waits, retires the entry.
+Each pseudo channel has a deadline queue of 64 entries. Good frames enter it
+while address messages are the method in effect, and so do the entries of the
+timing wheel, one per cycle at most. An entry holds the bank, the row and a deadline, which is the push cycle
+plus ``RET_WINDOW``. Entries are allocated in arrival order and retire in any
+order. An entry is in use from its push until it and every older entry have
+retired, so entries are freed in arrival order a cycle after they become the
+oldest retired ones. The queue accepts a push while fewer than 64 entries are
+in use. A good frame that finds all 64 in use is dropped as an overflow.
+
+An entry retires when an acknowledged ACT of its bank and row is seen, whatever
+the ACT's source. A row that is open when it is pushed needs no entry. The
+queue offers the oldest entry that has not retired and has not been issued to
+the scheduler's row slot: an ACT when its bank is closed, a PRE when the bank
+is open on another row, and nothing while its own row is open. A granted ACT
+marks the entry issued, and an issued entry is never offered again, even when
+its ACT is replayed after a parity error. The row stays open after the ACT,
+and the page policy closes it.
+
+Deadlines are in arrival order, so only the oldest entry that has not retired
+is compared with the clock. The queue is urgent while that entry's slack (its
+deadline minus the current cycle) is below ``RET_URGENT.SLACK``. Its requests
+rank above host misses while more than 32 entries are in use. When the oldest
+entry reaches its deadline before it retires, a missed-deadline event is
+raised once for that entry, and the entry stays and is still served. A
+younger entry that passed its deadline meanwhile is reported when it becomes
+the oldest. The slack follows the oldest entry two cycles late.
+
+For the update window, a soon flag is raised while the oldest entry's slack is
+below ``RET_URGENT.SLACK`` plus the update window. The queue is empty when no
+entry is in use. ``RET_DLQ0`` and ``RET_DLQ1`` show the entries in use and the
+peak since reset. Deadlines are kept to 25 bits, so an entry must retire
+within 2\ :sup:`24` cycles of its deadline.
 
 At a fraction *p* of weak rows, a pseudo channel receives about
 3 · *p* · ``NUM_BANKS`` · 2\ :sup:`ROW_BITS` / 8,192 frames per tREFI, because
@@ -836,24 +928,95 @@ weak rows.
 Controller-held table
 ---------------------
 
-Software loads the weak-row SRAM (8,192 entries of pseudo channel, bank, row
-and wheel slot, 39 bits each, sorted by slot) through the register window while
-the mode is off. The table covers at most 8,192 weak rows per channel, which is
-1.56 % of the default stack. A stack with more weak rows must use a
-device-initiated mode. The timing wheel has 2,048 slots, and its slot period is
-the programmed period divided by the temperature rate, so a revolution keeps
-pace with the shortened retention at 2X and 4X.
+The weak-row table holds 8,192 entries of 39 bits in an SRAM. RET_TABLE_LEN
+gives the number of valid entries, which must be sorted by slot in ascending
+order. The table covers at most 8,192 weak rows per channel, which is 1.56 % of
+the default stack, and a stack with more weak rows must use a device-initiated
+mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 38:33
+     - reserved, stored and read back
+   * - 32
+     - pseudo channel
+   * - 31:27
+     - bank
+   * - 26:11
+     - row
+   * - 10:0
+     - wheel slot
+
+Software reaches the table through WR_ADDR, WR_DATA0 and WR_DATA1 while the
+wheel is stopped, that is while the method in effect is not table mode. An
+access while the wheel runs answers PSLVERR. The table is not cleared by reset.
+
+The timing wheel has 2,048 slots. It starts at slot 0, with the scan at entry
+0, in the cycle after table mode takes effect. A slot lasts
+RET_WHEEL.SLOT_PERIOD >> temperature shift cycles (at least one), taken in the
+cycle before the slot begins, so a revolution keeps pace with the shortened
+retention at 2X and 4X. The wheel stops when another method takes effect and
+starts again from slot 0 at the next change to table mode.
+
+The scan reads one entry per cycle in table order. An entry whose slot is at or
+before the current slot is pushed into the deadline queue of its pseudo
+channel. While that queue is full the scan waits, even if the other queue has
+room. An entry is late when a slot starts while it is still unscanned and its
+slot is an earlier one. Each slot start that finds a late entry is one overflow
+event, and the scan goes on with the late entries. When the wheel returns to
+slot 0 the scan goes back to entry 0, and entries of the last revolution that
+are still unscanned are dropped with one overflow event.
+
+Software must choose SLOT_PERIOD and RET_WINDOW so that
+2,048 · SLOT_PERIOD + RET_WINDOW does not exceed the weak-row retention at 1X,
+and should place no more entries in a slot than it has cycles.
 
 Fallback
 --------
 
-A CRC error, a sequence gap, a full deadline queue at a good frame, a missed
-deadline or a busy timeout drops the whole channel to the fallback rate, four
-times the temperature rate. The cause is logged with a count per cause and the
-first cause, and an interrupt is raised. The channel returns to its programmed
-rate after the programmed number of clean fallback sweeps. A lost message
-cannot be recovered, so its row may decay. ECC then reports the row when it is
-read.
+Fallback raises the whole channel to four times the temperature rate. It is
+entered on any of the cause events below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - Event
+   * - 1
+     - CRC error
+     - a frame with a bad CRC, sync or type, or a strobe gap, in message mode
+   * - 2
+     - sequence gap
+     - a good frame with an unexpected sequence number, in message mode
+   * - 3
+     - queue overflow
+     - a good frame while its deadline queue is full (the frame is dropped),
+       or a wheel overflow event
+   * - 4
+     - missed deadline
+     - a deadline reached by an entry that is still pending
+   * - 5
+     - busy timeout
+     - ``dev_busy_i`` held past ``busy_limit``, in every mode
+
+Outside message mode every frame, good or bad, is counted as stray and causes
+no fallback. Each event increments its 16-bit saturating count, and events of
+both pseudo channels in one cycle count separately. RET_STATUS.FIRST_CAUSE
+holds the code of the first event after reset or after a write of
+RET_STATUS.CLEAR, the lowest code when several come in one cycle. CLEAR sets
+the counts and FIRST_CAUSE to zero and leaves the fallback state alone. An
+event in the cycle of a CLEAR is counted after it.
+
+An event outside fallback enters it and sets the interrupt RET_FALLBACK
+(bit 4). Fallback ends after RET_EXIT.SWEEPS (0 acts as 1) consecutive clean
+4X sweeps, timed from the last cause event, and every further event starts the
+count again. The deadline queues keep being served in fallback. A lost message
+cannot be recovered, so its row may decay, and ECC then reports the row when
+it is read.
 
 Budgets
 =======
