@@ -145,6 +145,8 @@ module tb_power;
   longint                    m_window;
   longint                    m_interval;
   bit           [NUM_PC-1:0] m_sb_prev1;
+  // settings as the design sees them, a cycle late
+  cfg_power_t                m_cfg;
   bit           [NUM_PC-1:0] m_sb_prev2;
 
   function automatic void model_reset();
@@ -167,6 +169,7 @@ module tb_power;
     m_interval = 0;
     m_sb_prev1 = '0;
     m_sb_prev2 = '0;
+    m_cfg      = '0;
   endfunction
 
   function automatic bit m_offering();
@@ -256,15 +259,15 @@ module tb_power;
     request = phy_pending || m_ctl_due || mrs_pending || wheel_wake_i;
     quiet = &sb_idle_i && &m_sb_prev1 && &m_sb_prev2;
     pd_idle = host_idle && dlq_idle && ref_due_i == '0 && &port_idle_i && !recovering && !request;
-    pd_go = cfg_i.pd_enable && pd_idle && (m_pd_count + 1 >= longint'(cfg_i.pd_idle));
+    pd_go = cfg_i.pd_enable && pd_idle && (m_pd_count + 1 >= longint'(m_cfg.pd_idle));
     sr_go = cfg_i.sr_enable && host_idle && !request && dlq_idle && quiet && !recovering &&
-        (m_sr_count + 1 >= longint'(cfg_i.sr_idle));
+        (m_sr_count + 1 >= longint'(m_cfg.sr_idle));
     pd_wake = !host_idle || ref_due_i != '0 || !dlq_idle || request || !cfg_i.pd_enable;
     sr_wake = !host_idle || !dlq_idle || request || !cfg_i.sr_enable;
-    window_max = (cfg_i.upd_window == 0) ? 1 : longint'(cfg_i.upd_window);
+    window_max = (m_cfg.upd_window == 0) ? 1 : longint'(m_cfg.upd_window);
     window_full = m_window + 1 >= window_max;
-    tick = cfg_i.upd_interval != 0 && m_state != M_INIT &&
-        (m_interval + 1 >= longint'(cfg_i.upd_interval));
+    tick = m_cfg.upd_interval != 0 && m_state != M_INIT &&
+        (m_interval + 1 >= longint'(m_cfg.upd_interval));
     ctl_busy = m_drain == FOR_CTL && m_state inside {M_DRAIN, M_QUIESCE, M_UPD_CTL};
 
     // single-cycle outputs
@@ -280,7 +283,7 @@ module tb_power;
     // counters see the state before the edge
     m_pd_count = (m_state == M_ACTIVE && pd_idle) ? m_pd_count + 1 : 0;
     m_sr_count = (m_state != M_INIT && host_idle) ? m_sr_count + 1 : 0;
-    m_interval = (cfg_i.upd_interval != 0 && m_state != M_INIT && !tick) ? m_interval + 1 : 0;
+    m_interval = (m_cfg.upd_interval != 0 && m_state != M_INIT && !tick) ? m_interval + 1 : 0;
     if (!phy_upd_req_i) m_stale = 1'b0;
 
     next = m_state;
@@ -416,6 +419,7 @@ module tb_power;
     m_state    = next;
     m_sb_prev2 = m_sb_prev1;
     m_sb_prev1 = sb_idle_i;
+    m_cfg      = cfg_i;
   endfunction
 
   // the model takes the same edge as the design, with the inputs the design samples
@@ -1001,6 +1005,27 @@ module tb_power;
     run(30);
   endtask
 
+  // a parity recovery in progress holds off every step
+  task automatic test_recovery_holds();
+    cfg_power_t cfg;
+    cfg = base_cfg();
+    start(cfg);
+    env_idle();
+    recovering_i[1] = 1'b1;
+    run(int'(cfg.pd_idle) * 3);
+    if (sched_enable_o != '1 || cmd_valid_o != '0) fail("power-down started during a recovery");
+    phy_upd_req_i   = 1'b1;
+    ret_mrs_valid_i = 1'b1;
+    run(40);
+    if (host_block_o != '0 || phy_upd_ack_o) fail("update or MRS started during a recovery");
+    recovering_i = '0;
+    wait_state(M_MRS, "MRS after the recovery");
+    wait_state(M_UPD_PHY, "update after the recovery");
+    phy_upd_req_i = 1'b0;
+    wait_state(M_ACTIVE, "active");
+    run(20);
+  endtask
+
   // random inputs against the model
   task automatic test_random(int cycles);
     cfg_power_t cfg;
@@ -1092,6 +1117,7 @@ module tb_power;
     test_ctl_updates(200, 1'b0);
     test_ctl_updates(150, 1'b1);
     test_mrs();
+    test_recovery_holds();
     for (int s = M_PDE; s <= M_MRS; s++) test_reset_in(model_state_e'(s));
     for (int i = 0; i < 6; i++) test_random(20000);
 
@@ -1107,7 +1133,8 @@ module tb_power;
       $display("FIGURE state %s cycles %0d", state.name(), visits[s]);
       if (visits[s] == 0) fail($sformatf("state %s never visited", state.name()));
     end
-    if (errors == 0 && overruns_seen > 2 && resyncs_seen > 5 && ctl_rises > 10) begin
+    if (errors == 0 && checks > 100000 && overruns_seen > 2 && resyncs_seen > 5 && ctl_rises > 10)
+        begin
       $display("PASSED");
     end else begin
       $display("FAILED with %0d errors", errors);
