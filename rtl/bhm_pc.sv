@@ -270,6 +270,13 @@ module bhm_pc
       .busy_timeout_o   (busy_timeout)
   );
 
+  // host requests held back for an update drain do not keep owed refreshes waiting
+  logic [NUM_BANKS-1:0] refresh_hits;
+  logic [NUM_BANKS-1:0] refresh_any;
+
+  assign refresh_hits = host_block_i ? '0 : queued_hits;
+  assign refresh_any  = host_block_i ? '0 : queued_any;
+
   bhm_refresh #(
       .NUM_BANKS(NUM_BANKS)
   ) u_refresh (
@@ -291,8 +298,8 @@ module bhm_pc
       .ref_ok_i         (ref_ok),
       .ref_busy_i       (ref_busy),
       .refpb_busy_i     (refpb_busy),
-      .queued_hits_i    (queued_hits),
-      .queued_any_i     (queued_any),
+      .queued_hits_i    (refresh_hits),
+      .queued_any_i     (refresh_any),
       .row_cmd_i        (row_cmd),
       .req_valid_o      (ref_req_valid),
       .req_cmd_o        (ref_req_cmd),
@@ -338,8 +345,9 @@ module bhm_pc
                         cfg_ret_i.sweep_intervals, cfg_ret_i.table_len};
 
   assign queue_empty_o = txq_valid == '0;
-  // a refresh stays due while any is owed, also while a busy extension holds the request back
-  assign ref_due_o = ref_req_valid || (ref_status_o.owed != '0);
+  // a refresh is due while any is owed, also while a busy extension holds the request back;
+  // pull-ins are not, so they neither wake power-down nor stretch an update drain
+  assign ref_due_o = (ref_status_o.owed != '0) || (ref_req_valid && ref_req_urgent);
   assign banks_closed_o = bank_open == '0;
 
   // the queue's hit bits lag the row command by a cycle
