@@ -19,6 +19,7 @@ rtl/bhm_timing.sv
 rtl/bhm_refresh.sv
 rtl/bhm_temp_filter.sv
 rtl/bhm_rd_return.sv
+rtl/bhm_replay.sv
 rtl/bhm_dlq.sv
 rtl/bhm_phy_port.sv
 rtl/bhm_pc.sv

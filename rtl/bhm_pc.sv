@@ -89,7 +89,20 @@ module bhm_pc
   col_issue_t col_issue;
   col_cmd_t   col_cmd;
 
-  assign col_cmd = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
+  // scheduler choice, and recovery and replay commands from the PHY port
+  row_cmd_t   sched_row_cmd;
+  col_issue_t sched_col_issue;
+  logic       replay_active;
+  row_cmd_t   replay_row_cmd;
+  col_issue_t replay_col_issue;
+
+  // The refresh engine and the queue's entries follow the scheduler alone, so a replayed
+  // REF is not counted twice and a replayed burst does not advance its entry. The
+  // tracker, the port and the queue's row hits see every command.
+  assign row_cmd   = replay_active ? replay_row_cmd : sched_row_cmd;
+  assign col_issue = replay_active ? replay_col_issue : sched_col_issue;
+
+  assign col_cmd   = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
 
   // tracker readiness
   cfg_timing_t                                                            cfg_timing_active;
@@ -165,7 +178,7 @@ module bhm_pc
       .ins_req_i           (ins_req_i),
       .ins_ready_o         (ins_ready_o),
       .row_cmd_i           (row_cmd),
-      .col_issue_i         (col_issue),
+      .col_issue_i         (sched_col_issue),
       .issue_entry_i       (txq_issue),
       .bank_open_i         (bank_open),
       .open_row_i          (open_row),
@@ -231,8 +244,8 @@ module bhm_pc
       .wk_req_gnt_o        (wk_req_gnt),
       .rd_credit_ok_i      (rd_credit_ok),
       .fwd_credit_ok_i     (fwd_credit_ok),
-      .row_cmd_o           (row_cmd),
-      .col_issue_o         (col_issue),
+      .row_cmd_o           (sched_row_cmd),
+      .col_issue_o         (sched_col_issue),
       .issue_entry_o       (txq_issue)
   );
 
@@ -291,7 +304,7 @@ module bhm_pc
       .refpb_busy_i     (refpb_busy),
       .queued_hits_i    (queued_hits),
       .queued_any_i     (queued_any),
-      .row_cmd_i        (row_cmd),
+      .row_cmd_i        (sched_row_cmd),
       .req_valid_o      (ref_req_valid),
       .req_cmd_o        (ref_req_cmd),
       .req_urgent_o     (ref_req_urgent),
@@ -342,40 +355,58 @@ module bhm_pc
   // the queue's hit bits lag the row command by a cycle
   `BHM_ASSERT(RowHitLagTiming, cfg_timing_active.trcd >= 8'd2 && cfg_timing_active.trp >= 8'd2)
 
-  bhm_phy_port u_phy_port (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .par_lat_i       (par_lat_i),
-      .row_cmd_i       (row_cmd),
-      .col_issue_i     (col_issue),
-      .wdb_rd_en_o     (wdb_rd_en_o),
-      .wdb_rd_idx_o    (wdb_rd_idx_o),
-      .wdb_rd_half_o   (wdb_rd_half_o),
-      .wdb_rd_data_i   (wdb_rd_data_i),
-      .wdb_rd_ben_i    (wdb_rd_ben_i),
-      .wdb_free_valid_o(wdb_free_valid_o),
-      .wdb_free_idx_o  (wdb_free_idx_o),
-      .rd_credit_ok_o  (rd_credit_ok),
-      .fwd_credit_ok_o (fwd_credit_ok),
-      .rd_done_valid_o (rd_done_valid),
-      .rd_done_qidx_o  (rd_done_qidx),
-      .rob_line_valid_o(rob_line_valid_o),
-      .rob_line_o      (rob_line_o),
-      .phy_row_cmd_o   (phy_row_cmd_o),
-      .phy_col_cmd_o   (phy_col_cmd_o),
-      .phy_wdata_o     (phy_wdata_o),
-      .phy_wben_o      (phy_wben_o),
-      .phy_rdata_i     (phy_rdata_i),
-      .phy_rvalid_i    (phy_rvalid_i),
-      .phy_par_err_i   (phy_par_err_i),
-      .par_clear_i     (init_par_clear_i),
-      .phy_par_clear_o (phy_par_clear_o),
-      .hold_o          (port_hold),
-      .recovering_o    (recovering_o),
-      .ack_row_cmd_o   (ack_row_cmd),
-      .idle_o          (port_idle_o),
-      .par_err_event_o (par_err_event_o),
-      .stats_o         (stats_o)
+  bhm_phy_port #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) u_phy_port (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .par_lat_i         (par_lat_i),
+      .row_cmd_i         (row_cmd),
+      .col_issue_i       (col_issue),
+      .act_ok_i          (act_ok),
+      .pre_ok_i          (pre_ok),
+      .rd_ok_i           (rd_ok),
+      .wr_ok_i           (wr_ok),
+      .refpb_ok_i        (refpb_ok),
+      .prea_ok_i         (prea_ok),
+      .ref_ok_i          (ref_ok),
+      .mrs_ok_i          (mrs_ok),
+      .pde_ok_i          (pde_ok),
+      .pdx_ok_i          (pdx_ok),
+      .sre_ok_i          (sre_ok),
+      .srx_ok_i          (srx_ok),
+      .replay_active_o   (replay_active),
+      .replay_row_cmd_o  (replay_row_cmd),
+      .replay_col_issue_o(replay_col_issue),
+      .wdb_rd_en_o       (wdb_rd_en_o),
+      .wdb_rd_idx_o      (wdb_rd_idx_o),
+      .wdb_rd_half_o     (wdb_rd_half_o),
+      .wdb_rd_data_i     (wdb_rd_data_i),
+      .wdb_rd_ben_i      (wdb_rd_ben_i),
+      .wdb_free_valid_o  (wdb_free_valid_o),
+      .wdb_free_idx_o    (wdb_free_idx_o),
+      .rd_credit_ok_o    (rd_credit_ok),
+      .fwd_credit_ok_o   (fwd_credit_ok),
+      .rd_done_valid_o   (rd_done_valid),
+      .rd_done_qidx_o    (rd_done_qidx),
+      .rob_line_valid_o  (rob_line_valid_o),
+      .rob_line_o        (rob_line_o),
+      .phy_row_cmd_o     (phy_row_cmd_o),
+      .phy_col_cmd_o     (phy_col_cmd_o),
+      .phy_wdata_o       (phy_wdata_o),
+      .phy_wben_o        (phy_wben_o),
+      .phy_rdata_i       (phy_rdata_i),
+      .phy_rvalid_i      (phy_rvalid_i),
+      .phy_par_err_i     (phy_par_err_i),
+      .par_clear_i       (init_par_clear_i),
+      .phy_par_clear_o   (phy_par_clear_o),
+      .hold_o            (port_hold),
+      .recovering_o      (recovering_o),
+      .ack_row_cmd_o     (ack_row_cmd),
+      .idle_o            (port_idle_o),
+      .par_err_event_o   (par_err_event_o),
+      .stats_o           (stats_o)
   );
 
 endmodule

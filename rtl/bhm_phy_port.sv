@@ -2,15 +2,37 @@
 
 module bhm_phy_port
   import bhm_pkg::*;
-(
+#(
+    parameter int unsigned NUM_BANKS = 16,
+    parameter int unsigned ROW_BITS  = 14
+) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic [3:0] par_lat_i,
 
-    // commands chosen this cycle
+    // commands chosen this cycle, after the command mux
     input row_cmd_t   row_cmd_i,
     input col_issue_t col_issue_i,
+
+    // tracker readiness for recovery and replay
+    input logic [NUM_BANKS-1:0] act_ok_i,
+    input logic [NUM_BANKS-1:0] pre_ok_i,
+    input logic [NUM_BANKS-1:0] rd_ok_i,
+    input logic [NUM_BANKS-1:0] wr_ok_i,
+    input logic [NUM_BANKS-1:0] refpb_ok_i,
+    input logic                 prea_ok_i,
+    input logic                 ref_ok_i,
+    input logic                 mrs_ok_i,
+    input logic                 pde_ok_i,
+    input logic                 pdx_ok_i,
+    input logic                 sre_ok_i,
+    input logic                 srx_ok_i,
+
+    // recovery and replay commands, chosen in place of the scheduler's
+    output logic       replay_active_o,
+    output row_cmd_t   replay_row_cmd_o,
+    output col_issue_t replay_col_issue_o,
 
     // write data buffer
     output logic                   wdb_rd_en_o,
@@ -53,6 +75,7 @@ module bhm_phy_port
 
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned PAR_COUNT_W = 16;
+  localparam int unsigned SKIP_W = 5;
 
   function automatic logic is_write(col_op_e op);
     return (op == COL_WR) || (op == COL_WRA);
@@ -66,18 +89,33 @@ module bhm_phy_port
     return (op != ROW_NOP) && (op <= ROW_SRX);
   endfunction
 
+  // source of the command chosen this cycle
+  logic replay_issue;
+  logic replay_issue_replay;
+  logic choice_replay;
+  logic choice_recovery;
+
+  assign choice_replay   = replay_issue_replay;
+  assign choice_recovery = replay_issue && !replay_issue_replay;
+
   // launch stage: the choice is registered before it addresses the write
   // buffer, because the scheduler's pick settles too late for the RAM setup
   row_cmd_t   row_launch_q;
   col_issue_t col_launch_q;
+  logic       launch_replay_q;
+  logic       launch_recovery_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_launch_q <= '0;
-      col_launch_q <= '0;
+      row_launch_q      <= '0;
+      col_launch_q      <= '0;
+      launch_replay_q   <= 1'b0;
+      launch_recovery_q <= 1'b0;
     end else begin
-      row_launch_q <= row_cmd_i;
-      col_launch_q <= col_issue_i;
+      row_launch_q      <= row_cmd_i;
+      col_launch_q      <= col_issue_i;
+      launch_replay_q   <= choice_replay;
+      launch_recovery_q <= choice_recovery;
     end
   end
 
@@ -87,7 +125,8 @@ module bhm_phy_port
   assign launch_fwd         = (col_launch_q.op == COL_FWD);
   assign launch_device_read = is_device_read(col_launch_q.op);
 
-  // write buffer read
+  // write buffer read, for replayed writes too: a slot is held until its last burst
+  // is acknowledged
   assign wdb_rd_en_o        = is_write(col_launch_q.op) || launch_fwd;
   assign wdb_rd_idx_o       = col_launch_q.wdb_idx;
   assign wdb_rd_half_o      = col_launch_q.half;
@@ -95,14 +134,20 @@ module bhm_phy_port
   // alignment stage, level with the write buffer data
   row_cmd_t   row_align_q;
   col_issue_t col_align_q;
+  logic       align_replay_q;
+  logic       align_recovery_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_align_q <= '0;
-      col_align_q <= '0;
+      row_align_q      <= '0;
+      col_align_q      <= '0;
+      align_replay_q   <= 1'b0;
+      align_recovery_q <= 1'b0;
     end else begin
-      row_align_q <= row_launch_q;
-      col_align_q <= col_launch_q;
+      row_align_q      <= row_launch_q;
+      col_align_q      <= col_launch_q;
+      align_replay_q   <= launch_replay_q;
+      align_recovery_q <= launch_recovery_q;
     end
   end
 
@@ -113,10 +158,6 @@ module bhm_phy_port
   assign align_write       = is_write(col_align_q.op);
   assign align_device_read = is_device_read(col_align_q.op);
   assign align_fwd         = (col_align_q.op == COL_FWD);
-
-  // slot free once the last burst has been read out of the buffer
-  assign wdb_free_valid_o  = align_write && col_align_q.last;
-  assign wdb_free_idx_o    = col_align_q.wdb_idx;
 
   // bytes without an enable were never written into the buffer, so they go out as zero
   logic [BURST_W-1:0] align_byte_mask;
@@ -147,19 +188,125 @@ module bhm_phy_port
     end
   end
 
+  // pin stage, with the full column choice kept for the replay buffer
+  col_issue_t col_pin_q;
+  logic       pin_entry_q;
+  logic       pin_replay_q;
+  logic       pin_recovery_q;
+  logic       align_any;
+
+  assign align_any = (row_align_q.op != ROW_NOP) || (col_align_q.op != COL_NOP);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phy_row_cmd_o <= '0;
-      phy_col_cmd_o <= '0;
-      phy_wdata_o   <= '0;
-      phy_wben_o    <= '0;
+      phy_row_cmd_o  <= '0;
+      phy_col_cmd_o  <= '0;
+      phy_wdata_o    <= '0;
+      phy_wben_o     <= '0;
+      col_pin_q      <= '0;
+      pin_entry_q    <= 1'b0;
+      pin_replay_q   <= 1'b0;
+      pin_recovery_q <= 1'b0;
     end else begin
-      phy_row_cmd_o <= row_out_d;
-      phy_col_cmd_o <= col_out_d;
-      phy_wdata_o   <= align_write ? (wdb_rd_data_i & align_byte_mask) : '0;
-      phy_wben_o    <= align_write ? wdb_rd_ben_i : '0;
+      phy_row_cmd_o  <= row_out_d;
+      phy_col_cmd_o  <= col_out_d;
+      phy_wdata_o    <= align_write ? (wdb_rd_data_i & align_byte_mask) : '0;
+      phy_wben_o     <= align_write ? wdb_rd_ben_i : '0;
+      col_pin_q      <= col_align_q;
+      pin_entry_q    <= align_any && !align_replay_q && !align_recovery_q;
+      pin_replay_q   <= align_replay_q;
+      pin_recovery_q <= align_recovery_q;
     end
   end
+
+  // parity status and clear
+  logic par_err_q;
+  logic replay_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_err_q       <= 1'b0;
+      phy_par_clear_o <= 1'b0;
+    end else begin
+      par_err_q       <= phy_par_err_i;
+      phy_par_clear_o <= par_clear_i || replay_clear;
+    end
+  end
+
+  assign par_err_event_o = par_err_q;
+
+  // replay buffer and recovery
+  logic                    pipe_empty;
+  logic                    replay_drop;
+  logic                    ack_valid;
+  row_cmd_t                ack_row;
+  col_issue_t              ack_col;
+  logic                    unacked;
+  logic       [      15:0] replay_count;
+  logic       [SKIP_W-1:0] skip;
+
+  assign pipe_empty = (row_launch_q.op == ROW_NOP) && (col_launch_q.op == COL_NOP) && !align_any &&
+      !pin_entry_q && !pin_replay_q && !pin_recovery_q;
+
+  bhm_replay #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS),
+      .SKIP_W   (SKIP_W)
+  ) u_replay (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .par_lat_i      (par_lat_i),
+      .chosen_op_i    (row_cmd_i.op),
+      .pin_row_i      (phy_row_cmd_o),
+      .pin_col_i      (col_pin_q),
+      .pin_entry_i    (pin_entry_q),
+      .pin_replay_i   (pin_replay_q),
+      .pin_clear_i    (phy_par_clear_o),
+      .pipe_empty_i   (pipe_empty),
+      .par_err_i      (par_err_q),
+      .act_ok_i       (act_ok_i),
+      .pre_ok_i       (pre_ok_i),
+      .rd_ok_i        (rd_ok_i),
+      .wr_ok_i        (wr_ok_i),
+      .refpb_ok_i     (refpb_ok_i),
+      .prea_ok_i      (prea_ok_i),
+      .ref_ok_i       (ref_ok_i),
+      .mrs_ok_i       (mrs_ok_i),
+      .pde_ok_i       (pde_ok_i),
+      .pdx_ok_i       (pdx_ok_i),
+      .sre_ok_i       (sre_ok_i),
+      .srx_ok_i       (srx_ok_i),
+      .rd_credit_ok_i (rd_credit_ok_o),
+      .fwd_credit_ok_i(fwd_credit_ok_o),
+      .skip_i         (skip),
+      .active_o       (replay_active_o),
+      .issue_o        (replay_issue),
+      .issue_replay_o (replay_issue_replay),
+      .row_cmd_o      (replay_row_cmd_o),
+      .col_issue_o    (replay_col_issue_o),
+      .clear_o        (replay_clear),
+      .drop_o         (replay_drop),
+      .ack_valid_o    (ack_valid),
+      .ack_row_o      (ack_row),
+      .ack_col_o      (ack_col),
+      .unacked_o      (unacked),
+      .replay_count_o (replay_count)
+  );
+
+  // slot free once the last burst of the write is acknowledged
+  assign wdb_free_valid_o = ack_valid && is_write(ack_col.op) && ack_col.last;
+  assign wdb_free_idx_o   = ack_col.wdb_idx;
+
+  always_comb begin
+    ack_row_cmd_o = '0;
+    if (ack_valid && is_row_cmd(ack_row.op)) begin
+      ack_row_cmd_o     = ack_row;
+      ack_row_cmd_o.par = row_parity(ack_row);
+    end
+  end
+
+  logic unused_ack;
+  assign unused_ack = ^{ack_col.bank, ack_col.col, ack_col.qidx, ack_col.rob_idx, ack_col.half};
 
   // read return
   rd_tag_t align_tag;
@@ -173,7 +320,9 @@ module bhm_phy_port
           half: col_align_q.half
       };
 
-  bhm_rd_return u_rd_return (
+  bhm_rd_return #(
+      .SKIP_W(SKIP_W)
+  ) u_rd_return (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .tag_launch_i    (launch_device_read || launch_fwd),
@@ -182,6 +331,10 @@ module bhm_phy_port
       .tag_i           (align_tag),
       .fwd_push_i      (align_fwd),
       .fwd_data_i      (wdb_rd_data_i),
+      .ack_read_i      (ack_valid && is_device_read(ack_col.op)),
+      .ack_fwd_i       (ack_valid && (ack_col.op == COL_FWD)),
+      .drop_i          (replay_drop),
+      .skip_o          (skip),
       .phy_rdata_i     (phy_rdata_i),
       .phy_rvalid_i    (phy_rvalid_i),
       .rd_credit_ok_o  (rd_credit_ok_o),
@@ -193,21 +346,6 @@ module bhm_phy_port
       .stray_o         (rd_stray),
       .empty_o         (rd_empty)
   );
-
-  // parity status and clear
-  logic par_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      par_err_q       <= 1'b0;
-      phy_par_clear_o <= 1'b0;
-    end else begin
-      par_err_q       <= phy_par_err_i;
-      phy_par_clear_o <= par_clear_i;
-    end
-  end
-
-  assign par_err_event_o = par_err_q;
 
   // wrapping event counters
   logic [    COUNT_W-1:0] act_count_q;
@@ -238,16 +376,13 @@ module bhm_phy_port
           wr_count: wr_count_q,
           par_err_count: par_err_count_q,
           stray_rd_count: stray_count_q,
-          replay_count: '0
+          replay_count: replay_count
       };
 
-  // nothing is replayed yet, so every command on the pins counts as acknowledged
-  assign hold_o = 1'b0;
-  assign recovering_o = 1'b0;
-  assign ack_row_cmd_o = phy_row_cmd_o;
-  assign idle_o = rd_empty && (row_launch_q.op == ROW_NOP) && (col_launch_q.op == COL_NOP) &&
-      (row_align_q.op == ROW_NOP) && (col_align_q.op == COL_NOP) &&
-      (phy_row_cmd_o.op == ROW_NOP) && (phy_col_cmd_o.op == COL_NOP);
+  assign hold_o = replay_active_o;
+  assign recovering_o = replay_active_o || launch_replay_q || launch_recovery_q ||
+      align_replay_q || align_recovery_q;
+  assign idle_o = rd_empty && pipe_empty && !unacked && !replay_active_o;
 
   // scheduler contract
   `BHM_ASSERT(RowOpLegal, row_cmd_i.op <= ROW_SRX)
@@ -258,6 +393,11 @@ module bhm_phy_port
   `BHM_ASSERT_KNOWN(ParErrKnown, phy_par_err_i)
   `BHM_ASSERT(ParLatInRange, par_lat_i <= 4'(PAR_LAT_MAX))
 
+  // the command mux passes recovery and replay commands alone
+  `BHM_ASSERT(
+      MuxPassesReplay,
+      replay_active_o |-> row_cmd_i == replay_row_cmd_o && col_issue_i == replay_col_issue_o)
+
   // port records
   `BHM_ASSERT_KNOWN(RowCmdKnown, phy_row_cmd_o)
   `BHM_ASSERT_KNOWN(ColCmdKnown, phy_col_cmd_o)
@@ -266,9 +406,12 @@ module bhm_phy_port
   `BHM_ASSERT(NoFwdOnPort, phy_col_cmd_o.op != COL_FWD)
   `BHM_ASSERT(WriteDataOnlyWithWrite, ((phy_wdata_o != '0) || (phy_wben_o != '0)) |-> is_write(
                                       phy_col_cmd_o.op))
-  `BHM_ASSERT(FreeOnlyAfterWrite, wdb_free_valid_o |-> $past(wdb_rd_en_o))
+  `BHM_ASSERT(
+      NoCommandWithClear,
+      phy_par_clear_o && replay_active_o |-> phy_row_cmd_o.op == ROW_NOP && phy_col_cmd_o.op == COL_NOP)
 
   `BHM_COVER(ActAndReadSameCycle, (phy_row_cmd_o.op == ROW_ACT) && is_device_read(phy_col_cmd_o.op))
   `BHM_COVER(BackToBackWrites, is_write(phy_col_cmd_o.op) && is_write(col_out_d.op))
+  `BHM_COVER(WriteFreedAfterReplay, wdb_free_valid_o && recovering_o)
 
 endmodule
