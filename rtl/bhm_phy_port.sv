@@ -381,7 +381,7 @@ module bhm_phy_port
 
   assign hold_o = replay_active_o;
   assign recovering_o = replay_active_o || launch_replay_q || launch_recovery_q ||
-      align_replay_q || align_recovery_q;
+      align_replay_q || align_recovery_q || pin_replay_q || pin_recovery_q;
   assign idle_o = rd_empty && pipe_empty && !unacked && !replay_active_o;
 
   // scheduler contract

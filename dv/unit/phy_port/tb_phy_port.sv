@@ -3,6 +3,9 @@
 module tb_phy_port;
   import bhm_pkg::*;
 
+  localparam int unsigned NUM_BANKS = 16;
+  localparam int unsigned ROW_BITS = 14;
+
   timeunit 1ns; timeprecision 1ps;
 
   // choice to port, and last burst choice to line out beyond RL
@@ -14,13 +17,62 @@ module tb_phy_port;
   localparam int MAX_LIVE_WRITES = 8;
   localparam int PAR_COUNT_MAX = 65535;
 
+  // one command cycle as chosen, with the records and data the pins must show
   typedef struct packed {
-    int                     cycle;
+    int                     id;
     row_cmd_t               row;
-    col_cmd_t               col;
+    col_issue_t             col;
+    row_cmd_t               pin_row;
+    col_cmd_t               pin_col;
     logic [BURST_W-1:0]     wdata;
     logic [BURST_BYTES-1:0] wben;
+    logic [BURST_W-1:0]     rdata;
+  } cmd_cycle_t;
+
+  typedef struct packed {
+    int         cycle;
+    cmd_cycle_t cmd;
   } port_exp_t;
+
+  // a cycle on the pins, as the device saw it
+  typedef enum logic [1:0] {
+    PIN_NONE     = 2'd0,
+    PIN_SCHED    = 2'd1,
+    PIN_RECOVERY = 2'd2,
+    PIN_REPLAY   = 2'd3
+  } pin_kind_e;
+
+  typedef struct packed {
+    int         cycle;
+    pin_kind_e  kind;
+    logic       executed;
+    logic       failed;
+    logic       live_error;
+    cmd_cycle_t cmd;
+  } pin_hist_t;
+
+  // recovery as the specification orders it
+  typedef enum logic [2:0] {
+    M_NORMAL    = 3'd0,
+    M_DRAIN     = 3'd1,
+    M_EXIT      = 3'd2,
+    M_EXIT_WAIT = 3'd3,
+    M_WAKE      = 3'd4,
+    M_PREA      = 3'd5,
+    M_REOPEN    = 3'd6,
+    M_REPLAY    = 3'd7
+  } model_state_e;
+
+  // directed parity failures
+  typedef enum logic [3:0] {
+    ARM_NONE         = 4'd0,
+    ARM_ROW_OP       = 4'd1,
+    ARM_COL_OP       = 4'd2,
+    ARM_REC_PREA     = 4'd3,
+    ARM_REC_ACT      = 4'd4,
+    ARM_REPLAY_WRITE = 4'd5,
+    ARM_ANY_ACTIVE   = 4'd6
+  } arm_e;
 
   typedef struct packed {
     int                   choice;
@@ -78,88 +130,161 @@ module tb_phy_port;
   logic                         phy_par_clear_o;
   logic                         par_err_event_o;
   pc_stats_t                    stats_o;
+  logic       [  NUM_BANKS-1:0] act_ok_i;
+  logic       [  NUM_BANKS-1:0] pre_ok_i;
+  logic       [  NUM_BANKS-1:0] rd_ok_i;
+  logic       [  NUM_BANKS-1:0] wr_ok_i;
+  logic       [  NUM_BANKS-1:0] refpb_ok_i;
+  logic                         prea_ok_i;
+  logic                         ref_ok_i;
+  logic                         mrs_ok_i;
+  logic                         pde_ok_i;
+  logic                         pdx_ok_i;
+  logic                         sre_ok_i;
+  logic                         srx_ok_i;
+  logic                         replay_active_o;
+  row_cmd_t                     replay_row_cmd_o;
+  col_issue_t                   replay_col_issue_o;
+  logic                         hold_o;
+  logic                         recovering_o;
+  row_cmd_t                     ack_row_cmd_o;
+  logic                         idle_o;
 
-  bhm_phy_port dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .par_lat_i       (par_lat_i),
-      .row_cmd_i       (row_cmd_i),
-      .col_issue_i     (col_issue_i),
-      .wdb_rd_en_o     (wdb_rd_en_o),
-      .wdb_rd_idx_o    (wdb_rd_idx_o),
-      .wdb_rd_half_o   (wdb_rd_half_o),
-      .wdb_rd_data_i   (wdb_rd_data_i),
-      .wdb_rd_ben_i    (wdb_rd_ben_i),
-      .wdb_free_valid_o(wdb_free_valid_o),
-      .wdb_free_idx_o  (wdb_free_idx_o),
-      .rd_credit_ok_o  (rd_credit_ok_o),
-      .fwd_credit_ok_o (fwd_credit_ok_o),
-      .rd_done_valid_o (rd_done_valid_o),
-      .rd_done_qidx_o  (rd_done_qidx_o),
-      .rob_line_valid_o(rob_line_valid_o),
-      .rob_line_o      (rob_line_o),
-      .phy_row_cmd_o   (phy_row_cmd_o),
-      .phy_col_cmd_o   (phy_col_cmd_o),
-      .phy_wdata_o     (phy_wdata_o),
-      .phy_wben_o      (phy_wben_o),
-      .phy_rdata_i     (phy_rdata_i),
-      .phy_rvalid_i    (phy_rvalid_i),
-      .phy_par_err_i   (phy_par_err_i),
-      .par_clear_i     (par_clear_i),
-      .phy_par_clear_o (phy_par_clear_o),
-      .par_err_event_o (par_err_event_o),
-      .stats_o         (stats_o)
+  bhm_phy_port #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .par_lat_i         (par_lat_i),
+      .row_cmd_i         (row_cmd_i),
+      .col_issue_i       (col_issue_i),
+      .act_ok_i          (act_ok_i),
+      .pre_ok_i          (pre_ok_i),
+      .rd_ok_i           (rd_ok_i),
+      .wr_ok_i           (wr_ok_i),
+      .refpb_ok_i        (refpb_ok_i),
+      .prea_ok_i         (prea_ok_i),
+      .ref_ok_i          (ref_ok_i),
+      .mrs_ok_i          (mrs_ok_i),
+      .pde_ok_i          (pde_ok_i),
+      .pdx_ok_i          (pdx_ok_i),
+      .sre_ok_i          (sre_ok_i),
+      .srx_ok_i          (srx_ok_i),
+      .replay_active_o   (replay_active_o),
+      .replay_row_cmd_o  (replay_row_cmd_o),
+      .replay_col_issue_o(replay_col_issue_o),
+      .wdb_rd_en_o       (wdb_rd_en_o),
+      .wdb_rd_idx_o      (wdb_rd_idx_o),
+      .wdb_rd_half_o     (wdb_rd_half_o),
+      .wdb_rd_data_i     (wdb_rd_data_i),
+      .wdb_rd_ben_i      (wdb_rd_ben_i),
+      .wdb_free_valid_o  (wdb_free_valid_o),
+      .wdb_free_idx_o    (wdb_free_idx_o),
+      .rd_credit_ok_o    (rd_credit_ok_o),
+      .fwd_credit_ok_o   (fwd_credit_ok_o),
+      .rd_done_valid_o   (rd_done_valid_o),
+      .rd_done_qidx_o    (rd_done_qidx_o),
+      .rob_line_valid_o  (rob_line_valid_o),
+      .rob_line_o        (rob_line_o),
+      .phy_row_cmd_o     (phy_row_cmd_o),
+      .phy_col_cmd_o     (phy_col_cmd_o),
+      .phy_wdata_o       (phy_wdata_o),
+      .phy_wben_o        (phy_wben_o),
+      .phy_rdata_i       (phy_rdata_i),
+      .phy_rvalid_i      (phy_rvalid_i),
+      .phy_par_err_i     (phy_par_err_i),
+      .par_clear_i       (par_clear_i),
+      .phy_par_clear_o   (phy_par_clear_o),
+      .hold_o            (hold_o),
+      .recovering_o      (recovering_o),
+      .ack_row_cmd_o     (ack_row_cmd_o),
+      .idle_o            (idle_o),
+      .par_err_event_o   (par_err_event_o),
+      .stats_o           (stats_o)
   );
 
   // test state
-  int                          cyc = 0;
-  int                          errors = 0;
-  int                          rl;
+  int                             cyc = 0;
+  int                             debug_from = 0;
+  int                             errors = 0;
+  int                             rl;
 
   // stimulus mix in percent
-  int                          p_line;
-  int                          p_write;
-  int                          p_fwd;
-  int                          p_par_err;
-  bit                          check_rd_credit;
+  int                             p_line;
+  int                             p_write;
+  int                             p_fwd;
+  int                             p_par_err;
+  int                             p_ready;
+  bit                             power_ops;
+  bit                             check_rd_credit;
+  bit                             check_latency;
 
   // write buffer model
-  logic      [    BURST_W-1:0] wdb_data_mem     [SLOTS] [2];
-  logic      [BURST_BYTES-1:0] wdb_ben_mem      [SLOTS] [2];
-  bit                          slot_busy        [SLOTS];
-  wr_entry_t                   wr_live          [    $];
-  free_exp_t                   free_q           [    $];
+  logic         [    BURST_W-1:0] wdb_data_mem     [    SLOTS] [2];
+  logic         [BURST_BYTES-1:0] wdb_ben_mem      [    SLOTS] [2];
+  bit                             slot_busy        [    SLOTS];
+  wr_entry_t                      wr_live          [        $];
 
   // read lines
-  bit                          line_open;
-  bit                          line_first_fwd;
-  logic                        line_second_half;
-  logic      [  ROB_IDX_W-1:0] line_rob_idx;
-  logic      [     QIDX_W-1:0] line_qidx;
-  logic      [    BURST_W-1:0] line_first_data;
-  logic      [  ROB_IDX_W-1:0] next_rob_idx;
+  bit                             line_open;
+  bit                             line_first_fwd;
+  logic                           line_second_half;
+  logic         [  ROB_IDX_W-1:0] line_rob_idx;
+  logic         [     QIDX_W-1:0] line_qidx;
+  logic         [    BURST_W-1:0] line_first_data;
+  logic         [  ROB_IDX_W-1:0] next_rob_idx;
 
-  port_exp_t                   port_q           [    $];
-  line_exp_t                   line_q           [    $];
-  dev_ret_t                    dev_q            [    $];
-  logic      [    BURST_W-1:0] dev_data_q       [    $];
+  port_exp_t                      port_q           [        $];
+  line_exp_t                      line_q           [        $];
+  dev_ret_t                       dev_q            [        $];
+  int                             next_id;
+
+  // device and parity reports
+  pin_hist_t                      pin_hist         [        $];
+  bit                             dev_listening;
+  bit                             clear_expected;
+  bit                             clear_request;
+  arm_e                           arm_q            [        $];
+  int unsigned                    arm_op;
+  int                             arm_wait;
+
+  // reference model of acknowledgement and recovery
+  cmd_cycle_t                     unacked          [        $];
+  model_state_e                   mstate;
+  int                             replay_idx;
+  bit           [  NUM_BANKS-1:0] acked_open;
+  logic         [   ROW_BITS-1:0] acked_row        [NUM_BANKS];
+  bit                             acked_pd;
+  bit                             acked_sr;
+  bit                             tracker_pd;
+  bit                             tracker_sr;
+  bit           [  NUM_BANKS-1:0] reopen_left;
+  int                             drain_left;
+  row_cmd_t                       script_q         [        $];
 
   // reference counts
-  longint                      act_model;
-  longint                      rd_model;
-  longint                      wr_model;
-  longint                      par_model;
-  longint                      stray_model;
+  longint                         act_model;
+  longint                         rd_model;
+  longint                         wr_model;
+  longint                         par_model;
+  longint                         stray_model;
+  longint                         replay_model;
 
   // figures
-  int                          read_bursts;
-  int                          lines_seen;
-  int                          fwd_bursts;
-  int                          write_bursts;
-  int                          frees_seen;
-  int                          rd_credit_low;
-  int                          fwd_credit_low;
-  int                          max_line_lat;
+  int                             read_bursts;
+  int                             lines_seen;
+  int                             fwd_bursts;
+  int                             write_bursts;
+  int                             frees_seen;
+  int                             rd_credit_low;
+  int                             fwd_credit_low;
+  int                             max_line_lat;
+  int                             recoveries_seen;
+  int                             replayed_cycles;
+  int                             replayed_writes;
+  int                             second_errors;
+  int                             reads_dropped;
 
   function automatic logic [BURST_W-1:0] rand_burst();
     logic [BURST_W-1:0] value;
@@ -197,24 +322,59 @@ module tb_phy_port;
     $error("cycle %0d: %s", cyc, msg);
   endfunction
 
+  function automatic bit is_device_read(col_op_e op);
+    return op inside {COL_RD, COL_RDA};
+  endfunction
+
+  function automatic bit is_write(col_op_e op);
+    return op inside {COL_WR, COL_WRA};
+  endfunction
+
+  function automatic row_cmd_t pin_row_of(row_cmd_t row);
+    row_cmd_t pin;
+    pin = '0;
+    if (row.op != ROW_NOP) begin
+      pin     = row;
+      pin.par = ref_row_par(pin);
+    end
+    return pin;
+  endfunction
+
   function automatic void reset_models();
     wr_live.delete();
-    free_q.delete();
     port_q.delete();
     line_q.delete();
     dev_q.delete();
-    dev_data_q.delete();
+    pin_hist.delete();
+    unacked.delete();
+    script_q.delete();
     for (int s = 0; s < SLOTS; s++) begin
       slot_busy[s] = 1'b0;
       fill_slot(s);
     end
-    line_open    = 1'b0;
-    next_rob_idx = '0;
+    line_open      = 1'b0;
+    next_rob_idx   = '0;
+    dev_listening  = 1'b1;
+    clear_expected = 1'b0;
+    clear_request  = 1'b0;
+    arm_q.delete();
+    arm_wait    = 0;
+    mstate      = M_NORMAL;
+    replay_idx  = 0;
+    acked_open  = '0;
+    acked_pd    = 1'b0;
+    acked_sr    = 1'b0;
+    tracker_pd  = 1'b0;
+    tracker_sr  = 1'b0;
+    reopen_left = '0;
+    drain_left  = 0;
+    for (int b = 0; b < NUM_BANKS; b++) acked_row[b] = '0;
     act_model    = 0;
     rd_model     = 0;
     wr_model     = 0;
     par_model    = 0;
     stray_model  = 0;
+    replay_model = 0;
   endfunction
 
   // write buffer, one-cycle registered read
@@ -230,8 +390,8 @@ module tb_phy_port;
 
   always @(posedge clk_i) cyc <= cyc + 1;
 
-  // cycle watchdog: a passing run takes about 105,000 cycles
-  localparam int WATCHDOG_CYCLES = 1_000_000;
+  // cycle watchdog: a passing run takes about 220,000 cycles
+  localparam int WATCHDOG_CYCLES = 2_000_000;
 
   always @(posedge clk_i) begin
     if (cyc > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cyc);
@@ -240,40 +400,291 @@ module tb_phy_port;
   `BHM_ASSERT(FreeIndexKnown, wdb_free_valid_o |-> !$isunknown(wdb_free_idx_o))
   `BHM_ASSERT(LineKnown, rob_line_valid_o |-> !$isunknown(rob_line_o))
 
-  // port checks
-  task automatic check_port();
-    port_exp_t exp;
-    if (^phy_row_cmd_o !== 1'b0) fail("row record parity");
-    if (^phy_col_cmd_o !== 1'b0) fail("column record parity");
-    if (port_q.size() == 0 || port_q[0].cycle + PORT_LAT != cyc) begin
-      if (phy_row_cmd_o.op != ROW_NOP || phy_col_cmd_o.op != COL_NOP)
-        fail("record without a command");
+  // model: the acknowledged state and the recovery sequence
+  function automatic void model_next_after_clear();
+    if (acked_pd || acked_sr) begin
+      mstate = (unacked.size() == 0) ? M_NORMAL : M_EXIT;
+    end else if (tracker_pd || tracker_sr) begin
+      mstate = M_WAKE;
+    end else begin
+      mstate = M_PREA;
+    end
+  endfunction
+
+  function automatic void model_after_reopen();
+    mstate = (replay_idx < unacked.size()) ? M_REPLAY : M_NORMAL;
+  endfunction
+
+  function automatic void model_ack(cmd_cycle_t cmd);
+    int b;
+    if (unacked.size() == 0) begin
+      fail("acknowledgement without an unacknowledged cycle in the model");
       return;
     end
-    exp = port_q.pop_front();
-    if (exp.row.op == ROW_NOP) begin
-      if (phy_row_cmd_o.op != ROW_NOP) fail("row NOP expected");
-    end else if (phy_row_cmd_o !== exp.row) begin
-      fail($sformatf("row record %h, expected %h", phy_row_cmd_o, exp.row));
+    if (unacked[0].id != cmd.id) fail("acknowledged cycle is not the oldest");
+    void'(unacked.pop_front());
+    if (replay_idx > 0) replay_idx--;
+    b = int'(cmd.row.bank) % NUM_BANKS;
+    case (cmd.row.op)
+      ROW_ACT: begin
+        acked_open[b] = 1'b1;
+        acked_row[b]  = cmd.row.row[ROW_BITS-1:0];
+      end
+      ROW_PRE:  acked_open[b] = 1'b0;
+      ROW_PREA: acked_open = '0;
+      ROW_PDE:  acked_pd = 1'b1;
+      ROW_PDX:  acked_pd = 1'b0;
+      ROW_SRE:  acked_sr = 1'b1;
+      ROW_SRX:  acked_sr = 1'b0;
+      default:  ;
+    endcase
+    if (cmd.col.op inside {COL_RDA, COL_WRA}) acked_open[int'(cmd.col.bank)%NUM_BANKS] = 1'b0;
+    if (mstate == M_EXIT_WAIT && !acked_pd && !acked_sr) begin
+      if (replay_idx >= unacked.size()) mstate = M_NORMAL;
+      else if (tracker_pd || tracker_sr) mstate = M_WAKE;
+      else mstate = M_PREA;
     end
-    if (exp.col.op == COL_NOP) begin
-      if (phy_col_cmd_o.op != COL_NOP) fail("column NOP expected");
-    end else if (phy_col_cmd_o !== exp.col) begin
-      fail($sformatf("column record %h, expected %h", phy_col_cmd_o, exp.col));
+  endfunction
+
+  // The report driven in the previous cycle is in the port's register now, so its
+  // acknowledgement, slot free and acknowledged row command are due in this cycle.
+  task automatic check_report();
+    pin_hist_t                 h;
+    bit                        exp_free;
+    logic      [WDB_IDX_W-1:0] exp_slot;
+    row_cmd_t                  exp_ack_row;
+    exp_free    = 1'b0;
+    exp_slot    = '0;
+    exp_ack_row = '0;
+    // PAR_LAT changes only while the port is quiet, so older cycles carry nothing
+    while (pin_hist.size() != 0 && pin_hist[0].cycle + int'(par_lat_i) + 1 < cyc) begin
+      if (pin_hist[0].failed || pin_hist[0].kind != PIN_NONE)
+        fail("report lost at a PAR_LAT change");
+      void'(pin_hist.pop_front());
     end
-    if (phy_wdata_o !== exp.wdata) fail("write data");
-    if (phy_wben_o !== exp.wben) fail("write byte enables");
+    if (pin_hist.size() != 0 && pin_hist[0].cycle + int'(par_lat_i) + 1 == cyc) begin
+      h = pin_hist.pop_front();
+      if (h.live_error) begin
+        // the unacknowledged set is frozen until the clear
+        mstate = M_DRAIN;
+        replay_idx = 0;
+        drain_left = PORT_LAT + 1;
+        reopen_left = '0;
+        replay_model++;
+        recoveries_seen++;
+        foreach (pin_hist[i]) pin_hist[i].executed = 1'b0;
+      end else if (h.executed && h.kind inside {PIN_SCHED, PIN_REPLAY}) begin
+        model_ack(h.cmd);
+        exp_ack_row = h.cmd.pin_row;
+        if (is_write(h.cmd.col.op) && h.cmd.col.last) begin
+          exp_free = 1'b1;
+          exp_slot = h.cmd.col.wdb_idx;
+        end
+      end
+    end
+
+    if (ack_row_cmd_o !== exp_ack_row) begin
+      fail($sformatf("acknowledged row command %h, expected %h", ack_row_cmd_o, exp_ack_row));
+    end
+    if (wdb_free_valid_o !== exp_free) begin
+      fail(
+          exp_free ? "slot not freed at the acknowledgement of its last burst" :
+                      "slot freed without an acknowledged last burst");
+    end else if (exp_free) begin
+      if (wdb_free_idx_o != exp_slot) fail("freed slot index");
+      frees_seen++;
+      // the slot is refilled at once, so a late buffer read shows up as bad data
+      fill_slot(int'(exp_slot));
+      slot_busy[exp_slot] = 1'b0;
+    end
+  endtask
+
+  function automatic bit pins_active();
+    return phy_row_cmd_o.op != ROW_NOP || phy_col_cmd_o.op != COL_NOP || phy_wdata_o != '0 ||
+        phy_wben_o != '0;
+  endfunction
+
+  function automatic bit pins_match(cmd_cycle_t c);
+    return phy_row_cmd_o === c.pin_row && phy_col_cmd_o === c.pin_col &&
+        phy_wdata_o === c.wdata && phy_wben_o === c.wben;
+  endfunction
+
+  // a recovery or replayed cycle on the pins, checked against the model's next step
+  task automatic match_recovery(output pin_kind_e kind, output cmd_cycle_t cmd);
+    kind = PIN_RECOVERY;
+    cmd = '0;
+    cmd.id = -1;
+    case (mstate)
+      M_DRAIN: begin
+        // commands already chosen when the error was reported reach the pins, ignored
+        if (drain_left <= 0) fail("command on the pins after the drain, before the clear");
+      end
+      M_EXIT: begin
+        kind = PIN_REPLAY;
+        cmd  = unacked[replay_idx];
+        if (!pins_match(cmd)) fail("replayed exit differs from the unacknowledged cycle");
+        replay_idx++;
+        mstate = M_EXIT_WAIT;
+      end
+      M_WAKE: begin
+        if (phy_row_cmd_o.op != (tracker_pd ? ROW_PDX : ROW_SRX) ||
+            phy_col_cmd_o.op != COL_NOP) begin
+          fail($sformatf("expected the recovery exit, got row %0d", phy_row_cmd_o.op));
+        end
+        tracker_pd = 1'b0;
+        tracker_sr = 1'b0;
+        mstate = M_PREA;
+      end
+      M_PREA: begin
+        if (phy_row_cmd_o !== pin_row_of(
+                '{op: ROW_PREA, default: '0}
+            ) || phy_col_cmd_o.op != COL_NOP) begin
+          fail($sformatf("expected the recovery PREA, got row %0d", phy_row_cmd_o.op));
+        end
+        reopen_left = acked_open;
+        mstate = M_REOPEN;
+        if (reopen_left == '0) model_after_reopen();
+      end
+      M_REOPEN: begin
+        int b;
+        b = int'(phy_row_cmd_o.bank);
+        if (phy_row_cmd_o.op != ROW_ACT || b >= NUM_BANKS || !reopen_left[b % NUM_BANKS] ||
+            phy_row_cmd_o.row != MAX_ROW_W'(acked_row[b % NUM_BANKS]) ||
+            phy_col_cmd_o.op != COL_NOP) begin
+          fail($sformatf("unexpected reopening ACT bank %0d row %0d", b, phy_row_cmd_o.row));
+        end else begin
+          reopen_left[b] = 1'b0;
+        end
+        if (reopen_left == '0) model_after_reopen();
+      end
+      M_REPLAY: begin
+        kind = PIN_REPLAY;
+        cmd  = unacked[replay_idx];
+        if (!pins_match(cmd)) begin
+          fail($sformatf(
+               "replayed cycle %0d differs: row %h col %h, expected row %h col %h",
+               cmd.id,
+               phy_row_cmd_o,
+               phy_col_cmd_o,
+               cmd.pin_row,
+               cmd.pin_col
+               ));
+        end
+        replayed_cycles++;
+        if (is_write(cmd.col.op)) replayed_writes++;
+        replay_idx++;
+        if (replay_idx >= unacked.size()) mstate = M_NORMAL;
+      end
+      default: fail("record without a command");
+    endcase
+  endtask
+
+  // directed failures pick the pin cycle by what it carries
+  function automatic bit armed_hit(pin_kind_e kind, cmd_cycle_t cmd);
+    if (arm_q.size() == 0 || arm_wait > 0) return 1'b0;
+    case (arm_q[0])
+      ARM_ROW_OP: return phy_row_cmd_o.op == row_op_e'(arm_op);
+      ARM_COL_OP: return phy_col_cmd_o.op == col_op_e'(arm_op);
+      ARM_REC_PREA: return kind == PIN_RECOVERY && phy_row_cmd_o.op == ROW_PREA;
+      ARM_REC_ACT: return kind == PIN_RECOVERY && phy_row_cmd_o.op == ROW_ACT;
+      ARM_REPLAY_WRITE: return kind == PIN_REPLAY && is_write(phy_col_cmd_o.op);
+      ARM_ANY_ACTIVE: return pins_active();
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // port checks and the device's view of the pins
+  task automatic check_port();
+    port_exp_t  exp;
+    pin_kind_e  kind;
+    cmd_cycle_t cmd;
+    pin_hist_t  h;
+    bit         fail_now;
+
+    if (^phy_row_cmd_o !== 1'b0) fail("row record parity");
+    if (^phy_col_cmd_o !== 1'b0) fail("column record parity");
+    kind = PIN_NONE;
+    cmd = '0;
+    cmd.id = -1;
+    if (mstate == M_DRAIN) drain_left--;
+
+    if (port_q.size() != 0 && port_q[0].cycle + PORT_LAT == cyc) begin
+      exp  = port_q.pop_front();
+      kind = PIN_SCHED;
+      cmd  = exp.cmd;
+      if (phy_row_cmd_o !== cmd.pin_row) begin
+        fail($sformatf("row record %h, expected %h", phy_row_cmd_o, cmd.pin_row));
+      end
+      if (phy_col_cmd_o !== cmd.pin_col) begin
+        fail($sformatf("column record %h, expected %h", phy_col_cmd_o, cmd.pin_col));
+      end
+      if (phy_wdata_o !== cmd.wdata) fail("write data");
+      if (phy_wben_o !== cmd.wben) fail("write byte enables");
+      if (cmd.row.op != ROW_NOP || cmd.col.op != COL_NOP) unacked.push_back(cmd);
+      else kind = PIN_NONE;
+    end else if (pins_active()) begin
+      match_recovery(kind, cmd);
+    end else if (mstate == M_REPLAY && replay_idx < unacked.size() &&
+                 unacked[replay_idx].pin_row.op == ROW_NOP &&
+                 unacked[replay_idx].pin_col.op == COL_NOP) begin
+      fail("an unacknowledged cycle without pin records cannot be followed by this model");
+    end
+
+    // the clear comes alone, after every ignored command
+    if (phy_par_clear_o) begin
+      if (pins_active()) fail("command in the cycle of the parity clear");
+      if (mstate == M_DRAIN) begin
+        foreach (port_q[i]) begin
+          if (port_q[i].cmd.row.op != ROW_NOP || port_q[i].cmd.col.op != COL_NOP) begin
+            fail("clear before every chosen command reached the pins");
+          end
+        end
+        model_next_after_clear();
+        if (mstate == M_REOPEN && acked_open == '0) model_after_reopen();
+      end else if (!clear_expected) begin
+        fail("parity clear without an error or a request");
+      end
+      clear_expected = 1'b0;
+    end
+
+    // device: a failing cycle and every later one are ignored until the clear
+    fail_now = $urandom_range(999) < p_par_err;
+    if (armed_hit(kind, cmd)) begin
+      fail_now = 1'b1;
+      void'(arm_q.pop_front());
+      if (arm_q.size() != 0) second_errors++;
+    end else if (arm_wait > 0) begin
+      arm_wait--;
+    end
+    if (debug_from > 0 && cyc >= debug_from && cyc < debug_from + 60) begin
+      $display(
+          "dbg %0d pins row %0d b%0d col %0d clr %0d kind %0d fail %0d listen %0d mstate %0d unacked %0d ridx %0d err_in %0d arms %0d wait %0d lat %0d p %0d",
+          cyc, phy_row_cmd_o.op, phy_row_cmd_o.bank, phy_col_cmd_o.op, phy_par_clear_o, kind,
+          fail_now, dev_listening, mstate, unacked.size(), replay_idx, phy_par_err_i, arm_q.size(),
+          arm_wait, par_lat_i, p_par_err);
+    end
+    h.cycle      = cyc;
+    h.kind       = kind;
+    h.cmd        = cmd;
+    h.failed     = fail_now;
+    h.live_error = fail_now && dev_listening && !phy_par_clear_o;
+    h.executed   = dev_listening && !fail_now && !phy_par_clear_o;
+    pin_hist.push_back(h);
+    if (fail_now) dev_listening = 1'b0;
+    if (phy_par_clear_o) dev_listening = 1'b1;
+
+    if (phy_row_cmd_o.op == ROW_ACT) act_model++;
+    if (is_device_read(phy_col_cmd_o.op)) rd_model++;
+    if (is_write(phy_col_cmd_o.op)) wr_model++;
 
     // device read return
-    if (phy_col_cmd_o.op inside {COL_RD, COL_RDA}) begin
+    if (is_device_read(phy_col_cmd_o.op) && h.executed) begin
       dev_ret_t ret;
-      if (dev_data_q.size() == 0) begin
-        fail("device read without a model burst");
-      end else begin
-        ret.cycle = cyc + rl;
-        ret.data  = dev_data_q.pop_front();
-        dev_q.push_back(ret);
-      end
+      ret.cycle = cyc + rl;
+      ret.data  = cmd.rdata;
+      dev_q.push_back(ret);
+    end else if (is_device_read(phy_col_cmd_o.op)) begin
+      reads_dropped++;
     end
   endtask
 
@@ -290,35 +701,23 @@ module tb_phy_port;
         if (rob_line_o.poison !== 1'b0) fail("line poison");
         if (rob_line_o.data !== exp.data) fail("line data");
         if (rd_done_qidx_o != exp.qidx) fail("read done queue index");
-        if (cyc > exp.choice + exp.rl + LINE_LAT) fail("line late");
+        if (check_latency && cyc > exp.choice + exp.rl + LINE_LAT) fail("line late");
         if (cyc - exp.choice - exp.rl > max_line_lat) max_line_lat = cyc - exp.choice - exp.rl;
       end
     end
-    if (line_q.size() != 0 && cyc > line_q[0].choice + line_q[0].rl + LINE_LAT) begin
+    if (check_latency && line_q.size() != 0 && cyc > line_q[0].choice + line_q[0].rl + LINE_LAT)
+    begin
       fail("line missing");
       void'(line_q.pop_front());
     end
   endtask
 
-  task automatic check_free();
-    if (!wdb_free_valid_o) return;
-    frees_seen++;
-    if (free_q.size() == 0) begin
-      fail("slot freed without a last write");
-      return;
-    end
-    if (wdb_free_idx_o != free_q[0].slot) fail("slot freed out of order");
-    if (cyc <= free_q[0].cycle || cyc > free_q[0].cycle + PORT_LAT) fail("slot free timing");
-    // the slot is refilled at once, so a late buffer read shows up as bad data
-    fill_slot(int'(free_q[0].slot));
-    slot_busy[free_q[0].slot] = 1'b0;
-    void'(free_q.pop_front());
-  endtask
-
-  // the inputs still hold the values driven one cycle earlier
+  // the inputs and the model still hold the values of one cycle earlier
   task automatic check_parity_status();
     if (par_err_event_o !== phy_par_err_i) fail("parity error event");
-    if (phy_par_clear_o !== par_clear_i) fail("parity clear pulse");
+    if (mstate != M_NORMAL && !recovering_o) fail("recovering low during recovery");
+    if (hold_o !== replay_active_o) fail("hold differs from the replay selection");
+    if (stats_o.replay_count != 16'(replay_model)) fail("recovery count");
   endtask
 
   task automatic drive_device();
@@ -332,13 +731,75 @@ module tb_phy_port;
     end
   endtask
 
+  // report of the pin cycle PAR_LAT back
+  task automatic drive_parity();
+    phy_par_err_i = 1'b0;
+    foreach (pin_hist[i]) begin
+      if (pin_hist[i].cycle + int'(par_lat_i) == cyc) phy_par_err_i = pin_hist[i].failed;
+    end
+    if (phy_par_err_i) par_model++;
+  endtask
+
+  // tracker readiness, drawn at random and checked against every recovery command
+  task automatic drive_readiness();
+    act_ok_i   = '0;
+    pre_ok_i   = '0;
+    rd_ok_i    = '0;
+    wr_ok_i    = '0;
+    refpb_ok_i = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      act_ok_i[b]   = $urandom_range(99) < p_ready;
+      pre_ok_i[b]   = $urandom_range(99) < p_ready;
+      rd_ok_i[b]    = $urandom_range(99) < p_ready;
+      wr_ok_i[b]    = $urandom_range(99) < p_ready;
+      refpb_ok_i[b] = $urandom_range(99) < p_ready;
+    end
+    prea_ok_i = $urandom_range(99) < p_ready;
+    ref_ok_i  = $urandom_range(99) < p_ready;
+    mrs_ok_i  = $urandom_range(99) < p_ready;
+    pde_ok_i  = $urandom_range(99) < p_ready;
+    pdx_ok_i  = $urandom_range(99) < p_ready;
+    sre_ok_i  = $urandom_range(99) < p_ready;
+    srx_ok_i  = $urandom_range(99) < p_ready;
+  endtask
+
+  function automatic bit row_ready(row_cmd_t row);
+    int b;
+    b = int'(row.bank) % NUM_BANKS;
+    case (row.op)
+      ROW_ACT:   return act_ok_i[b];
+      ROW_PRE:   return pre_ok_i[b];
+      ROW_PREA:  return prea_ok_i;
+      ROW_REF:   return ref_ok_i;
+      ROW_REFPB: return refpb_ok_i[b];
+      ROW_MRS:   return mrs_ok_i;
+      ROW_PDE:   return pde_ok_i;
+      ROW_PDX:   return pdx_ok_i;
+      ROW_SRE:   return sre_ok_i;
+      ROW_SRX:   return srx_ok_i;
+      default:   return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit col_ready(col_issue_t col);
+    int b;
+    b = int'(col.bank) % NUM_BANKS;
+    case (col.op)
+      COL_RD, COL_RDA: return rd_ok_i[b] && rd_credit_ok_o;
+      COL_WR, COL_WRA: return wr_ok_i[b];
+      COL_FWD:         return fwd_credit_ok_o;
+      default:         return 1'b1;
+    endcase
+  endfunction
+
   // stimulus
   function automatic int pick_live_write();
     if (wr_live.size() == 0) return -1;
     return $urandom_range(wr_live.size() - 1);
   endfunction
 
-  task automatic choose_read_burst(output col_issue_t col, output bit issued);
+  task automatic choose_read_burst(output col_issue_t col, output logic [BURST_W-1:0] rdata,
+                                   output bit issued);
     bit                 want_fwd;
     bit                 fwd_ok;
     int                 entry;
@@ -346,6 +807,7 @@ module tb_phy_port;
     logic [BURST_W-1:0] data;
     issued   = 1'b0;
     col      = '0;
+    rdata    = '0;
     half     = line_open ? line_second_half : ($urandom_range(99) < 80 ? 1'b0 : 1'b1);
     entry    = pick_live_write();
     want_fwd = (entry >= 0) && ($urandom_range(99) < p_fwd);
@@ -365,7 +827,7 @@ module tb_phy_port;
     col.qidx    = line_qidx;
     col.rob_idx = line_rob_idx;
     col.half    = half;
-    col.bank    = $urandom();
+    col.bank    = MAX_BANK_W'($urandom_range(NUM_BANKS - 1));
     col.col     = $urandom();
     col.last    = $urandom();
     if (want_fwd) begin
@@ -377,8 +839,7 @@ module tb_phy_port;
       col.op      = ($urandom_range(1) == 0) ? COL_RD : COL_RDA;
       col.wdb_idx = $urandom();
       data        = rand_burst();
-      dev_data_q.push_back(data);
-      rd_model++;
+      rdata       = data;
     end
     read_bursts++;
     issued = 1'b1;
@@ -427,50 +888,75 @@ module tb_phy_port;
     if (wr_live[entry].todo == 2'b11 && $urandom_range(4) == 0) half = 1'b1;
     wr_live[entry].todo[half] = 1'b0;
     col.op                    = ($urandom_range(1) == 0) ? COL_WR : COL_WRA;
-    col.bank                  = $urandom();
+    col.bank                  = MAX_BANK_W'($urandom_range(NUM_BANKS - 1));
     col.col                   = $urandom();
     col.qidx                  = $urandom();
     col.rob_idx               = $urandom();
     col.wdb_idx               = wr_live[entry].slot;
     col.half                  = half;
     col.last                  = (wr_live[entry].todo == 2'b00);
-    if (col.last) begin
-      free_exp_t f;
-      f.cycle = cyc;
-      f.slot  = wr_live[entry].slot;
-      free_q.push_back(f);
-      wr_live.delete(entry);
-    end
+    if (col.last) wr_live.delete(entry);
     write_bursts++;
-    wr_model++;
     issued = 1'b1;
   endtask
 
-  task automatic drive_commands(bit idle);
-    port_exp_t  exp;
-    row_cmd_t   row;
-    col_issue_t col;
-    bit         issued;
-
-    // row command, any op
+  function automatic row_cmd_t random_row(bit idle);
+    row_cmd_t row;
     row      = '0;
-    row.op   = row_op_e'($urandom_range(int'(ROW_SRX)));
-    row.bank = $urandom();
-    row.row  = $urandom();
+    row.op   = row_op_e'($urandom_range(power_ops ? int'(ROW_SRX) : int'(ROW_MRS)));
+    row.bank = MAX_BANK_W'($urandom_range(NUM_BANKS - 1));
+    row.row  = MAX_ROW_W'($urandom_range((1 << ROW_BITS) - 1));
     if (idle || $urandom_range(2) == 0) row.op = ROW_NOP;
-    if (row.op == ROW_NOP && $urandom_range(1) == 0) begin
+    if (row.op inside {ROW_NOP, ROW_PREA, ROW_REF, ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX}) begin
       row.bank = '0;
       row.row  = '0;
     end
-    if (row.op == ROW_ACT) act_model++;
+    if (row.op inside {ROW_PRE, ROW_REFPB}) row.row = '0;
+    if (row.op == ROW_MRS) row.row = MAX_ROW_W'(row.row[7:0]);
+    return row;
+  endfunction
+
+  // the scheduler stands still while the port holds it, and the command mux passes the
+  // port's recovery and replay commands
+  task automatic drive_commands(bit idle);
+    port_exp_t                exp;
+    row_cmd_t                 row;
+    col_issue_t               col;
+    logic       [BURST_W-1:0] rdata;
+    bit                       issued;
+
+    drive_readiness();
+    #0.1;
+    if (replay_active_o) begin
+      row_cmd_i   = replay_row_cmd_o;
+      col_issue_i = replay_col_issue_o;
+      if (!row_ready(replay_row_cmd_o)) fail("recovery row command without the tracker's leave");
+      if (!col_ready(replay_col_issue_o)) fail("replayed column command without readiness");
+      if (replay_row_cmd_o.op == ROW_PDE) tracker_pd = 1'b1;
+      if (replay_row_cmd_o.op == ROW_PDX) tracker_pd = 1'b0;
+      if (replay_row_cmd_o.op == ROW_SRE) tracker_sr = 1'b1;
+      if (replay_row_cmd_o.op == ROW_SRX) tracker_sr = 1'b0;
+      if (!fwd_credit_ok_o) fwd_credit_low++;
+      return;
+    end
+    if (hold_o) fail("hold without the replay selection");
+
+    // row command
+    if (script_q.size() != 0 && !idle) row = script_q.pop_front();
+    else row = random_row(idle || script_q.size() != 0);
+    if (row.op == ROW_PDE) tracker_pd = 1'b1;
+    if (row.op == ROW_PDX) tracker_pd = 1'b0;
+    if (row.op == ROW_SRE) tracker_sr = 1'b1;
+    if (row.op == ROW_SRX) tracker_sr = 1'b0;
 
     // column command
     col    = '0;
+    rdata  = '0;
     issued = 1'b0;
     // an open line is finished even when idle
     if (!idle || line_open) begin
       if (line_open || $urandom_range(99) < p_line) begin
-        choose_read_burst(col, issued);
+        choose_read_burst(col, rdata, issued);
       end
       if (!issued && !line_open && $urandom_range(99) < p_write) begin
         choose_write_burst(col, issued);
@@ -487,30 +973,30 @@ module tb_phy_port;
       end
     end
 
-    row_cmd_i = row;
-    col_issue_i = col;
+    row_cmd_i       = row;
+    col_issue_i     = col;
 
     // expected port records
-    exp.cycle = cyc;
-    exp.row = '0;
-    exp.col = '0;
-    exp.wdata = '0;
-    exp.wben = '0;
-    if (row.op != ROW_NOP) begin
-      exp.row     = row;
-      exp.row.par = ref_row_par(exp.row);
-    end
+    exp.cycle       = cyc;
+    exp.cmd         = '0;
+    exp.cmd.id      = next_id++;
+    exp.cmd.row     = row;
+    exp.cmd.col     = col;
+    exp.cmd.pin_row = pin_row_of(row);
+    exp.cmd.rdata   = rdata;
+    if (row.op == ROW_NOP) exp.cmd.row = '0;
+    if (col.op == COL_NOP) exp.cmd.col = '0;
     if (col.op inside {COL_RD, COL_RDA, COL_WR, COL_WRA}) begin
-      exp.col.op   = col.op;
-      exp.col.bank = col.bank;
-      exp.col.col  = col.col;
-      exp.col.par  = ref_col_par(exp.col);
+      exp.cmd.pin_col.op   = col.op;
+      exp.cmd.pin_col.bank = col.bank;
+      exp.cmd.pin_col.col  = col.col;
+      exp.cmd.pin_col.par  = ref_col_par(exp.cmd.pin_col);
     end
-    if (col.op inside {COL_WR, COL_WRA}) begin
-      exp.wdata = wdb_data_mem[col.wdb_idx][col.half];
-      exp.wben  = wdb_ben_mem[col.wdb_idx][col.half];
+    if (is_write(col.op)) begin
+      exp.cmd.wdata = wdb_data_mem[col.wdb_idx][col.half];
+      exp.cmd.wben  = wdb_ben_mem[col.wdb_idx][col.half];
       for (int i = 0; i < BURST_BYTES; i++) begin
-        if (!exp.wben[i]) exp.wdata[i*8+:8] = '0;
+        if (!exp.cmd.wben[i]) exp.cmd.wdata[i*8+:8] = '0;
       end
     end
     port_q.push_back(exp);
@@ -518,21 +1004,18 @@ module tb_phy_port;
     if (!fwd_credit_ok_o) fwd_credit_low++;
   endtask
 
-  task automatic drive_parity(bit idle);
-    phy_par_err_i = !idle && ($urandom_range(99) < p_par_err);
-    par_clear_i   = !idle && ($urandom_range(49) == 0);
-    if (phy_par_err_i) par_model++;
-  endtask
-
   // one cycle of the testbench, at the falling edge
   task automatic step(bit idle);
     @(negedge clk_i);
+    check_parity_status();
+    check_report();
     check_port();
     check_lines();
-    check_free();
-    check_parity_status();
     drive_device();
-    drive_parity(idle);
+    drive_parity();
+    par_clear_i = clear_request;
+    if (clear_request) clear_expected = 1'b1;
+    clear_request = 1'b0;
     drive_commands(idle);
   endtask
 
@@ -540,13 +1023,28 @@ module tb_phy_port;
     repeat (cycles) step(1'b0);
   endtask
 
+  function automatic bit quiet();
+    foreach (pin_hist[i]) if (pin_hist[i].failed) return 1'b0;
+    foreach (port_q[i])
+    if (port_q[i].cmd.row.op != ROW_NOP || port_q[i].cmd.col.op != COL_NOP) return 1'b0;
+    return mstate == M_NORMAL && unacked.size() == 0 && !line_open && arm_q.size() == 0;
+  endfunction
+
   task automatic drain();
-    while (line_open) step(1'b1);
+    int limit;
+    limit = 0;
+    while (!quiet() && limit < 20000) begin
+      step(1'b1);
+      limit++;
+    end
+    if (!quiet()) fail($sformatf("no quiet state after a drain of %0d cycles", limit));
     repeat (rl + 12) step(1'b1);
     if (line_open) fail("drain with a line open");
     if (line_q.size() != 0) fail("lines still expected after drain");
-    if (dev_q.size() != 0 || dev_data_q.size() != 0) fail("device reads still pending");
-    if (free_q.size() != 0) fail("slot frees still expected after drain");
+    if (dev_q.size() != 0) fail("device reads still pending");
+    if (!idle_o) fail("port not idle after drain");
+    if (recovering_o) fail("recovering after drain");
+    if (!dev_listening) fail("device still ignoring commands after drain");
   endtask
 
   // the statistics counters wrap
@@ -569,6 +1067,10 @@ module tb_phy_port;
            "%s: stray read count %0d, expected %0d", where, stats_o.stray_rd_count, 16'(stray_model)
            ));
     end
+    if (stats_o.replay_count != 16'(replay_model)) begin
+      fail($sformatf(
+           "%s: recovery count %0d, expected %0d", where, stats_o.replay_count, 16'(replay_model)));
+    end
   endtask
 
   // idle defaults before the first step
@@ -579,6 +1081,8 @@ module tb_phy_port;
     phy_rdata_i   = '0;
     phy_par_err_i = 1'b0;
     par_clear_i   = 1'b0;
+    p_ready       = 100;
+    drive_readiness();
   endtask
 
   task automatic apply_reset();
@@ -592,13 +1096,15 @@ module tb_phy_port;
     if (rob_line_valid_o || wdb_free_valid_o || par_err_event_o || phy_par_clear_o) begin
       fail("pulse in reset");
     end
+    if (hold_o || recovering_o || replay_active_o || !idle_o) fail("recovery state in reset");
     if (!rd_credit_ok_o || !fwd_credit_ok_o) fail("credits low in reset");
     if (stats_o != '0) fail("counters not cleared by reset");
-    rst_ni = 1'b1;
+    rst_ni  = 1'b1;
+    p_ready = 80;
   endtask
 
   // Reset the controller while the PHY keeps returning the bursts of reads
-  // issued before the reset. They come back at their old spacing, and every
+  // issued count_before the reset. They come back at their old spacing, and every
   // one must be dropped and counted without producing a line.
   task automatic reset_with_reads_in_flight();
     dev_ret_t stale[$];
@@ -637,31 +1143,99 @@ module tb_phy_port;
     force dut.act_count_q = 32'hFFFF_FFFD;
     force dut.rd_count_q = 32'hFFFF_FFFD;
     force dut.wr_count_q = 32'hFFFF_FFFD;
+    force dut.par_err_count_q = 16'hFFFD;
+    force dut.u_replay.replay_count_q = 16'hFFFE;
+    replay_model = 64'hFFFE;
     step(1'b1);
     release dut.act_count_q;
     release dut.rd_count_q;
     release dut.wr_count_q;
-    act_model = 64'hFFFF_FFFD;
-    rd_model  = 64'hFFFF_FFFD;
-    wr_model  = 64'hFFFF_FFFD;
+    release dut.par_err_count_q;
+    release dut.u_replay.replay_count_q;
+    act_model    = 64'hFFFF_FFFD;
+    rd_model     = 64'hFFFF_FFFD;
+    wr_model     = 64'hFFFF_FFFD;
+    par_model    = 64'hFFFD;
+    replay_model = 64'hFFFE;
   endtask
 
-  initial begin
-    int seed_rl;
-    int window_bursts;
-    int saturated_cycles;
+  // parity errors on the cycles that carry the given commands, in turn, then recovery to
+  // the end; wait cycles pass between the first error and the second
+  task automatic error_on(arm_e kinds[$], int unsigned op, int wait_cycles, string what);
+    int limit;
+    int count_before;
+    bit waited;
+    count_before = recoveries_seen;
+    arm_q        = kinds;
+    arm_op       = op;
+    arm_wait     = 0;
+    limit        = 0;
+    waited       = 1'b0;
+    while (arm_q.size() != 0 && limit < 5000) begin
+      step(1'b0);
+      if (!waited && arm_q.size() < kinds.size()) begin
+        arm_wait = wait_cycles;
+        waited   = 1'b1;
+      end
+      limit++;
+    end
+    if (arm_q.size() != 0) begin
+      fail($sformatf("%s: no cycle to fail in %0d cycles", what, limit));
+      arm_q.delete();
+    end
+    drain();
+    if (recoveries_seen == count_before) fail($sformatf("%s: no recovery", what));
+    check_stats(what);
+  endtask
 
+  // a script of row commands, one a cycle, with a failure on the given one
+  task automatic power_case(row_cmd_t steps[$], int fail_at, string what);
+    int count_before;
+    count_before = recoveries_seen;
+    foreach (steps[i]) begin
+      if (i == fail_at) begin
+        arm_q.push_back(ARM_ROW_OP);
+        arm_op = int'(steps[i].op);
+      end
+      script_q.push_back(steps[i]);
+      while (script_q.size() != 0) step(1'b0);
+      repeat (PORT_LAT + 1) step(1'b1);
+    end
+    drain();
+    if (recoveries_seen == count_before) fail($sformatf("%s: no recovery", what));
+    check_stats(what);
+  endtask
+
+  function automatic row_cmd_t row_of(row_op_e op, int bank = 0, int row = 0);
+    row_cmd_t cmd;
+    cmd      = '0;
+    cmd.op   = op;
+    cmd.bank = MAX_BANK_W'(bank);
+    cmd.row  = MAX_ROW_W'(row);
+    return cmd;
+  endfunction
+
+  initial begin
+    int       seed_rl;
+    int       window_bursts;
+    int       saturated_cycles;
+    row_cmd_t steps            [$];
+
+    void'($value$plusargs("debug_from=%d", debug_from));
     if (!$value$plusargs("rl=%d", seed_rl)) seed_rl = $urandom_range(RL_MAX, 1);
     rl              = seed_rl;
     par_lat_i       = 4'd4;
     p_line          = 40;
     p_write         = 40;
     p_fwd           = 30;
-    p_par_err       = 2;
+    p_par_err       = 0;
+    power_ops       = 1'b1;
     check_rd_credit = 1'b0;
+    check_latency   = 1'b1;
     rd_credit_low   = 0;
     fwd_credit_low  = 0;
     max_line_lat    = 0;
+    next_id         = 0;
     drive_idle();
     apply_reset();
 
@@ -670,6 +1244,12 @@ module tb_phy_port;
     run(20000);
     drain();
     check_stats("random mix");
+
+    // a clear requested by initialization passes straight through
+    clear_request = 1'b1;
+    repeat (3) step(1'b1);
+    if (clear_expected) fail("requested clear not seen on the pins");
+    drain();
 
     // reset with traffic in flight, the PHY is reset with the controller
     run(500);
@@ -733,14 +1313,93 @@ module tb_phy_port;
     drain();
     check_stats("forward pile-up");
 
-    // counters wrap
+    // Parity errors and replay. The model maps every unacknowledged cycle to a pin
+    // cycle, so forwarded reads, which leave none, are not chosen from here on, and
+    // power commands come only from the scripts.
+    apply_reset();
+    rl            = seed_rl;
+    p_fwd         = 0;
+    p_line        = 40;
+    p_write       = 40;
+    power_ops     = 1'b0;
+    check_latency = 1'b0;
+    p_ready       = 70;
+    p_par_err     = 5;
+    $display("random parity errors at RL %0d", rl);
+    run(20000);
+    p_par_err = 0;
+    drain();
+    check_stats("random parity errors");
+
+    // an error on each kind of command
+    for (int op = int'(ROW_ACT); op <= int'(ROW_MRS); op++) begin
+      error_on('{ARM_ROW_OP}, op, 0, $sformatf("error on row op %0d", op));
+    end
+    for (int op = int'(COL_RD); op <= int'(COL_WRA); op++) begin
+      error_on('{ARM_COL_OP}, op, 0, $sformatf("error on column op %0d", op));
+    end
+
+    // a second error on the recovery's PREA, on a recovery ACT and on a replayed write
+    error_on('{ARM_ANY_ACTIVE, ARM_REC_PREA}, 0, 0, "error on the recovery PREA");
+    for (int i = 0; i < 10; i++) begin
+      for (int b = 0; b < 3; b++) script_q.push_back(row_of(ROW_ACT, 4 * b + i % 4, 100 * i + b));
+      while (script_q.size() != 0) step(1'b0);
+      repeat (PORT_LAT + int'(par_lat_i) + 2) step(1'b1);
+      error_on('{ARM_ANY_ACTIVE, ARM_REC_ACT}, 0, 0, "error on a recovery ACT");
+    end
+    p_write = 80;
+    for (int i = 0; i < 10; i++) begin
+      error_on('{ARM_COL_OP, ARM_REPLAY_WRITE}, int'(COL_WR), 0, "error on a replayed write");
+    end
+    p_write = 40;
+
+    // errors inside the report latency of an earlier one
+    for (int after = 0; after <= int'(par_lat_i); after++) begin
+      error_on('{ARM_ANY_ACTIVE, ARM_ANY_ACTIVE}, 0, after, $sformatf(
+               "second error %0d cycles on", after));
+    end
+
+    // reads in flight at the error, at the longest RL
+    rl     = RL_MAX;
+    p_line = 100;
+    for (int i = 0; i < 20; i++) error_on('{ARM_COL_OP}, int'(COL_RD), 0, "reads in flight");
+    rl      = seed_rl;
+    p_line  = 40;
+
+    // power commands: an ignored PDE or SRE leaves the tracker in low power, and an
+    // ignored exit leaves the device there
+    p_line  = 0;
+    p_write = 0;
+    steps   = '{row_of(ROW_ACT, 3, 77), row_of(ROW_PDE), row_of(ROW_PDX), row_of(ROW_ACT, 5, 9)};
+    power_case(steps, 1, "error on PDE");
+    steps = '{row_of(ROW_ACT, 4, 12), row_of(ROW_PDE), row_of(ROW_PDX), row_of(ROW_PRE, 4)};
+    power_case(steps, 2, "error on PDX");
+    steps = '{row_of(ROW_PREA), row_of(ROW_SRE), row_of(ROW_SRX), row_of(ROW_ACT, 1, 5)};
+    power_case(steps, 1, "error on SRE");
+    steps = '{row_of(ROW_PREA), row_of(ROW_SRE), row_of(ROW_SRX), row_of(ROW_ACT, 2, 6)};
+    power_case(steps, 2, "error on SRX");
+    p_line  = 40;
+    p_write = 40;
+
+    // PAR_LAT at both ends
+    for (int lat = 1; lat <= int'(PAR_LAT_MAX); lat += int'(PAR_LAT_MAX) - 1) begin
+      par_lat_i = 4'(lat);
+      repeat (PAR_LAT_MAX + 2) step(1'b1);
+      p_par_err = 5;
+      run(5000);
+      p_par_err = 0;
+      drain();
+      check_stats($sformatf("PAR_LAT %0d", lat));
+    end
+    par_lat_i = 4'd4;
+
+    // counters wrap, with an error in every cycle for a while
     p_line    = 50;
     p_write   = 50;
-    p_fwd     = 20;
-    p_par_err = 100;
     preload_counters();
-    run(PAR_COUNT_MAX + 100);
-    p_par_err = 2;
+    p_par_err = 1000;
+    run(200);
+    p_par_err = 0;
     drain();
     check_stats("wrap");
 
@@ -748,7 +1407,10 @@ module tb_phy_port;
              read_bursts, fwd_bursts, write_bursts, lines_seen, frees_seen);
     $display("FIGURE max_line_latency_beyond_rl %0d rd_credit_low %0d fwd_credit_low %0d",
              max_line_lat, rd_credit_low, fwd_credit_low);
-    if (errors == 0 && lines_seen > 1000 && frees_seen > 100) begin
+    $display("FIGURE recoveries %0d replayed_cycles %0d replayed_writes %0d reads_dropped %0d",
+             recoveries_seen, replayed_cycles, replayed_writes, reads_dropped);
+    if (errors == 0 && lines_seen > 1000 && frees_seen > 100 && recoveries_seen > 100 &&
+        replayed_writes > 20) begin
       $display("PASSED");
     end else begin
       $display("FAILED with %0d errors", errors);
