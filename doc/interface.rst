@@ -525,26 +525,57 @@ command until it sees ``phy_par_clear_o``.
 The device accepts commands again from the cycle after the clear pulse. A
 command issued in the cycle of the pulse is ignored.
 
-A clean report acknowledges its cycle's commands. From an error report until
-the clear pulse, reports acknowledge nothing, and the set of unacknowledged
-commands is frozen at the error. Only commands issued after the clear can be
-acknowledged again. The same holds at every later error, including one during
-replay.
+Every cycle that carries a row record, a column record or a forwarded read
+burst is unacknowledged until its report. A clean report acknowledges its
+cycle. From an error report until the clear pulse, reports acknowledge nothing,
+and the set of unacknowledged cycles is frozen at the error. Only cycles issued
+after the clear can be acknowledged again. The same holds at every later error,
+including one during recovery or replay. ``PAR_LAT`` must not be changed while
+a cycle is unacknowledged.
 
-On an error the controller stops scheduling, drops the read-return tags of the
-ignored reads, pulses the clear, waits until every bank may be precharged,
-issues PREA, re-activates the rows that were open according to the
-acknowledged commands, and replays the unacknowledged commands in order under
-the live timing checks. The open-row table used for this is updated only by
-acknowledged commands of the original stream and of replay, never by the
-recovery's own PREA and ACTs, so a second error during recovery restarts from
-the same table. An acknowledged write is never replayed, and a write ignored
-by the device is always replayed. Write-buffer slots are freed only when their
-writes are acknowledged.
+An error report that falls in a cycle issued before the last clear, or after an
+earlier error that has not been cleared yet, starts nothing, because the
+device ignored that cycle anyway. It is counted in STATS_PAR_ERR and raises the
+parity-error event like every other error. Each error report that starts a
+recovery is counted in PAR_REPLAY.
 
-The replay buffer and recovery are not built in this release: an error is
-counted and raises its interrupt, the ignored commands are lost, and because
-no clear follows, the pseudo channel stops until the next reset.
+On an error the controller stops scheduling. Commands already chosen still
+reach the pins and join the unacknowledged set. Then the controller recovers
+in this order:
+
+1. It drops the read-return tags of the ignored reads, and pulses the clear in
+   a cycle without a command, after the last ignored command.
+2. If the acknowledged commands leave the device in power-down or self-refresh,
+   it replays the first unacknowledged cycle, which is the exit, and waits
+   until that exit is acknowledged.
+3. If the tracker counted a PDE or SRE that the device ignored, it issues PDX
+   or SRX. The device ignores an exit outside its low-power state.
+4. It waits until every bank may be precharged and issues PREA.
+5. It re-activates, in ascending bank order, the rows that the open-row table
+   shows open.
+6. It replays the unacknowledged cycles in order, each with its row and column
+   records together, once the tracker allows both.
+
+Every recovery and replayed command obeys the timing rules. The open-row table
+is updated only by acknowledged commands of the original stream and of replay
+(ACT opens a bank, PRE, PREA, RDA and WRA close it), never by the recovery's
+own PREA, ACT, PDX and SRX, so a second error during recovery restarts from
+the same table. An acknowledged write is never replayed, and a write ignored by
+the device is always replayed with the data and byte enables it first carried.
+A write-buffer slot is freed only when the last burst of its write is
+acknowledged. A replayed REF or REFpb is not counted again by the refresh
+engine, and a replayed column command does not advance its queue entry.
+
+A forwarded read burst has no record on the pins, but it keeps its place in
+the read order, so it is replayed like a read. When its data was already
+returned before the error, its cycle is replayed without it.
+
+``recovering_o`` (to the power unit) is high from the error report until the
+last recovery or replayed cycle has been on the pins. ``idle_o`` is high when
+no command is in the launch, alignment or output stages, no read is
+outstanding, no cycle is unacknowledged and no recovery is in progress.
+``ack_row_cmd_o`` carries the row record of each acknowledged cycle, with its
+parity, in the cycle of the acknowledgement.
 
 Timing
 ======

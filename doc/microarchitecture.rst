@@ -333,17 +333,111 @@ registered, so the alignment stage holds the commands level with the write
 data. The output stage registers the records with their parity, and the write
 data and byte enables of a WR or WRA. Data bytes whose enable is low go out as
 zero, because the buffer never wrote them. All other records and data words
-are zero.
+are zero. Each stage also carries whether its commands came from the
+scheduler, from replay or from the recovery itself.
 
-=========  ==============================================================
-Cycle      Action
-=========  ==============================================================
-*t*        scheduler choice, tracker and queue update
-*t* + 1    launch register, write buffer read
-*t* + 2    alignment register, write data ready, read-return tag pushed,
-           write slot freed after the second burst of a write
-*t* + 3    records with parity, write data and byte enables on the pins
-=========  ==============================================================
+=====================  ======================================================
+Cycle                  Action
+=====================  ======================================================
+*t*                    choice through the command mux, tracker and queue
+                       update
+*t* + 1                launch register, write buffer read
+*t* + 2                alignment register, write data ready, read-return tag
+                       pushed
+*t* + 3                records with parity, write data and byte enables on
+                       the pins
+*t* + 4                cycle written into the replay buffer
+*t* + ``PAR_LAT`` + 3  parity report on ``phy_par_err_i``
+*t* + ``PAR_LAT`` + 4  report registered, cycle acknowledged or recovery
+                       started, write slot freed after the last burst
+=====================  ======================================================
+
+Command mux
+-----------
+
+``bhm_pc`` places a mux between the scheduler and the units that follow it.
+While the port's replay unit is active, it selects the replay unit's row
+command and column choice, and the port's ``hold_o`` stops the scheduler. The
+tracker, the PHY port and the queue's row-hit tracking take the mux output.
+The refresh engine and the queue's burst and write-count updates take the
+scheduler's own choice, so a replayed REF is not counted twice and a replayed
+burst does not advance its entry. The deadline queue sees the replayed and
+recovery commands through the tracker's open-row state and the acknowledged
+row commands.
+
+Replay buffer
+-------------
+
+``bhm_replay`` keeps the unacknowledged cycles in a 16-entry circular buffer
+of flops. An entry holds the row command and the full column choice, with the
+queue index, reorder-buffer index, half and write-buffer slot. The write data
+is not copied. A replayed write reads its slot again through the launch stage,
+which is possible because the slot is freed only at the acknowledgement of its
+last burst. Each scheduler cycle with a row command, a column command or a
+forwarded burst is written at the tail one cycle after the pins.
+
+A 16-entry shift register records for each pin cycle whether it is an entry
+(original or replayed) and whether the device was listening. The report
+registered in the port reads the record ``PAR_LAT`` positions back. A clean
+report of a listening entry acknowledges the head of the buffer. It updates
+the acknowledged open-row table, the acknowledged power state, frees the write
+slot after the last burst and drives ``ack_row_cmd_o``. An error report of a
+listening cycle clears the listening flag of every recorded cycle, so no later
+report acknowledges anything until the clear, and starts a recovery with the
+replay pointer at the head. A clear on the pins clears the flags too, so
+cycles issued before it are never acknowledged.
+
+An error leaves at most ``PAR_LAT`` + 1 reported cycles and the four cycles in
+the stages and the hold register unacknowledged, 13 at ``PAR_LAT`` = 8. During
+recovery no new cycle enters, so 16 entries are enough.
+
+Recovery states
+---------------
+
+The state is registered, and ``hold_o`` is high in every state but IDLE. A
+command of the replay unit is formed in the same cycle from the live readiness
+of the tracker and the read credits, like a choice of the scheduler. An error
+report in any state moves to DRAIN and issues nothing in that cycle.
+
+===========  ================================================================
+State        Action
+===========  ================================================================
+IDLE         scheduler commands pass
+DRAIN        wait until the launch, alignment and output stages are empty,
+             then pulse the clear and drop the read tags of the unacknowledged
+             cycles
+EXIT         replay the exit that the acknowledged power state needs
+EXIT_WAIT    wait until that exit is acknowledged
+WAKE         issue PDX or SRX when the tracker counted an ignored PDE or SRE
+PREA         issue PREA when the tracker allows it
+REOPEN       issue one ACT per cycle for the lowest bank still to reopen in
+             the acknowledged open-row table, when ``act_ok`` allows it
+REPLAY       issue the entry at the replay pointer when the tracker allows
+             both its records, and move the pointer
+===========  ================================================================
+
+The tracker's own power state is followed in two flops from every chosen
+command, because the tracker counts ignored commands as issued.
+
+Read tags at a replay
+---------------------
+
+``bhm_rd_return`` counts the tags, forwarded bursts and device reads that were
+pushed for unacknowledged cycles. At the clear it removes that many of the
+newest tags and forwarded bursts from its FIFOs and lowers the count of reads
+that owe data. A forwarded burst of an unacknowledged cycle may already have
+left the FIFO, when every older tag had been served. Its line is already
+complete, so the count of such bursts goes to the replay unit, which replays
+the next that many tagged cycles with their column choice cleared. Because
+the tags of a line are consecutive and the replay keeps their order, the line
+register pairs the two halves of every line also across a replay.
+
+The tag FIFO holds 21 tags of 16 bits, the largest supported RL (16) plus five
+for the bursts in the pipeline. A device read may be chosen only while the
+committed tags, including those in the launch and alignment stages, leave room
+for it. A forwarded burst also needs at most two committed forward entries and
+two free tags. Both FIFOs are built from flops with a read pointer and a
+count, so that dropping entries only lowers the count.
 
 ``bhm_rd_return`` pushes a tag (forward flag, queue index, reorder-buffer
 index and half) for each RD, RDA or forwarded burst at the alignment stage,
@@ -352,12 +446,6 @@ registered and matched to the head tag, and a forwarded burst at the head is
 taken only in a cycle without device data. Two bursts are assembled into a
 line register, which goes to the reorder buffer together with the done signal
 of its queue entry.
-
-The tag FIFO holds 21 tags of 16 bits, the largest supported RL (16) plus five
-for the bursts in the pipeline. A device read may be chosen only while the
-committed tags, including those in the launch and alignment stages, leave room
-for it. A forwarded burst also needs at most two committed forward entries and
-two free tags.
 
 Note that the merge of forwarded and device bursts relies on read data
 returning at a fixed latency. Each forwarded burst takes a column slot, so
@@ -438,6 +526,7 @@ write line, completion FIFOs    4 lines each                     flops
 insert FIFO, ROB skid           2 lines each                     flops
 B table                         16 bursts                        flops
 read return, per PC             21 tags, 4 bursts, 1 line        flops
+replay buffer, per PC           16 × 62 bits                     flops
 ==============================  ===============================  ====================================
 
 Cross-unit timing paths
@@ -453,7 +542,10 @@ launch register to write buffer  out of ``bhm_pc`` to the read port of the buffe
                                  host port, wire delay only
 write buffer to PHY port         RAM read data and half select in the host port, into the
                                  output register or the forward FIFO of the PHY port
-scheduler to tracker             chosen commands into the timers and the open-row table
+scheduler to tracker             chosen commands through the command mux into the timers and
+                                 the open-row table
+tracker to replay unit           readiness of the entry's banks into the replay command and the
+                                 command mux
 scheduler to queue               chosen commands and the one-hot entry of the column command
                                  into burst phase, row hits and write count
 queue to scheduler               ready flags, formed from registered dependencies and the
