@@ -285,6 +285,9 @@ module tb_phy_port;
   int                             replayed_writes;
   int                             second_errors;
   int                             reads_dropped;
+  int                             exits_replayed;
+  row_op_e                        wake_op;
+  int                             wakes_seen;
 
   function automatic logic [BURST_W-1:0] rand_burst();
     logic [BURST_W-1:0] value;
@@ -405,7 +408,8 @@ module tb_phy_port;
     if (acked_pd || acked_sr) begin
       mstate = (unacked.size() == 0) ? M_NORMAL : M_EXIT;
     end else if (tracker_pd || tracker_sr) begin
-      mstate = M_WAKE;
+      mstate  = M_WAKE;
+      wake_op = tracker_pd ? ROW_PDX : ROW_SRX;
     end else begin
       mstate = M_PREA;
     end
@@ -441,8 +445,12 @@ module tb_phy_port;
     if (cmd.col.op inside {COL_RDA, COL_WRA}) acked_open[int'(cmd.col.bank)%NUM_BANKS] = 1'b0;
     if (mstate == M_EXIT_WAIT && !acked_pd && !acked_sr) begin
       if (replay_idx >= unacked.size()) mstate = M_NORMAL;
-      else if (tracker_pd || tracker_sr) mstate = M_WAKE;
-      else mstate = M_PREA;
+      else if (tracker_pd || tracker_sr) begin
+        mstate  = M_WAKE;
+        wake_op = tracker_pd ? ROW_PDX : ROW_SRX;
+      end else begin
+        mstate = M_PREA;
+      end
     end
   endfunction
 
@@ -524,15 +532,17 @@ module tb_phy_port;
         cmd  = unacked[replay_idx];
         if (!pins_match(cmd)) fail("replayed exit differs from the unacknowledged cycle");
         replay_idx++;
+        exits_replayed++;
         mstate = M_EXIT_WAIT;
       end
       M_WAKE: begin
-        if (phy_row_cmd_o.op != (tracker_pd ? ROW_PDX : ROW_SRX) ||
-            phy_col_cmd_o.op != COL_NOP) begin
-          fail($sformatf("expected the recovery exit, got row %0d", phy_row_cmd_o.op));
+        // the tracker's state was taken at the clear; the exit itself updated it at its choice
+        if (phy_row_cmd_o !== pin_row_of(
+                '{op: wake_op, default: '0}
+            ) || phy_col_cmd_o.op != COL_NOP) begin
+          fail($sformatf("expected the recovery exit %0d, got row %0d", wake_op, phy_row_cmd_o.op));
         end
-        tracker_pd = 1'b0;
-        tracker_sr = 1'b0;
+        wakes_seen++;
         mstate = M_PREA;
       end
       M_PREA: begin
@@ -1199,7 +1209,8 @@ module tb_phy_port;
       end
       script_q.push_back(steps[i]);
       while (script_q.size() != 0) step(1'b0);
-      repeat (PORT_LAT + 1) step(1'b1);
+      // the report of a failing step comes while the scheduler is idle
+      repeat (PORT_LAT + int'(par_lat_i) + 4) step(1'b1);
     end
     drain();
     if (recoveries_seen == count_before) fail($sformatf("%s: no recovery", what));
@@ -1409,8 +1420,10 @@ module tb_phy_port;
              max_line_lat, rd_credit_low, fwd_credit_low);
     $display("FIGURE recoveries %0d replayed_cycles %0d replayed_writes %0d reads_dropped %0d",
              recoveries_seen, replayed_cycles, replayed_writes, reads_dropped);
+    $display("FIGURE second_errors %0d replayed_exits %0d recovery_exits %0d", second_errors,
+             exits_replayed, wakes_seen);
     if (errors == 0 && lines_seen > 1000 && frees_seen > 100 && recoveries_seen > 100 &&
-        replayed_writes > 20) begin
+        replayed_writes > 20 && second_errors >= 20 && exits_replayed >= 2 && wakes_seen >= 2) begin
       $display("PASSED");
     end else begin
       $display("FAILED with %0d errors", errors);
