@@ -22,7 +22,7 @@ module bhm_replay
     input logic       pin_replay_i,
     input logic       pin_clear_i,
 
-    // launch and alignment stages hold no command
+    // launch, alignment and output stages hold no command
     input logic pipe_empty_i,
 
     // registered parity report
@@ -420,7 +420,7 @@ module bhm_replay
     end
   end
 
-  // buffer pointers: original cycles are written at the pins, acknowledged at the head
+  // original cycles are written a cycle after the pins and leave at the head when acknowledged
   logic push;
 
   assign push = pin_entry_i;
