@@ -573,19 +573,27 @@ cycle, three cycles before the REF reaches the pins. The device must therefore
 raise busy no later than tRFC − 4 cycles after the REF or REFpb appears on the
 pins, or the extension is missed.
 
-A reported parity error is registered, counted and raised as an interrupt.
-The controller issues no parity clear outside initialization, so the device
-ignores all later commands of that pseudo channel until the next reset. Its
-reads then return no data, and the read return waits on their tags.
+The tracker counts the commands that the device ignored after a parity error
+as issued, so after an error its timers are at least as strict as the device
+needs, and the recovery waits for them like the scheduler would. Ignored REF
+and REFpb commands keep the tracker busy for tRFC or tRFCpb before PREA, since
+the device raises no busy for them.
+
+The queue's row hits take the recovery's ACTs and the replayed row commands,
+but its burst updates take only the scheduler's choice, so the auto-precharge
+of a replayed RDA or WRA does not clear the hits of its bank. A line inserted
+between the original RDA or WRA and the recovery can then keep a hit on a bank
+that the tracker has closed. The queue also checks that every ACT has a queued
+line, which a reopening ACT or a replayed ACT need not have. Both need an input
+of the queue that the command mux can drive.
 
 Units not built in this release
 ===============================
 
-The retention unit, the ECC datapath, the scrub walker and error log, the
-parity replay buffer and recovery, and power management with the PHY and
-controller update windows are not built in this release. Their behaviour is
-fixed by the sections Inline ECC, Retention, Parity and replay, and Power and
-updates of ``interface.rst``, by its ordering table for scrub entries, and by
+The retention unit, the ECC datapath, the scrub walker and error log, and
+power management with the PHY and controller update windows are not built in
+this release. Their behaviour is fixed by the sections Inline ECC, Retention,
+and Power and updates of ``interface.rst``, by its ordering table for scrub entries, and by
 the scrub and error-log registers of ``registers.rst``. In the built design the
 fallback input of each refresh engine is tied low, the sideband inputs are
 unused, the poison flag of the decoded lines is zero, the merge port of the
