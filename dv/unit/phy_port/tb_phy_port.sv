@@ -219,6 +219,7 @@ module tb_phy_port;
   bit                             power_ops;
   bit                             check_rd_credit;
   bit                             check_latency;
+  bit                             loose;
 
   // write buffer model
   logic         [    BURST_W-1:0] wdb_data_mem     [    SLOTS] [2];
@@ -262,6 +263,10 @@ module tb_phy_port;
   bit           [  NUM_BANKS-1:0] reopen_left;
   int                             drain_left;
   row_cmd_t                       script_q         [        $];
+
+  // with forwarded reads, device reads are followed by their order alone
+  logic         [    BURST_W-1:0] read_order_q     [        $];
+  bit                             slot_done        [    SLOTS];
 
   // reference counts
   longint                         act_model;
@@ -351,8 +356,10 @@ module tb_phy_port;
     pin_hist.delete();
     unacked.delete();
     script_q.delete();
+    read_order_q.delete();
     for (int s = 0; s < SLOTS; s++) begin
       slot_busy[s] = 1'b0;
+      slot_done[s] = 1'b0;
       fill_slot(s);
     end
     line_open      = 1'b0;
@@ -472,7 +479,12 @@ module tb_phy_port;
     end
     if (pin_hist.size() != 0 && pin_hist[0].cycle + int'(par_lat_i) + 1 == cyc) begin
       h = pin_hist.pop_front();
-      if (h.live_error) begin
+      if (loose) begin
+        if (h.live_error) begin
+          replay_model++;
+          recoveries_seen++;
+        end
+      end else if (h.live_error) begin
         // the unacknowledged set is frozen until the clear
         mstate = M_DRAIN;
         replay_idx = 0;
@@ -491,6 +503,17 @@ module tb_phy_port;
       end
     end
 
+    if (loose) begin
+      // a slot is freed once, after its last burst was chosen
+      if (wdb_free_valid_o) begin
+        if (!slot_done[wdb_free_idx_o]) fail("slot freed before its last burst");
+        slot_done[wdb_free_idx_o] = 1'b0;
+        slot_busy[wdb_free_idx_o] = 1'b0;
+        fill_slot(int'(wdb_free_idx_o));
+        frees_seen++;
+      end
+      return;
+    end
     if (ack_row_cmd_o !== exp_ack_row) begin
       fail($sformatf("acknowledged row command %h, expected %h", ack_row_cmd_o, exp_ack_row));
     end
@@ -632,6 +655,8 @@ module tb_phy_port;
       if (phy_wben_o !== cmd.wben) fail("write byte enables");
       if (cmd.row.op != ROW_NOP || cmd.col.op != COL_NOP) unacked.push_back(cmd);
       else kind = PIN_NONE;
+    end else if (pins_active() && loose) begin
+      kind = PIN_RECOVERY;
     end else if (pins_active()) begin
       match_recovery(kind, cmd);
     end else if (mstate == M_REPLAY && replay_idx < unacked.size() &&
@@ -643,7 +668,9 @@ module tb_phy_port;
     // the clear comes alone, after every ignored command
     if (phy_par_clear_o) begin
       if (pins_active()) fail("command in the cycle of the parity clear");
-      if (mstate == M_DRAIN) begin
+      if (loose) begin
+        if (!recovering_o) fail("parity clear outside recovery");
+      end else if (mstate == M_DRAIN) begin
         foreach (port_q[i]) begin
           if (port_q[i].cmd.row.op != ROW_NOP || port_q[i].cmd.col.op != COL_NOP) begin
             fail("clear before every chosen command reached the pins");
@@ -692,6 +719,11 @@ module tb_phy_port;
       dev_ret_t ret;
       ret.cycle = cyc + rl;
       ret.data  = cmd.rdata;
+      if (loose) begin
+        // every device read runs exactly once and in order, so its data is the next
+        if (read_order_q.size() == 0) fail("device read executed more often than chosen");
+        else ret.data = read_order_q.pop_front();
+      end
       dev_q.push_back(ret);
     end else if (is_device_read(phy_col_cmd_o.op)) begin
       reads_dropped++;
@@ -850,6 +882,7 @@ module tb_phy_port;
       col.wdb_idx = $urandom();
       data        = rand_burst();
       rdata       = data;
+      read_order_q.push_back(data);
     end
     read_bursts++;
     issued = 1'b1;
@@ -905,7 +938,10 @@ module tb_phy_port;
     col.wdb_idx               = wr_live[entry].slot;
     col.half                  = half;
     col.last                  = (wr_live[entry].todo == 2'b00);
-    if (col.last) wr_live.delete(entry);
+    if (col.last) begin
+      slot_done[wr_live[entry].slot] = 1'b1;
+      wr_live.delete(entry);
+    end
     write_bursts++;
     issued = 1'b1;
   endtask
@@ -1034,6 +1070,12 @@ module tb_phy_port;
   endtask
 
   function automatic bit quiet();
+    if (loose) begin
+      foreach (pin_hist[i]) if (pin_hist[i].failed) return 1'b0;
+      foreach (slot_done[i]) if (slot_done[i]) return 1'b0;
+      return line_q.size() == 0 && !line_open && idle_o && !recovering_o &&
+          read_order_q.size() == 0;
+    end
     foreach (pin_hist[i]) if (pin_hist[i].failed) return 1'b0;
     foreach (port_q[i])
     if (port_q[i].cmd.row.op != ROW_NOP || port_q[i].cmd.col.op != COL_NOP) return 1'b0;
@@ -1413,6 +1455,24 @@ module tb_phy_port;
     p_par_err = 0;
     drain();
     check_stats("wrap");
+
+    // Forwarded reads with parity errors. A cycle with only a forwarded burst leaves
+    // the pins empty, so the pin records of recovery are not followed here. Lines,
+    // their data and order, device reads executed once each and slot frees are.
+    apply_reset();
+    loose         = 1'b1;
+    p_fwd         = 50;
+    p_line        = 60;
+    p_write       = 60;
+    check_latency = 1'b0;
+    p_par_err     = 20;
+    $display("forwarded reads with parity errors");
+    run(20000);
+    p_par_err = 0;
+    drain();
+    if (read_order_q.size() != 0) fail("device reads chosen but never executed");
+    check_stats("forwarded reads with parity errors");
+    loose = 1'b0;
 
     $display("FIGURE read_bursts %0d fwd_bursts %0d write_bursts %0d lines %0d frees %0d",
              read_bursts, fwd_bursts, write_bursts, lines_seen, frees_seen);
