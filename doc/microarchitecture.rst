@@ -741,9 +741,8 @@ The queue's row hits take the recovery's ACTs and the replayed row commands,
 but its burst updates take only the scheduler's choice, so the auto-precharge
 of a replayed RDA or WRA does not clear the hits of its bank. A line inserted
 between the original RDA or WRA and the recovery can then keep a hit on a bank
-that the tracker has closed. The queue also checks that every ACT has a queued
-line, which a reopening ACT or a replayed ACT need not have. Both need an input
-of the queue that the command mux can drive.
+that the tracker has closed. Closing that gap needs an input of the queue for
+the auto-precharges of replayed bursts, which the command mux can drive.
 
 Units not built in this release
 ===============================
