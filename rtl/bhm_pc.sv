@@ -179,6 +179,7 @@ module bhm_pc
       .ins_ready_o         (ins_ready_o),
       .row_cmd_i           (row_cmd),
       .col_issue_i         (sched_col_issue),
+      .auto_col_i          (col_issue),
       .issue_entry_i       (txq_issue),
       .bank_open_i         (bank_open),
       .open_row_i          (open_row),

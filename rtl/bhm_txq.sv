@@ -21,6 +21,7 @@ module bhm_txq
     // commands chosen this cycle
     input row_cmd_t                     row_cmd_i,
     input col_issue_t                   col_issue_i,
+    input col_issue_t                   auto_col_i,
     input logic       [NUM_ENTRIES-1:0] issue_entry_i,
 
     // open-row table
@@ -91,8 +92,9 @@ module bhm_txq
   logic                                      col_is_write;
   logic                                      col_is_fwd;
 
-  assign col_bank     = col_issue_i.bank[BANK_W-1:0];
-  assign is_auto      = col_issue_i.op == COL_RDA || col_issue_i.op == COL_WRA;
+  // auto-precharge follows every column command the tracker sees, replayed ones included
+  assign col_bank     = auto_col_i.bank[BANK_W-1:0];
+  assign is_auto      = auto_col_i.op == COL_RDA || auto_col_i.op == COL_WRA;
   assign is_col       = col_issue_i.op != COL_NOP;
   assign col_is_fwd   = col_issue_i.op == COL_FWD;
   assign col_is_write = col_issue_i.op == COL_WR || col_issue_i.op == COL_WRA;
@@ -473,7 +475,9 @@ module bhm_txq
   logic unused_inputs;
   assign unused_inputs = ^{ins_req_i.bank, ins_req_i.row, cfg_sched_i, row_cmd_i.par,
                            col_issue_i.col, col_issue_i.rob_idx, col_issue_i.wdb_idx,
-                           col_issue_i.half};
+                           col_issue_i.half, col_issue_i.bank, auto_col_i.col, auto_col_i.qidx,
+                           auto_col_i.rob_idx, auto_col_i.wdb_idx, auto_col_i.half,
+                           auto_col_i.last, auto_col_i.bank};
 
   logic [ENTRY_W-1:0] issue_idx;
   logic [ENTRY_W-1:0] done_idx;
