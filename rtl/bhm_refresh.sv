@@ -49,21 +49,29 @@ module bhm_refresh
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
-  localparam int unsigned INTERVAL_W = 16;
   localparam int unsigned SHIFT_W = 3;
-  localparam int unsigned BALANCE_W = 6;
+  localparam int unsigned STEP_W = 11;
+  localparam int unsigned PHASE_W = 17;
+  localparam int unsigned BALANCE_W = 11;
+  localparam int unsigned LIMIT_W = 14;
+  localparam int unsigned EPOCH_W = 14 + BANK_W;
+  localparam int unsigned POSTPONE_W = 4;
   localparam int unsigned COUNT16_W = 16;
   localparam int unsigned COUNT32_W = 32;
   localparam int unsigned FALLBACK_SHIFT = 2;
   localparam int unsigned TIERS = 5;
-  localparam int unsigned URGENT_LEAD = 16;
+  localparam int unsigned URGENT_LEAD_SHIFT = 4;
+  localparam int unsigned REFPB_MIN_INTERVAL = 16;
+  localparam int unsigned REFPB_MIN_INTERVAL_NO_POSTPONE = 24;
   localparam int BALANCE_MAX = 2 ** (BALANCE_W - 1) - 1;
+  localparam int LOW_NONE = 2 ** (LIMIT_W - 2) - 1;
   localparam int unsigned URGENT_CLAIMS = 3;
   localparam int unsigned CLAIM_W = $clog2(NUM_BANKS + 1);
 
   `BHM_ASSERT_INIT(RefreshBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
 
   typedef logic signed [BALANCE_W-1:0] balance_t;
+  typedef logic signed [LIMIT_W-1:0] limit_t;
 
   // active timing set and the shadow commit
   cfg_timing_t active_q;
@@ -92,114 +100,250 @@ module bhm_refresh
   assign cfg_timing_o      = active_q;
   assign tim_commit_done_o = commit_done_q;
 
-  // interval of the mode at the current rate
-  logic [   SHIFT_W-1:0] shift;
-  logic [INTERVAL_W-1:0] base_interval;
-  logic [INTERVAL_W-1:0] scaled_interval;
-  logic [INTERVAL_W-1:0] interval;
-  logic                  per_bank_q;
+  // the device refreshes itself in self-refresh, so nothing is owed meanwhile
+  logic running;
+
+  assign running = enable_i && !self_refresh_i;
+
+  // rate
+  logic [SHIFT_W-1:0] shift;
+  logic [ STEP_W-1:0] step;
 
   assign shift = SHIFT_W'(temp_shift_i) + (fallback_i ? SHIFT_W'(FALLBACK_SHIFT) : '0);
-  assign base_interval = cfg_i.per_bank ? (active_q.trefi >> BANK_W) : active_q.trefi;
-  assign scaled_interval = base_interval >> shift;
-  assign interval = (scaled_interval == '0) ? INTERVAL_W'(1) : scaled_interval;
+  assign step  = STEP_W'(NUM_BANKS) << shift;
+
+  // bank intervals: NUM_BANKS << shift per cycle against tREFI, with the remainder kept
+  logic [PHASE_W-1:0] trefi;
+  logic [PHASE_W-1:0] phase_sum;
+  logic [PHASE_W-1:0] phase_rest;
+  logic [PHASE_W-1:0] phase_lead;
+  logic [PHASE_W-2:0] phase_q;
+  logic [PHASE_W-2:0] phase_d;
+  logic               tick;
+  logic               close_q;
+
+  assign trefi      = PHASE_W'(active_q.trefi);
+  assign phase_sum  = PHASE_W'(phase_q) + PHASE_W'(step);
+  assign tick       = running && phase_sum >= trefi;
+  assign phase_rest = tick ? phase_sum - trefi : phase_sum;
+  assign phase_lead = PHASE_W'(phase_d) + (PHASE_W'(step) << URGENT_LEAD_SHIFT);
+
+  // a tREFI shorter than the step cannot give more than one interval a cycle
+  always_comb begin
+    phase_d = phase_q;
+    if (!enable_i) begin
+      phase_d = '0;
+    end else if (running) begin
+      phase_d = (phase_rest >= trefi) ? (PHASE_W - 1)'(trefi - 1'b1) : (PHASE_W - 1)'(phase_rest);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+      close_q <= 1'b0;
+    end else begin
+      phase_q <= phase_d;
+      close_q <= phase_lead >= trefi;
+    end
+  end
+
+  // limits
+  logic     [POSTPONE_W-1:0] postpone_floor;
+  balance_t                  postpone;
+  balance_t                  pullin;
+  limit_t                    allowance_less_round;
+  limit_t                    all_bank_limit;
+
+  assign postpone_floor = (cfg_i.postpone_max == '0) ? POSTPONE_W'(1) : cfg_i.postpone_max;
+  assign postpone = balance_t'({1'b0, cfg_i.postpone_max});
+  assign pullin = balance_t'({1'b0, cfg_i.pullin_max});
+  assign allowance_less_round = limit_t'({1'b0, postpone_floor - 1'b1}) << BANK_W;
+  assign all_bank_limit = allowance_less_round + limit_t'(1);
+
+  // per-bank refresh in use: requested, and the bank interval long enough to force a REFpb in
+  logic     [PHASE_W-1:0] per_bank_floor;
+  logic                   per_bank_fits;
+  logic                   per_bank_wanted;
+  logic                   per_bank_q;
+  logic                   per_bank_d;
+  logic                   leave_per_bank;
+  logic                   enter_per_bank;
+  logic                   switch_wait;
+  balance_t               balance_q;
+  logic     [  SHIFT_W:0] interval_shift;
+
+  assign interval_shift = (SHIFT_W + 1)'(BANK_W) + (SHIFT_W + 1)'(shift);
+  assign per_bank_floor = PHASE_W'((postpone_floor == POSTPONE_W'(1)) ? REFPB_MIN_INTERVAL_NO_POSTPONE :
+                                                                REFPB_MIN_INTERVAL) << interval_shift;
+  assign per_bank_fits = trefi >= per_bank_floor;
+  assign per_bank_wanted = cfg_i.per_bank && per_bank_fits;
+  assign leave_per_bank = running && per_bank_q && !per_bank_wanted;
+  assign switch_wait = !per_bank_q && per_bank_wanted && balance_q > postpone;
+  assign enter_per_bank = running && !per_bank_q && per_bank_wanted && !switch_wait && !ref_busy_i;
+  assign per_bank_d = (per_bank_q && !leave_per_bank) || enter_per_bank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       per_bank_q <= 1'b0;
     end else begin
-      per_bank_q <= cfg_i.per_bank;
+      per_bank_q <= per_bank_d;
     end
   end
 
-  // a mode change restarts the accounting in the new mode's commands
-  logic mode_change;
-  logic running;
+  // per-bank round, and how many of its banks are done
+  logic [NUM_BANKS-1:0] round_q;
+  logic [  CLAIM_W-1:0] round_done_q;
+  logic [  CLAIM_W-1:0] round_done_d;
+  logic [  CLAIM_W-1:0] round_banks;
+  logic [NUM_BANKS-1:0] granted_mask;
+  logic                 round_complete;
+  logic                 refpb_granted;
+  logic                 ref_granted;
 
-  assign mode_change = per_bank_q != cfg_i.per_bank;
-  assign running     = enable_i && !mode_change;
+  assign round_complete = (round_q & ~granted_mask) == '0;
 
-  // one refresh owed per interval; a shorter interval cuts the current one
-  logic [INTERVAL_W-1:0] tick_count_q;
-  logic                  tick;
-
-  assign tick = running && tick_count_q == '0;
+  always_comb begin
+    round_banks = round_done_q;
+    if (refpb_granted) round_banks = round_complete ? '0 : round_done_q + 1'b1;
+    round_done_d = leave_per_bank ? '0 : round_banks;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tick_count_q <= '0;
-    end else if (!running) begin
-      tick_count_q <= interval;
-    end else if (tick_count_q == '0 || tick_count_q >= interval) begin
-      tick_count_q <= interval - 1'b1;
+      round_q      <= '1;
+      round_done_q <= '0;
     end else begin
-      tick_count_q <= tick_count_q - 1'b1;
+      round_done_q <= round_done_d;
+      if (leave_per_bank) begin
+        round_q <= '1;
+      end else if (refpb_granted) begin
+        round_q <= round_complete ? '1 : (round_q & ~granted_mask);
+      end
     end
   end
 
-  // owed (positive) or pulled-in (negative) refreshes
-  balance_t balance_q;
-  balance_t postpone_limit;
-  balance_t pullin_limit;
-  logic     urgent;
-  logic     owed;
-  logic     idle;
-  logic     pull_ok;
-  logic     own_refresh;
-  logic     refpb_granted;
-  logic     ref_granted;
-
-  assign postpone_limit = balance_t'({1'b0, cfg_i.postpone_max});
-  assign pullin_limit = -balance_t'({1'b0, cfg_i.pullin_max});
-
-  // urgent at the limit, or one short of it when the next tick is close, so that a forced
-  // refresh has time to finish before the limit is passed
-  assign urgent = balance_q > 0 && (balance_q >= postpone_limit ||
-      (balance_q == postpone_limit - 1'b1 && tick_count_q < INTERVAL_W'(URGENT_LEAD)));
-
-  assign owed = balance_q > 0;
-  assign idle = queued_any_i == '0;
-  assign pull_ok = idle && balance_q > pullin_limit;
-
-  // an all-bank REF in per-bank mode refreshes every bank once, so it pays for a round
-  logic signed [BALANCE_W+1:0] balance_next;
-  logic signed [BALANCE_W+1:0] round_credit;
+  // balance in bank intervals: owed (positive) or pulled in (negative)
+  logic signed [BALANCE_W+2:0] balance_sum;
+  logic signed [BALANCE_W+2:0] balance_floor;
+  logic signed [BALANCE_W+2:0] balance_clamp;
+  balance_t                    balance_d;
+  logic                        refresh_granted;
 
   always_comb begin
-    balance_next = (BALANCE_W + 2)'(balance_q) + $signed((BALANCE_W + 2)'(tick)) -
-        $signed((BALANCE_W + 2)'(own_refresh));
-    round_credit = balance_next - $signed((BALANCE_W + 2)'(NUM_BANKS));
-    if (cfg_i.per_bank && ref_granted) begin
-      balance_next = (round_credit < (BALANCE_W + 2)'(pullin_limit)) ?
-          (BALANCE_W + 2)'(pullin_limit) : round_credit;
+    balance_sum = (BALANCE_W + 3)'(balance_q) + $signed((BALANCE_W + 3)'(tick)) -
+        $signed((BALANCE_W + 3)'(refpb_granted));
+    if (ref_granted) balance_sum = balance_sum - (BALANCE_W + 3)'(NUM_BANKS);
+
+    // leaving per-bank refresh gives up the banks already refreshed in the round
+    if (leave_per_bank) balance_sum = balance_sum + $signed((BALANCE_W + 3)'(round_banks));
+
+    balance_floor = per_bank_d ? -(BALANCE_W + 3)'(pullin) :
+        (BALANCE_W + 3)'(1) - ((BALANCE_W + 3)'(pullin + 1'b1) << BANK_W);
+    balance_clamp = '0;
+    if (balance_sum < balance_floor) begin
+      balance_clamp = balance_floor - balance_sum;
+      balance_sum   = balance_floor;
     end
-    if (balance_next > (BALANCE_W + 2)'(BALANCE_MAX)) balance_next = (BALANCE_W + 2)'(BALANCE_MAX);
+    if (balance_sum > (BALANCE_W + 3)'(BALANCE_MAX)) balance_sum = (BALANCE_W + 3)'(BALANCE_MAX);
+    balance_d = BALANCE_W'(balance_sum);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       balance_q <= '0;
-    end else if (!running) begin
-      if (mode_change) balance_q <= '0;
     end else begin
-      balance_q <= BALANCE_W'(balance_next);
+      balance_q <= balance_d;
     end
   end
 
+  // lowest reach of a refresh in this epoch and the last, raised by credit given up since
+  logic   [EPOCH_W-1:0] epoch_q;
+  logic                 epoch_end;
+  limit_t               reach;
+  limit_t               low_cur_q;
+  limit_t               low_prev_q;
+  limit_t               low_cur_d;
+  limit_t               low_prev_d;
+  limit_t               low_seen;
+  limit_t               ceiling_d;
+  limit_t               base_d;
+  limit_t               limit_q;
+
+  function automatic limit_t raise_low(limit_t low, limit_t amount);
+    limit_t raised;
+    raised = low + amount;
+    return (low == limit_t'(LOW_NONE) || raised > limit_t'(LOW_NONE)) ? limit_t'(LOW_NONE) : raised;
+  endfunction
+
+  assign refresh_granted = refpb_granted || ref_granted;
+  assign epoch_end = tick && epoch_q == '1;
+
+  always_comb begin
+    reach = limit_t'(balance_q) + (per_bank_q ? limit_t'(round_done_q) : '0);
+    if (ref_granted && per_bank_q && round_done_q != '0) reach = reach - limit_t'(NUM_BANKS);
+    low_seen   = (refresh_granted && reach < low_cur_q) ? reach : low_cur_q;
+    low_seen   = raise_low(low_seen, limit_t'(balance_clamp));
+    low_prev_d = raise_low(low_prev_q, limit_t'(balance_clamp));
+    low_cur_d  = low_seen;
+    if (epoch_end) begin
+      low_prev_d = low_seen;
+      low_cur_d  = limit_t'(LOW_NONE);
+    end
+    ceiling_d = ((low_cur_d < low_prev_d) ? low_cur_d : low_prev_d) + allowance_less_round;
+    base_d    = per_bank_d ? limit_t'({1'b0, postpone_floor}) : all_bank_limit;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q    <= '0;
+      low_cur_q  <= limit_t'(LOW_NONE);
+      low_prev_q <= limit_t'(LOW_NONE);
+      limit_q    <= limit_t'(1);
+    end else begin
+      if (tick) epoch_q <= epoch_q + 1'b1;
+      low_cur_q  <= low_cur_d;
+      low_prev_q <= low_prev_d;
+      limit_q    <= (ceiling_d < base_d) ? ceiling_d : base_d;
+    end
+  end
+
+  // urgent at the limit, or one short of it when the next interval ends within 16 cycles; one
+  // short, the banks are closed ahead but the refresh itself waits until it is due
+  logic   urgent;
+  logic   at_limit;
+  logic   near_limit;
+  logic   owed;
+  logic   idle;
+  logic   pull_ok;
+  logic   refresh_due;
+  limit_t balance_wide;
+
+  assign balance_wide = limit_t'(balance_q);
+  assign at_limit = balance_wide >= limit_q;
+  assign near_limit = balance_wide + 1'b1 == limit_q && close_q;
+  assign urgent = at_limit || near_limit;
+
+  assign owed = balance_q > 0;
+  assign idle = queued_any_i == '0;
+  assign pull_ok = idle && (per_bank_q ? balance_q > -pullin :
+      balance_wide > -(limit_t'(pullin) << BANK_W));
+  assign refresh_due = owed || pull_ok || at_limit;
+
   // all-bank refresh: for the mode, or once for a commit in per-bank mode
   logic all_bank_want;
+  logic all_bank_due;
   logic per_bank_want;
 
-  assign all_bank_want = running && !ref_busy_i &&
-      (cfg_i.per_bank ? commit_pending_q : (urgent || ((owed || pull_ok) && idle)));
-  assign per_bank_want = running && cfg_i.per_bank && !commit_pending_q && (owed || pull_ok);
+  assign all_bank_want = running && !ref_busy_i && (per_bank_q ? commit_pending_q :
+      (urgent || ((owed || pull_ok) && idle) || (switch_wait && owed)));
+  assign all_bank_due = per_bank_q || refresh_due;
+  assign per_bank_want = running && per_bank_q && !commit_pending_q && (urgent || owed || pull_ok);
 
-  // per-bank round and claimed banks
-  logic [NUM_BANKS-1:0] round_q;
+  // claimed banks
   logic [NUM_BANKS-1:0] claim_q;
   logic [NUM_BANKS-1:0] claim_drop;
   logic [NUM_BANKS-1:0] claim_live;
-  logic [NUM_BANKS-1:0] granted_mask;
   logic                 claim_full;
 
   function automatic logic [BANK_W-1:0] first_bank(logic [NUM_BANKS-1:0] mask);
@@ -258,16 +402,6 @@ module bhm_refresh
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      round_q <= '1;
-    end else if (mode_change) begin
-      round_q <= '1;
-    end else if (refpb_granted) begin
-      round_q <= ((round_q & ~granted_mask) == '0) ? '1 : (round_q & ~granted_mask);
-    end
-  end
-
   // next request, chosen from this cycle's readiness and presented from a register
   logic    [NUM_BANKS-1:0] refpb_ready;
   logic    [NUM_BANKS-1:0] pre_ready;
@@ -283,9 +417,10 @@ module bhm_refresh
     next_op   = ROW_NOP;
     next_bank = '0;
     if (all_bank_want) begin
-      next_op = (bank_open_i != '0) ? ROW_PREA : ROW_REF;
+      if (bank_open_i != '0) next_op = ROW_PREA;
+      else if (all_bank_due) next_op = ROW_REF;
     end else if (per_bank_want) begin
-      if (refpb_ready != '0) begin
+      if (refpb_ready != '0 && refresh_due) begin
         next_op   = ROW_REFPB;
         next_bank = first_bank(refpb_ready);
       end else if (pre_ready != '0) begin
@@ -311,11 +446,12 @@ module bhm_refresh
     req_cmd_o = '{op: req_op_q, bank: MAX_BANK_W'(req_bank_q), row: '0, par: 1'b0};
     hold_o    = all_bank_want ? '1 : (per_bank_want ? claim_live : '0);
     case (req_op_q)
-      ROW_PREA:  req_valid_o = all_bank_want && prea_ok_i;
-      ROW_REF:   req_valid_o = all_bank_want && ref_ok_i;
-      ROW_PRE:   req_valid_o = per_bank_want && claim_live[req_bank_q] && pre_ok_i[req_bank_q];
-      ROW_REFPB: req_valid_o = per_bank_want && claim_live[req_bank_q] && refpb_ok_i[req_bank_q];
-      default:   req_valid_o = 1'b0;
+      ROW_PREA: req_valid_o = all_bank_want && prea_ok_i;
+      ROW_REF: req_valid_o = all_bank_want && all_bank_due && ref_ok_i;
+      ROW_PRE: req_valid_o = per_bank_want && claim_live[req_bank_q] && pre_ok_i[req_bank_q];
+      ROW_REFPB:
+      req_valid_o = per_bank_want && refresh_due && claim_live[req_bank_q] && refpb_ok_i[req_bank_q];
+      default: req_valid_o = 1'b0;
     endcase
   end
 
@@ -324,7 +460,6 @@ module bhm_refresh
   assign req_urgent_o  = urgent && (all_bank_want || per_bank_want);
   assign refpb_granted = req_gnt_i && req_op_q == ROW_REFPB;
   assign ref_granted   = req_gnt_i && req_op_q == ROW_REF;
-  assign own_refresh   = cfg_i.per_bank ? refpb_granted : ref_granted;
   assign granted_mask  = refpb_granted ? NUM_BANKS'(1) << req_bank_q : '0;
 
   // status counters, all saturating
@@ -350,25 +485,48 @@ module bhm_refresh
     end
   end
 
+  // owed and pulled-in counts in commands of the mode in use
+  balance_t commands;
+  balance_t commands_abs;
+
+  assign commands = per_bank_q ? balance_q :
+      balance_t'((limit_t'(balance_q) + limit_t'(NUM_BANKS - 1)) >>> BANK_W);
+  assign commands_abs = (commands < 0) ? -commands : commands;
+
   always_comb begin
-    status_o                    = '0;
-    status_o.owed               = (balance_q > 0) ? 5'(balance_q) : '0;
-    status_o.pulled_in          = (balance_q < 0) ? 5'(-balance_q) : '0;
-    status_o.rate_shift         = shift;
-    status_o.busy_ext_count     = ext_count_q;
-    status_o.busy_ext_max       = ext_max_q;
+    status_o = '0;
+    status_o.owed = (commands > 0) ? ((commands_abs > 31) ? 5'd31 : 5'(commands_abs)) : '0;
+    status_o.pulled_in = (commands < 0) ? ((commands_abs > 31) ? 5'd31 : 5'(commands_abs)) : '0;
+    status_o.rate_shift = shift;
+    status_o.busy_ext_count = ext_count_q;
+    status_o.busy_ext_max = ext_max_q;
     status_o.busy_timeout_count = timeout_count_q;
-    status_o.ref_count          = ref_count_q;
+    status_o.ref_count = ref_count_q;
   end
 
   logic unused_fields;
   assign unused_fields = ^{row_cmd_i.bank, row_cmd_i.row, row_cmd_i.par, cfg_i.temp_stable,
-                           cfg_i.busy_limit, self_refresh_i};
+                           cfg_i.busy_limit};
 
-  // the postponement limit holds at every rate up to 4X; a limit of zero forces one in every interval
-  `BHM_ASSERT(
-      OwedWithinLimit,
-      !fallback_i |-> balance_q <= ((cfg_i.postpone_max == '0) ? balance_t'(1) : postpone_limit))
+  // the owed count never grows past the limit, or past one at a limit of zero; above a lowered
+  // limit it is worked off until the balance is below the urgent point again
+  logic owed_within;
+  logic recovering_q;
+
+  assign owed_within = commands <= balance_t'({1'b0, postpone_floor});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recovering_q <= 1'b0;
+    end else if (!owed_within) begin
+      recovering_q <= 1'b1;
+    end else if (!at_limit) begin
+      recovering_q <= 1'b0;
+    end
+  end
+
+  `BHM_ASSERT(OwedWithinLimit, owed_within && !recovering_q ##1 $stable(cfg_i.postpone_max)
+                               |-> owed_within)
   `BHM_ASSERT(GrantNeedsRequest, req_gnt_i |-> req_valid_o)
   `BHM_ASSERT(GrantMatchesChoice,
               req_gnt_i |-> row_cmd_i.op == req_cmd_o.op && row_cmd_i.bank == req_cmd_o.bank)
@@ -376,8 +534,13 @@ module bhm_refresh
   `BHM_ASSERT(ClaimInRound, (claim_q & ~round_q) == '0)
   `BHM_ASSERT(ClaimsBounded, claim_count <= CLAIM_W'(URGENT_CLAIMS))
   `BHM_ASSERT(RefpbOnlyClaimed, refpb_granted |-> (granted_mask & claim_live) == granted_mask)
-  `BHM_ASSERT(NoRequestWhenDisabled, !enable_i |-> !req_valid_o)
+  `BHM_ASSERT(NoRequestWhenStopped, !running |-> !req_valid_o && hold_o == '0)
+  `BHM_ASSERT(StillInSelfRefresh,
+              self_refresh_i |-> !tick && !refresh_granted && !leave_per_bank && !enter_per_bank)
   `BHM_ASSERT(RoundNotEmpty, round_q != '0)
+  `BHM_ASSERT(RoundCount, round_done_q == CLAIM_W'(NUM_BANKS - $countones(round_q)))
+  `BHM_ASSERT(RoundFullInAllBank, !per_bank_q |-> round_q == '1)
+  `BHM_ASSERT(PullInWithinLimit, $stable(cfg_i.pullin_max) |-> commands >= -pullin)
   `BHM_ASSERT_KNOWN(GrantKnown, req_gnt_i)
 
 endmodule

@@ -6,8 +6,14 @@ module tb_refresh;
   parameter int unsigned PHASE_CYCLES = 40000;
 
   localparam int unsigned QUEUE_CAP = 6;
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int COMMIT_DEADLINE = 3000;
   localparam int FILTER_LATENCY = 4;
+  localparam int LOW_NONE = 2047;
+  localparam int EPOCH_TICKS = 16384 * NUM_BANKS;
+  localparam int BALANCE_MAX = 1023;
+  // refreshes of a bank between two visits of one row in the retention check
+  localparam int RETENTION_SWEEP = 8;
 
   typedef bit bool_t;
 
@@ -22,6 +28,7 @@ module tb_refresh;
   cfg_timing_t                                shadow;
   logic                                       tim_commit;
   logic                                       fallback;
+  logic                                       self_refresh;
   logic         [          1:0]               temp_rate;
   logic                                       dev_busy;
   logic         [NUM_BANKS-1:0]               queued_hits;
@@ -112,7 +119,7 @@ module tb_refresh;
       .cfg_timing_o     (active),
       .temp_shift_i     (temp_shift),
       .fallback_i       (fallback),
-      .self_refresh_i   (1'b0),
+      .self_refresh_i   (self_refresh),
       .bank_open_i      (bank_open),
       .pre_ok_i         (pre_ok),
       .refpb_ok_i       (refpb_ok),
@@ -166,6 +173,7 @@ module tb_refresh;
   endtask
 
   task automatic arrivals();
+    if (self_refresh) return;
     case (traffic)
       T_RANDOM: begin
         if ($urandom_range(99) < 40)
@@ -217,6 +225,8 @@ module tb_refresh;
       r.par = row_parity(r);
       return;
     end
+
+    if (self_refresh) return;
 
     host_first = $urandom_range(99) < 60;
     if (req_valid && (req_urgent || !host_first)) begin
@@ -318,12 +328,21 @@ module tb_refresh;
   logic snap_ext_valid;
   logic [15:0] snap_ext_cycles;
   logic snap_timeout;
+  logic snap_ref_busy;
 
-  // independent model of the refresh accounting
+  // independent model of the refresh accounting, in bank intervals
   cfg_timing_t model_active;
   bit model_pending;
   int balance;
-  int next_tick;
+  int phase;
+  bit close;
+  bit model_per_bank;
+  bit recovering;
+  int round_banks;
+  int low_now;
+  int low_last;
+  int epoch;
+  int limit;
   int now;
   int round_done[NUM_BANKS];
   int round_count;
@@ -339,8 +358,16 @@ module tb_refresh;
   int steered_refpb;
   int pulled_in_refreshes;
   int commits_done;
+  int all_bank_phases;
+  int mode_switches;
   bit prev_enable;
-  bit prev_mode;
+
+  // rows age by the rate; a row is refreshed at each refresh of its bank
+  longint age;
+  longint refresh_age[NUM_BANKS][$];
+  int refresh_allowance[NUM_BANKS][$];
+  int refresh_trefi[NUM_BANKS][$];
+  int retention_checks;
 
   // temperature model: raw samples and the accepted code, seen four cycles later
   int raw_prev;
@@ -354,21 +381,39 @@ module tb_refresh;
     return (code >= 2) ? 2 : code;
   endfunction
 
-  function automatic int model_interval();
-    int interval;
-    int shift;
-    shift = shift_of(accepted_delay[FILTER_LATENCY-1]) + (fallback ? 2 : 0);
-    interval = int'(model_active.trefi);
-    if (cfg_refresh.per_bank) interval = interval / NUM_BANKS;
-    interval = interval >> shift;
-    return (interval < 1) ? 1 : interval;
+  function automatic int model_shift();
+    return shift_of(accepted_delay[FILTER_LATENCY-1]) + (fallback ? 2 : 0);
+  endfunction
+
+  function automatic int postpone_floor();
+    return (cfg_refresh.postpone_max == 0) ? 1 : int'(cfg_refresh.postpone_max);
+  endfunction
+
+  // ceiling division, so that part of an interval counts as a whole command
+  function automatic int commands_of(int fine, bit per_bank);
+    if (per_bank) return fine;
+    return (fine >= 0) ? (fine + NUM_BANKS - 1) / NUM_BANKS : -((-fine) / NUM_BANKS);
+  endfunction
+
+  function automatic bit per_bank_fits(int shift);
+    int least;
+    least = (postpone_floor() == 1) ? 24 : 16;
+    return longint'(model_active.trefi) >= (longint'(least) << (BANK_W + shift));
   endfunction
 
   task automatic model_reset();
     model_active = TIMING_DEFAULT;
     model_pending = 1'b0;
     balance = 0;
-    next_tick = 0;
+    phase = 0;
+    close = 1'b0;
+    model_per_bank = 1'b0;
+    recovering = 1'b0;
+    round_banks = 0;
+    low_now = LOW_NONE;
+    low_last = LOW_NONE;
+    epoch = 0;
+    limit = 1;
     for (int b = 0; b < NUM_BANKS; b++) round_done[b] = 0;
     round_count = 0;
     expect_commit_done = 1'b0;
@@ -377,28 +422,70 @@ module tb_refresh;
     timeout_pulses = 0;
     refresh_commands = 0;
     prev_enable = 1'b0;
-    prev_mode = cfg_refresh.per_bank;
     raw_prev = 0;
     raw_run = 0;
     accepted = 0;
     for (int i = 0; i < FILTER_LATENCY; i++) accepted_delay[i] = 0;
+    age = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      refresh_age[b].delete();
+      refresh_allowance[b].delete();
+      refresh_trefi[b].delete();
+    end
+  endtask
+
+  // a row of the bank is visited again RETENTION_SWEEP refreshes later, and may exceed the sweep
+  // by the postponement limit in all-bank intervals, one at a limit of zero
+  task automatic bank_refreshed(int b);
+    int n;
+    int allowance;
+    int trefi;
+    longint bound;
+    refresh_age[b].push_back(age);
+    refresh_allowance[b].push_back(postpone_floor());
+    refresh_trefi[b].push_back(int'(model_active.trefi));
+    n = refresh_age[b].size();
+    if (n > RETENTION_SWEEP) begin
+      allowance = refresh_allowance[b][0];
+      if (refresh_allowance[b][n-1] > allowance) allowance = refresh_allowance[b][n-1];
+      trefi = 0;
+      foreach (refresh_trefi[b][i]) if (refresh_trefi[b][i] > trefi) trefi = refresh_trefi[b][i];
+      bound = longint'(RETENTION_SWEEP + allowance) * longint'(trefi);
+      retention_checks++;
+      if (age - refresh_age[b][0] > bound)
+        fail($sformatf(
+             "cycle %0d: bank %0d refreshed %0d age units after its row's last visit, limit %0d",
+             now,
+             b,
+             age - refresh_age[b][0],
+             bound
+             ));
+      void'(refresh_age[b].pop_front());
+      void'(refresh_allowance[b].pop_front());
+      void'(refresh_trefi[b].pop_front());
+    end
   endtask
 
   // checks on the state before this cycle's commands
   task automatic check_before();
+    int commands;
     int owed;
     int ahead;
-    owed  = (balance > 0) ? balance : 0;
-    ahead = (balance < 0) ? -balance : 0;
+    commands = commands_of(balance, model_per_bank);
+    owed = (commands > 0) ? commands : 0;
+    ahead = (commands < 0) ? -commands : 0;
+    if (owed > 31) owed = 31;
+    if (ahead > 31) ahead = 31;
     if (int'(status.owed) != owed || int'(status.pulled_in) != ahead)
       fail($sformatf(
-           "cycle %0d: status owed %0d ahead %0d, model balance %0d",
+           "cycle %0d: status owed %0d ahead %0d, model balance %0d (%s)",
            now,
            status.owed,
            status.pulled_in,
-           balance
+           balance,
+           model_per_bank ? "per-bank" : "all-bank"
            ));
-    if (int'(status.rate_shift) != shift_of(accepted_delay[FILTER_LATENCY-1]) + (fallback ? 2 : 0))
+    if (int'(status.rate_shift) != model_shift())
       fail($sformatf("cycle %0d: rate shift %0d", now, status.rate_shift));
     if (active !== model_active) fail($sformatf("cycle %0d: active timing set differs", now));
     if (tim_commit_done !== expect_commit_done)
@@ -428,39 +515,67 @@ module tb_refresh;
                accepted_delay[FILTER_LATENCY-1]
            )
            ));
-    if (!enable && req_valid) fail($sformatf("cycle %0d: request while disabled", now));
-    if (model_pending && cfg_refresh.per_bank && enable && now - commit_time > COMMIT_DEADLINE)
+    if ((!enable || self_refresh) && (req_valid || hold != '0))
+      fail($sformatf("cycle %0d: request or hold while stopped", now));
+    if (model_pending && cfg_refresh.per_bank && model_per_bank && enable && !self_refresh &&
+        now - commit_time > COMMIT_DEADLINE)
       fail($sformatf(
            "cycle %0d: commit pending for %0d cycles in per-bank mode", now, now - commit_time));
   endtask
 
   // the update for the cycle that has just been clocked
   task automatic model_update(row_cmd_t r, logic gnt);
-    int interval;
+    bit running;
     bit own;
-    int limit;
+    bit tick;
+    bit wanted;
+    bit leave;
+    bit waiting;
+    bit enter;
+    bit refpb;
+    bit ref_all;
+    int shift;
+    int step;
     int b;
-    limit = int'(cfg_refresh.postpone_max);
+    int urgent_floor;
+    int commands_before;
+    int commands_after;
+    int sum;
+    int floor_value;
+    int clamp;
+    int reach;
+    int seen;
+    int least;
+    int base;
+    int less_round;
+    bit recovering_before;
+    running = enable && !self_refresh;
     b = int'(r.bank);
+    shift = model_shift();
+    step = NUM_BANKS << shift;
+    commands_before = commands_of(balance, model_per_bank);
+    refpb = gnt && r.op == ROW_REFPB;
+    ref_all = gnt && r.op == ROW_REF;
+    own = model_per_bank ? refpb : ref_all;
 
     // what the engine asked for and got
-    own = gnt && (cfg_refresh.per_bank ? r.op == ROW_REFPB : r.op == ROW_REF);
+    urgent_floor = limit;
     if (gnt && r.op == ROW_PRE && snap_hits[b]) begin
       forced_precharges++;
-      if (balance < limit - 1 || balance <= 0)
-        fail($sformatf("cycle %0d: PRE of bank %0d with hits, not urgent", now, b));
+      if (!snap_urgent) fail($sformatf("cycle %0d: PRE of bank %0d with hits, not urgent", now, b));
     end
-    // urgent at the limit, and never more than one short of it
-    if (gnt && ((balance >= limit && balance > 0 && !snap_urgent) ||
-                (snap_urgent && (balance < limit - 1 || balance <= 0))))
-      fail($sformatf("cycle %0d: urgent %0b with balance %0d", now, snap_urgent, balance));
-    if (own && balance <= 0) begin
+    if (gnt && ((balance >= urgent_floor && !snap_urgent) ||
+                (snap_urgent && balance < urgent_floor - 1)))
+      fail($sformatf(
+           "cycle %0d: urgent %0b with balance %0d, limit %0d", now, snap_urgent, balance, limit));
+    if (own && commands_before <= 0) begin
       pulled_in_refreshes++;
-      if (snap_any != '0) fail($sformatf("cycle %0d: pulled in with requests queued", now));
+      if (snap_any != '0 && !snap_urgent)
+        fail($sformatf("cycle %0d: pulled in with requests queued", now));
     end
-    if (gnt && r.op == ROW_REF && !cfg_refresh.per_bank && (balance < limit - 1 || balance <= 0) &&
-        snap_any != '0)
-      fail($sformatf("cycle %0d: all-bank REF not urgent and not idle", now));
+    if (ref_all && !model_per_bank && commands_before <= 0 && snap_any != '0 && !snap_urgent)
+      fail($sformatf("cycle %0d: all-bank REF not owed, not urgent and not idle", now));
+    if (refpb && !model_per_bank) fail($sformatf("cycle %0d: REFpb in all-bank refresh", now));
     if (gnt && r.op == ROW_REFPB) begin
       if (round_done[b] != round_count)
         fail($sformatf("cycle %0d: bank %0d refreshed twice in one round", now, b));
@@ -474,33 +589,83 @@ module tb_refresh;
       end
     end
 
-    // ticks, from the rule alone
-    interval = model_interval();
-    if (!enable || cfg_refresh.per_bank != prev_mode) begin
-      next_tick = now + 1 + interval;
-      if (cfg_refresh.per_bank != prev_mode) balance = 0;
-    end else begin
-      if (next_tick > now + interval) next_tick = now + interval;
-      if (now == next_tick) begin
-        if (balance < 31) balance++;
-        next_tick = now + interval;
-      end
-      if (own) balance--;
-      // an all-bank REF in per-bank mode counts as one REFpb of every bank
-      if (gnt && r.op == ROW_REF && cfg_refresh.per_bank) begin
-        balance -= NUM_BANKS;
-        if (balance < -int'(cfg_refresh.pullin_max)) balance = -int'(cfg_refresh.pullin_max);
+    // retention, from the commands on the port
+    if (r.op == ROW_REFPB) bank_refreshed(b);
+    if (r.op == ROW_REF) for (int x = 0; x < NUM_BANKS; x++) bank_refreshed(x);
+
+    // bank intervals, with the remainder kept
+    tick = running && phase + step >= int'(model_active.trefi);
+    if (!enable) phase = 0;
+    else if (running) begin
+      phase = phase + step - (tick ? int'(model_active.trefi) : 0);
+      if (phase >= int'(model_active.trefi)) phase = int'(model_active.trefi) - 1;
+    end
+
+    // mode in use
+    wanted = cfg_refresh.per_bank && per_bank_fits(shift);
+    leave = running && model_per_bank && !wanted;
+    waiting = !model_per_bank && wanted && balance > int'(cfg_refresh.postpone_max);
+    enter = running && !model_per_bank && wanted && !waiting && !snap_ref_busy;
+
+    // balance and round
+    sum = balance + int'(tick) - int'(refpb) - (ref_all ? NUM_BANKS : 0);
+    reach = balance + (model_per_bank ? round_banks : 0);
+    if (ref_all && model_per_bank && round_banks != 0) reach -= NUM_BANKS;
+    if (refpb) round_banks = (round_banks + 1 == NUM_BANKS) ? 0 : round_banks + 1;
+    if (leave) begin
+      sum += round_banks;
+      round_banks = 0;
+      round_count++;
+      for (int x = 0; x < NUM_BANKS; x++) round_done[x] = round_count;
+      mode_switches++;
+    end
+    if (enter) mode_switches++;
+    if (leave) model_per_bank = 1'b0;
+    if (enter) model_per_bank = 1'b1;
+    floor_value = model_per_bank ? -int'(cfg_refresh.pullin_max) :
+        1 - (int'(cfg_refresh.pullin_max) + 1) * NUM_BANKS;
+    clamp = (sum < floor_value) ? floor_value - sum : 0;
+    if (sum < floor_value) sum = floor_value;
+    if (sum > BALANCE_MAX) sum = BALANCE_MAX;
+    balance = sum;
+
+    // lowest reach in this epoch and the last, raised by credit given up
+    seen = low_now;
+    if ((refpb || ref_all) && reach < seen) seen = reach;
+    if (seen != LOW_NONE) seen = (seen + clamp > LOW_NONE) ? LOW_NONE : seen + clamp;
+    if (low_last != LOW_NONE)
+      low_last = (low_last + clamp > LOW_NONE) ? LOW_NONE : low_last + clamp;
+    low_now = seen;
+    if (tick) begin
+      epoch++;
+      if (epoch == EPOCH_TICKS) begin
+        epoch = 0;
+        low_last = seen;
+        low_now = LOW_NONE;
       end
     end
-    prev_mode = cfg_refresh.per_bank;
+    less_round = (postpone_floor() - 1) * NUM_BANKS;
+    least = (low_now < low_last) ? low_now : low_last;
+    base = model_per_bank ? postpone_floor() : less_round + 1;
+    limit = (least + less_round < base) ? least + less_round : base;
+    close = phase + (step << 4) >= int'(model_active.trefi);
 
-    if (balance > max_owed) max_owed = balance;
-    if (-balance > max_ahead) max_ahead = -balance;
-    if (balance > (limit > 0 ? limit : 1))
-      fail($sformatf("cycle %0d: %0d refreshes owed, limit %0d", now, balance, limit));
-    if (-balance > int'(cfg_refresh.pullin_max))
+    commands_after = commands_of(balance, model_per_bank);
+    recovering_before = recovering;
+    if (commands_after > postpone_floor()) recovering = 1'b1;
+    else if (balance < limit) recovering = 1'b0;
+    if (commands_after > max_owed) max_owed = commands_after;
+    if (-commands_after > max_ahead) max_ahead = -commands_after;
+    if (!model_per_bank && enable) all_bank_phases++;
+    if (commands_after > postpone_floor() && commands_before <= postpone_floor() && !recovering_before &&
+        !leave && !enter)
       fail($sformatf(
-           "cycle %0d: %0d refreshes ahead, limit %0d", now, -balance, cfg_refresh.pullin_max));
+           "cycle %0d: %0d refreshes owed, limit %0d", now, commands_after, cfg_refresh.postpone_max
+           ));
+    if (-commands_after > int'(cfg_refresh.pullin_max))
+      fail($sformatf(
+           "cycle %0d: %0d refreshes ahead, limit %0d", now, -commands_after, cfg_refresh.pullin_max
+           ));
 
     // shadow commit at the next all-bank REF from any source
     expect_commit_done = 1'b0;
@@ -536,6 +701,9 @@ module tb_refresh;
       accepted = raw_prev;
     end
     accepted_delay[0] = accepted;
+
+    // rows do not age in self-refresh
+    if (!self_refresh) age += longint'(1) << shift;
   endtask
 
   task automatic run_cycles(int cycles);
@@ -559,6 +727,7 @@ module tb_refresh;
       snap_ext_valid = busy_ext_valid;
       snap_ext_cycles = busy_ext_cycles;
       snap_timeout = busy_timeout;
+      snap_ref_busy = ref_busy;
       #0.1;
       if (req_gnt && !req_valid)
         fail($sformatf("cycle %0d: request withdrawn after its grant", now));
@@ -582,6 +751,7 @@ module tb_refresh;
     req_gnt = 1'b0;
     tim_commit = 1'b0;
     fallback = 1'b0;
+    self_refresh = 1'b0;
     busy_run = 0;
     dev_busy = 1'b0;
     cfg_refresh = REFRESH_DEFAULT;
@@ -626,9 +796,10 @@ module tb_refresh;
 
   task automatic report_phase(string name);
     $display(
-        "tb_refresh: %s: max owed %0d, max ahead %0d, forced PRE %0d, REFpb to idle banks %0d, pulled in %0d, rounds %0d, ext %0d, timeouts %0d, commits %0d, errors %0d",
+        "tb_refresh: %s: max owed %0d, max ahead %0d, forced PRE %0d, REFpb to idle banks %0d, pulled in %0d, rounds %0d, ext %0d, timeouts %0d, commits %0d, all-bank cycles %0d, mode switches %0d, errors %0d",
         name, max_owed, max_ahead, forced_precharges, steered_refpb, pulled_in_refreshes,
-        round_count, ext_pulses, timeout_pulses, commits_done, errors);
+        round_count, ext_pulses, timeout_pulses, commits_done, all_bank_phases, mode_switches,
+        errors);
   endtask
 
   task automatic clear_marks();
@@ -638,6 +809,8 @@ module tb_refresh;
     steered_refpb = 0;
     pulled_in_refreshes = 0;
     commits_done = 0;
+    all_bank_phases = 0;
+    mode_switches = 0;
   endtask
 
   task automatic need(bit condition, string what);
@@ -655,8 +828,10 @@ module tb_refresh;
     shadow = TIMING_DEFAULT;
     temp_rate = '0;
     fallback = 1'b0;
+    self_refresh = 1'b0;
     dev_busy = 1'b0;
     init_active = 1'b0;
+    retention_checks = 0;
     model_reset();
 
     // all-bank, idle and random traffic: pull-in to the limit and postponement
@@ -719,6 +894,95 @@ module tb_refresh;
       end
       report_phase((mode != 0) ? "per-bank commit" : "all-bank commit");
       need(commits_done == 5, "every commit loaded");
+    end
+
+    // limits, rate and fallback changed at random under traffic
+    clear_marks();
+    start_phase(1'b1, 8, 8, 1562, 20, 40);
+    for (int k = 0; k < 24; k++) begin
+      int postpone_pick[5] = '{0, 1, 2, 8, 15};
+      int pullin_pick  [4] = '{0, 1, 8, 15};
+      cfg_refresh.postpone_max = 4'(postpone_pick[$urandom_range(4)]);
+      cfg_refresh.pullin_max = 4'(pullin_pick[$urandom_range(3)]);
+      temp_target = $urandom_range(3);
+      fallback = $urandom_range(9) == 0;
+      phase_traffic(3000, T_RANDOM, T_IDLE, 1500);
+    end
+    report_phase("limit and rate changes");
+    need(mode_switches > 0 && all_bank_phases > 0, "per-bank refresh given up and taken again");
+    need(retention_checks > 100, "retention checks");
+
+    // a limit of 0 at 4X: REFpb prepared ahead at 8 and 16 banks, all-bank refresh at 32 banks,
+    // where the bank interval is 12 cycles
+    clear_marks();
+    start_phase(1'b1, 0, 4, 1562, 20, 40);
+    phase_traffic(PHASE_CYCLES / 4, T_RANDOM, T_ALL_HITS, 1000);
+    need(all_bank_phases == 0, "per-bank refresh at 1X with a limit of 0");
+    temp_target = 2;
+    phase_traffic(PHASE_CYCLES / 2, T_RANDOM, T_ALL_HITS, 1000);
+    report_phase("limit 0 at 4X");
+    if (NUM_BANKS == 32) need(all_bank_phases > PHASE_CYCLES / 2 - 100, "all-bank refresh at 4X");
+    else
+      need(all_bank_phases == 0 && forced_precharges > 0, "forced REFpb at 4X with a limit of 0");
+
+    // 16X under the fallback
+    clear_marks();
+    start_phase(1'b1, 4, 4, 1562, 20, 40);
+    phase_traffic(PHASE_CYCLES / 4, T_RANDOM, T_STREAM, 1000);
+    temp_target = 2;
+    fallback = 1'b1;
+    phase_traffic(PHASE_CYCLES / 2, T_RANDOM, T_ALL_HITS, 1000);
+    fallback = 1'b0;
+    temp_target = 0;
+    phase_traffic(PHASE_CYCLES / 4, T_RANDOM, T_STREAM, 1000);
+    report_phase("fallback 16X");
+    need(all_bank_phases > PHASE_CYCLES / 2 - 100 && mode_switches >= 2, "all-bank refresh at 16X");
+
+    // no drift: refreshes issued and owed follow NUM_BANKS per tREFI
+    begin
+      int  start_refreshes;
+      int  start_balance;
+      int  start_cycle;
+      real due;
+      real drift;
+      clear_marks();
+      start_phase(1'b1, 8, 8, 1562, 20, 40);
+      phase_traffic(2000, T_RANDOM, T_RANDOM, 2000);
+      start_refreshes = refresh_commands;
+      start_balance = int'(status.owed) - int'(status.pulled_in);
+      start_cycle = now;
+      phase_traffic(PHASE_CYCLES * 2, T_RANDOM, T_IDLE, 1700);
+      due = real'(now - start_cycle) * real'(NUM_BANKS) / 1562.0;
+      drift = real'(refresh_commands - start_refreshes) + real'(int'(status.owed) - int'(status.pulled_in)
+          - start_balance) - due;
+      $display("tb_refresh: %0d REFpb and balance change over %0d cycles, %0.2f due, drift %0.2f",
+               refresh_commands - start_refreshes, now - start_cycle, due, drift);
+      if (drift > 1.5 || drift < -1.5) fail($sformatf("per-bank interval drifts by %0.2f", drift));
+      need(all_bank_phases == 0, "per-bank refresh throughout");
+    end
+
+    // self-refresh keeps the counts and the round and raises no request
+    for (int mode = 0; mode < 2; mode++) begin
+      ref_status_t held;
+      clear_marks();
+      start_phase(mode[0], 6, 6, 1562, 20, 40);
+      phase_traffic(7000, T_RANDOM, T_ALL_HITS, 1000);
+      for (int k = 0; k < 3; k++) begin
+        traffic = T_ALL_HITS;
+        run_cycles($urandom_range(200, 900));
+        self_refresh = 1'b1;
+        run_cycles(2);
+        held = status;
+        for (int i = 0; i < 6000; i++) begin
+          run_cycles(1);
+          if (status.owed != held.owed || status.pulled_in != held.pulled_in)
+            fail($sformatf("cycle %0d: balance moved in self-refresh", now));
+        end
+        self_refresh = 1'b0;
+        phase_traffic(4000, T_RANDOM, T_IDLE, 1000);
+      end
+      report_phase((mode != 0) ? "per-bank self-refresh" : "all-bank self-refresh");
+      need(retention_checks > 0, "retention checks across self-refresh");
     end
 
     $display("tb_refresh: temperature filter %0d changes, %0d glitches", filter_changes,
