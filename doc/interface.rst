@@ -691,20 +691,141 @@ load a set committed before them.
 Refresh
 =======
 
-Each pseudo channel owes refreshes at the rate set by the temperature input,
-multiplied by four while the retention fallback is active. In all-bank mode it
-owes one REF per tREFI / rate. In per-bank mode it owes one REFpb per
-tREFI / (rate · ``NUM_BANKS``), and every bank is refreshed once per round.
-Owed refreshes are counted in commands of the mode. At most ``postpone_max``
-may be owed, and at most ``pullin_max`` may be done ahead, only while no
-request is queued for the pseudo channel. The limits apply at every rate, so a
-rise to 4X with refreshes owed can call for an immediate burst of them.
+Each pseudo channel owes refreshes at the rate set by the temperature input
+(1X, 2X or 4X), multiplied by four while the retention unit raises its rate
+boost for a fallback or a mode change, so rates up to 16X occur. The
+accounting unit is the bank interval, tREFI / (``NUM_BANKS`` · rate). Every
+cycle the engine adds ``NUM_BANKS`` · rate to a remainder and counts one bank
+interval each time the remainder reaches tREFI, so the count has no drift and
+a change of rate keeps the part of an interval already elapsed. tREFI must be
+at least ``NUM_BANKS`` · rate cycles at the highest rate in use, because at
+most one bank interval is counted per cycle.
+
+The balance is the number of bank intervals counted less the refreshes
+issued, where a REFpb pays one and an all-bank REF pays ``NUM_BANKS`` in either
+mode. A bank interval is the same amount of row age at every rate, so the
+balance needs no conversion when the rate changes. Software sees it in
+commands of the mode in use: in per-bank mode the owed (positive) or pulled-in
+(negative) count is the balance, and in all-bank mode it is the balance divided
+by ``NUM_BANKS`` and rounded up. At most ``postpone_max`` may be owed and at
+most ``pullin_max`` pulled in. A refresh is pulled in only while no request is
+queued for the pseudo channel. Refresh is urgent when the owed count reaches
+``postpone_max``, or is one below it and the next bank interval ends within 16
+cycles. One below the limit, the banks are claimed and closed ahead, but the
+refresh itself is issued only once it is owed or may be pulled in. With a limit
+of 0 the refresh that has just come due is owed while its banks close, so the
+count reads 1 for that time, and a limit of 0 behaves as a limit of 1.
 
 A REFpb is steered to a bank of the current round that has no queued row hits.
-When every remaining bank of the round has hits and the owed count reaches the
-limit, one is forced, which may close a row with queued hits. While a refresh
-is forced, no ACT is issued for host requests and the banks it needs take no
-column commands, so the owed count never passes the limit at 1X, 2X or 4X.
+When every remaining bank of the round has hits and refresh is urgent, one is
+forced, which may close a row with queued hits. While a refresh is forced, no
+ACT is issued for host requests and the banks it needs take no column
+commands, so the owed count never grows past the limit while the refresh
+commands fit in the interval. At 16X an all-bank REF is due every 97 cycles at
+the reference timing, which leaves 25 cycles beside tRFC for PREA and tRP, so
+a busy extension at that rate lets the owed count grow.
+
+Retention window
+----------------
+
+A pulled-in refresh visits its rows early, and the device visits them again a
+sweep later. The postponement allowance of the device rules must therefore
+cover a pull-in and a later postponement together. The engine records the
+reach of every refresh it issues: the balance before it, plus in per-bank mode
+the banks already refreshed in the current round (less ``NUM_BANKS`` for an
+all-bank REF issued in the middle of a round). A refresh must then be issued
+while its reach is below the lowest reach recorded in the window plus
+max(``postpone_max``, 1) · ``NUM_BANKS``. The window is the current and the
+previous epoch of 2\ :sup:`14` all-bank intervals, which holds any sweep of
+8,192 refreshes with its postponement.
+
+In effect the limit in bank intervals is the smaller of the count limit and
+the lowest reach plus (max(``postpone_max``, 1) − 1) · ``NUM_BANKS``. Refresh is
+urgent at that limit, by the same rule as above, even where nothing is owed.
+So after *k* all-bank intervals have been pulled in (*k* REFs, or *k* ·
+``NUM_BANKS`` REFpb), at most ``postpone_max`` − *k* REFs may be owed until the
+epoch of the pull-in has left the window, and where *k* is larger the engine
+keeps refreshes pulled in by issuing them as urgent. In per-bank mode with the
+usual limits the count limit is the smaller one.
+
+Changes of limit, rate and mode
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Owed refreshes
+     - Pulled-in refreshes
+   * - ``postpone_max`` lowered
+     - kept, and urgent until the owed count is within the new limit
+     - kept
+   * - ``pullin_max`` lowered
+     - kept
+     - the excess is dropped at once
+   * - a raised limit
+     - new limit applies at once
+     - new limit applies at once
+   * - rate (temperature or rate boost)
+     - kept in bank intervals, so a rise can call for a burst of refreshes
+     - kept in bank intervals
+   * - per-bank to all-bank
+     - the banks already refreshed in the round are added, and a new round
+       starts
+     - kept
+   * - all-bank to per-bank
+     - taken only once the balance is at most ``postpone_max``
+     - the excess over ``pullin_max`` REFpb is dropped
+   * - timing commit REF in per-bank mode
+     - pays ``NUM_BANKS``
+     - the excess over ``pullin_max`` is dropped
+
+A dropped refresh has already been done, so dropping it raises the recorded
+lowest reaches by the same amount. A switch to per-bank refresh also waits
+until no REF is running, because the REFpb that follows could not start before
+the next bank interval. Until the switch is taken, the engine stays in all-bank
+refresh and asks for a REF whenever one is owed, whether or not requests are
+queued. Above a lowered limit the owed count may still rise by one while a REF
+is running, and it is back within the limit once the refreshes owed beyond it
+have been issued.
+
+Per-bank refresh in use
+-----------------------
+
+Per-bank refresh is used while ``REF_CTRL.PER_BANK`` is set and the bank
+interval is long enough to force a REFpb within it: tREFI must be at least
+16 · ``NUM_BANKS`` · rate cycles, or 24 · ``NUM_BANKS`` · rate cycles with a
+postponement limit of 0 or 1. Otherwise the engine refreshes as in all-bank
+mode, and its status counts REFs. At the reference tREFI both rules give the
+highest rates below, so per-bank refresh is never used at 16X.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NUM_BANKS``
+     - Per-bank refresh up to
+     - Shortest bank interval
+   * - 8
+     - 8X
+     - 24 cycles
+   * - 16
+     - 4X
+     - 24 cycles
+   * - 32
+     - 2X
+     - 24 cycles
+
+Self-refresh
+------------
+
+While the power unit holds the pseudo channel in self-refresh
+(``self_refresh_i`` of the refresh engine high), the device refreshes itself
+and its rows do not age. The engine counts no bank intervals, keeps its
+remainder, balance, round and recorded reaches, and raises no request and no
+hold. It continues from the same state when self-refresh ends.
+
+Temperature and busy
+--------------------
 
 ``temp_rate_i`` passes a two-stage synchronizer, and a new code takes effect
 only after it has been stable for ``temp_stable`` cycles.

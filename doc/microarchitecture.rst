@@ -279,30 +279,49 @@ sets a pending flag, and the shadow set is loaded when an all-bank REF is
 chosen with all banks closed, which includes a REF of the initialization
 sequence. The engine then pulses its commit-done output.
 
-The refresh interval is tREFI in all-bank mode and tREFI shifted right by
-log2(``NUM_BANKS``) in per-bank mode. It is shifted right again by the rate
-shift from the temperature filter, plus two while the fallback input is high,
-and is at least one cycle. Both shifts truncate, so refresh runs slightly
-ahead of the nominal rate. A signed balance rises by one at each interval and
-falls by one for each refresh of the mode. A positive balance counts owed
-refreshes, and a negative one counts refreshes pulled in, at most
-``pullin_max`` and only while the pseudo channel has no queued request.
-Refresh is urgent when the balance reaches ``postpone_max``, or one below it
-when the next interval ends within 16 cycles, so that a forced refresh can
-finish in time. A change of the per-bank setting clears the balance and
-restarts the round.
+The interval counter adds ``NUM_BANKS`` shifted left by the rate shift to a
+16-bit remainder each cycle and subtracts tREFI when the sum reaches it, which
+marks one bank interval. The rate shift comes from the temperature filter, plus
+two while the fallback input is high. The remainder is cleared while the engine
+is disabled. While ``self_refresh_i`` is high the remainder and every count
+are held, and no request or hold is raised. A second register notes that the
+next bank interval ends within 16 cycles.
 
-In all-bank mode the engine asks for a REF when it is urgent, or when it is
-owed or may pull in and the queue is empty. It asks for PREA first when a
-bank is open, and holds all banks against ACT while it waits.
+The balance is an 11-bit signed count of bank intervals. It rises by one at
+each bank interval, falls by one for a REFpb and by ``NUM_BANKS`` for a REF,
+and is clamped from below at the pull-in limit of the mode in use. A counter
+beside the round mask holds the number of banks already refreshed in the
+round. The status converts the balance to commands of the mode, with a
+rounding-up shift in all-bank mode.
 
-In per-bank mode the engine keeps a round mask of banks not yet refreshed and
+Two registers keep the lowest reach of a refresh in the current and the
+previous epoch of 2\ :sup:`14` all-bank intervals, and an epoch counter of 14 +
+log2(``NUM_BANKS``) bits counts bank intervals. Whenever the clamp drops
+credit, both are raised by the amount dropped. The urgent limit is registered:
+the smaller of the count limit and the lower reach plus (max(``postpone_max``,
+1) − 1) · ``NUM_BANKS``. Refresh is urgent at that limit, or one below it when
+the near-end register is set. Below the limit the engine claims and closes
+banks, but the REF or REFpb itself waits until one is owed or may be pulled in.
+
+A register holds whether per-bank refresh is in use. It is cleared in the cycle
+the per-bank setting drops or the bank interval falls below its minimum, and
+the balance then takes the banks already refreshed and the round restarts. It
+is set again once the balance is at most ``postpone_max`` and no REF is
+running, because the REFpb that follows could otherwise not start before the
+next bank interval.
+
+In all-bank refresh the engine asks for a REF when it is urgent, when it is
+owed or may pull in and the queue is empty, and whenever one is owed while a
+switch to per-bank refresh waits. It asks for PREA first when a bank is open,
+and holds all banks against ACT while it waits.
+
+In per-bank refresh the engine keeps a round mask of banks not yet refreshed and
 claims one bank of the round by the first matching tier below. It asks for PRE
 while the claimed bank is open and for REFpb once it is closed, and holds the
 claimed bank against ACT. A claim is given up when its bank is open with
 queued hits, unless refresh is urgent. When urgent the engine claims up to
 three banks, so that some precharge while another refreshes. A commit in
-per-bank mode makes the engine issue one all-bank REF, which pays for a full
+per-bank refresh makes the engine issue one all-bank REF, which pays for a full
 round of the balance.
 
 ====  ==========================================================
