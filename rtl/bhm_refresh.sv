@@ -105,28 +105,42 @@ module bhm_refresh
 
   assign running = enable_i && !self_refresh_i;
 
-  // rate
+  // rate, registered for the interval counter because the inputs are late in the cycle
   logic [SHIFT_W-1:0] shift;
-  logic [ STEP_W-1:0] step;
+  logic [SHIFT_W-1:0] shift_q;
+  logic [ STEP_W-1:0] step_q;
 
   assign shift = SHIFT_W'(temp_shift_i) + (fallback_i ? SHIFT_W'(FALLBACK_SHIFT) : '0);
-  assign step  = STEP_W'(NUM_BANKS) << shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q <= '0;
+      step_q  <= STEP_W'(NUM_BANKS);
+    end else begin
+      shift_q <= shift;
+      step_q  <= STEP_W'(NUM_BANKS) << shift;
+    end
+  end
 
   // bank intervals: NUM_BANKS << shift per cycle against tREFI, with the remainder kept
   logic [PHASE_W-1:0] trefi;
   logic [PHASE_W-1:0] phase_sum;
   logic [PHASE_W-1:0] phase_rest;
   logic [PHASE_W-1:0] phase_lead;
+  logic [  PHASE_W:0] trefi_next;
+  logic               close_d;
   logic [PHASE_W-2:0] phase_q;
   logic [PHASE_W-2:0] phase_d;
   logic               tick;
   logic               close_q;
 
   assign trefi      = PHASE_W'(active_q.trefi);
-  assign phase_sum  = PHASE_W'(phase_q) + PHASE_W'(step);
+  assign phase_sum  = PHASE_W'(phase_q) + PHASE_W'(step_q);
   assign tick       = running && phase_sum >= trefi;
   assign phase_rest = tick ? phase_sum - trefi : phase_sum;
-  assign phase_lead = PHASE_W'(phase_d) + (PHASE_W'(step) << URGENT_LEAD_SHIFT);
+  assign phase_lead = phase_sum + (PHASE_W'(step_q) << URGENT_LEAD_SHIFT);
+  assign trefi_next = tick ? {trefi, 1'b0} : {1'b0, trefi};
+  assign close_d    = {1'b0, phase_lead} >= trefi_next;
 
   // a tREFI shorter than the step cannot give more than one interval a cycle
   always_comb begin
@@ -144,7 +158,7 @@ module bhm_refresh
       close_q <= 1'b0;
     end else begin
       phase_q <= phase_d;
-      close_q <= phase_lead >= trefi;
+      close_q <= running ? close_d : close_q;
     end
   end
 
@@ -173,7 +187,7 @@ module bhm_refresh
   balance_t               balance_q;
   logic     [  SHIFT_W:0] interval_shift;
 
-  assign interval_shift = (SHIFT_W + 1)'(BANK_W) + (SHIFT_W + 1)'(shift);
+  assign interval_shift = (SHIFT_W + 1)'(BANK_W) + (SHIFT_W + 1)'(shift_q);
   assign per_bank_floor = PHASE_W'((postpone_floor == POSTPONE_W'(1)) ? REFPB_MIN_INTERVAL_NO_POSTPONE :
                                                                 REFPB_MIN_INTERVAL) << interval_shift;
   assign per_bank_fits = trefi >= per_bank_floor;
@@ -223,30 +237,45 @@ module bhm_refresh
     end
   end
 
-  // balance in bank intervals: owed (positive) or pulled in (negative)
-  logic signed [BALANCE_W+2:0] balance_sum;
-  logic signed [BALANCE_W+2:0] balance_floor;
-  logic signed [BALANCE_W+2:0] balance_clamp;
-  balance_t                    balance_d;
-  logic                        refresh_granted;
+  // balance in bank intervals: owed (positive) or pulled in (negative); both outcomes of the
+  // interval compare are clamped, and the late compare only selects
+  typedef logic signed [BALANCE_W+2:0] sum_t;
+
+  sum_t     balance_base;
+  sum_t     balance_floor;
+  sum_t     clamp_still;
+  sum_t     clamp_tick;
+  sum_t     balance_clamp;
+  balance_t balance_still;
+  balance_t balance_tick;
+  balance_t balance_d;
+  logic     refresh_granted;
+
+  function automatic sum_t clamp_of(sum_t sum, sum_t floor);
+    return (sum < floor) ? floor - sum : '0;
+  endfunction
+
+  function automatic balance_t limit_balance(sum_t sum, sum_t floor);
+    sum_t limited;
+    limited = (sum < floor) ? floor : sum;
+    if (limited > sum_t'(BALANCE_MAX)) limited = sum_t'(BALANCE_MAX);
+    return BALANCE_W'(limited);
+  endfunction
 
   always_comb begin
-    balance_sum = (BALANCE_W + 3)'(balance_q) + $signed((BALANCE_W + 3)'(tick)) -
-        $signed((BALANCE_W + 3)'(refpb_granted));
-    if (ref_granted) balance_sum = balance_sum - (BALANCE_W + 3)'(NUM_BANKS);
+    balance_base = sum_t'(balance_q) - $signed(sum_t'(refpb_granted));
+    if (ref_granted) balance_base = balance_base - sum_t'(NUM_BANKS);
 
     // leaving per-bank refresh gives up the banks already refreshed in the round
-    if (leave_per_bank) balance_sum = balance_sum + $signed((BALANCE_W + 3)'(round_banks));
+    if (leave_per_bank) balance_base = balance_base + $signed(sum_t'(round_banks));
 
-    balance_floor = per_bank_d ? -(BALANCE_W + 3)'(pullin) :
-        (BALANCE_W + 3)'(1) - ((BALANCE_W + 3)'(pullin + 1'b1) << BANK_W);
-    balance_clamp = '0;
-    if (balance_sum < balance_floor) begin
-      balance_clamp = balance_floor - balance_sum;
-      balance_sum   = balance_floor;
-    end
-    if (balance_sum > (BALANCE_W + 3)'(BALANCE_MAX)) balance_sum = (BALANCE_W + 3)'(BALANCE_MAX);
-    balance_d = BALANCE_W'(balance_sum);
+    balance_floor = per_bank_d ? -sum_t'(pullin) : sum_t'(1) - ((sum_t'(pullin) + sum_t'(1)) << BANK_W);
+    clamp_still = clamp_of(balance_base, balance_floor);
+    clamp_tick = clamp_of(balance_base + sum_t'(1), balance_floor);
+    balance_still = limit_balance(balance_base, balance_floor);
+    balance_tick = limit_balance(balance_base + sum_t'(1), balance_floor);
+    balance_clamp = tick ? clamp_tick : clamp_still;
+    balance_d = tick ? balance_tick : balance_still;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,10 +286,15 @@ module bhm_refresh
     end
   end
 
-  // lowest reach of a refresh in this epoch and the last, raised by credit given up since
+  // lowest reach of a refresh in this epoch and the last, raised by credit given up since; the
+  // reach and the credit are registered first and the limit follows the reaches, so a refresh
+  // lowers the limit two cycles after it has paid for itself, and a raise comes late
   logic   [EPOCH_W-1:0] epoch_q;
   logic                 epoch_end;
+  logic                 record_q;
   limit_t               reach;
+  limit_t               reach_q;
+  limit_t               clamp_q;
   limit_t               low_cur_q;
   limit_t               low_prev_q;
   limit_t               low_cur_d;
@@ -282,26 +316,35 @@ module bhm_refresh
   always_comb begin
     reach = limit_t'(balance_q) + (per_bank_q ? limit_t'(round_done_q) : '0);
     if (ref_granted && per_bank_q && round_done_q != '0) reach = reach - limit_t'(NUM_BANKS);
-    low_seen   = (refresh_granted && reach < low_cur_q) ? reach : low_cur_q;
-    low_seen   = raise_low(low_seen, limit_t'(balance_clamp));
-    low_prev_d = raise_low(low_prev_q, limit_t'(balance_clamp));
+  end
+
+  always_comb begin
+    low_seen   = (record_q && reach_q < low_cur_q) ? reach_q : low_cur_q;
+    low_seen   = raise_low(low_seen, clamp_q);
+    low_prev_d = raise_low(low_prev_q, clamp_q);
     low_cur_d  = low_seen;
     if (epoch_end) begin
       low_prev_d = low_seen;
       low_cur_d  = limit_t'(LOW_NONE);
     end
-    ceiling_d = ((low_cur_d < low_prev_d) ? low_cur_d : low_prev_d) + allowance_less_round;
+    ceiling_d = ((low_cur_q < low_prev_q) ? low_cur_q : low_prev_q) + allowance_less_round;
     base_d    = per_bank_d ? limit_t'({1'b0, postpone_floor}) : all_bank_limit;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q    <= '0;
+      record_q   <= 1'b0;
+      reach_q    <= '0;
+      clamp_q    <= '0;
       low_cur_q  <= limit_t'(LOW_NONE);
       low_prev_q <= limit_t'(LOW_NONE);
       limit_q    <= limit_t'(1);
     end else begin
       if (tick) epoch_q <= epoch_q + 1'b1;
+      record_q   <= refresh_granted;
+      reach_q    <= reach;
+      clamp_q    <= limit_t'(balance_clamp);
       low_cur_q  <= low_cur_d;
       low_prev_q <= low_prev_d;
       limit_q    <= (ceiling_d < base_d) ? ceiling_d : base_d;

@@ -338,6 +338,10 @@ module tb_refresh;
   bit close;
   bit model_per_bank;
   bit recovering;
+  bit record_pending;
+  int reach_pending;
+  int clamp_pending;
+  int shift_seen;
   int round_banks;
   int low_now;
   int low_last;
@@ -409,6 +413,10 @@ module tb_refresh;
     close = 1'b0;
     model_per_bank = 1'b0;
     recovering = 1'b0;
+    record_pending = 1'b0;
+    reach_pending = 0;
+    clamp_pending = 0;
+    shift_seen = 0;
     round_banks = 0;
     low_now = LOW_NONE;
     low_last = LOW_NONE;
@@ -549,9 +557,11 @@ module tb_refresh;
     int base;
     int less_round;
     bit recovering_before;
+    int phase_before;
     running = enable && !self_refresh;
     b = int'(r.bank);
-    shift = model_shift();
+    shift = shift_seen;
+    shift_seen = model_shift();
     step = NUM_BANKS << shift;
     commands_before = commands_of(balance, model_per_bank);
     refpb = gnt && r.op == ROW_REFPB;
@@ -594,6 +604,7 @@ module tb_refresh;
     if (r.op == ROW_REF) for (int x = 0; x < NUM_BANKS; x++) bank_refreshed(x);
 
     // bank intervals, with the remainder kept
+    phase_before = phase;
     tick = running && phase + step >= int'(model_active.trefi);
     if (!enable) phase = 0;
     else if (running) begin
@@ -629,12 +640,15 @@ module tb_refresh;
     if (sum > BALANCE_MAX) sum = BALANCE_MAX;
     balance = sum;
 
-    // lowest reach in this epoch and the last, raised by credit given up
+    // lowest reach in this epoch and the last, raised by credit given up; the refresh and the
+    // credit reach the low points a cycle later
+    least = (low_now < low_last) ? low_now : low_last;
     seen = low_now;
-    if ((refpb || ref_all) && reach < seen) seen = reach;
-    if (seen != LOW_NONE) seen = (seen + clamp > LOW_NONE) ? LOW_NONE : seen + clamp;
+    if (record_pending && reach_pending < seen) seen = reach_pending;
+    if (seen != LOW_NONE)
+      seen = (seen + clamp_pending > LOW_NONE) ? LOW_NONE : seen + clamp_pending;
     if (low_last != LOW_NONE)
-      low_last = (low_last + clamp > LOW_NONE) ? LOW_NONE : low_last + clamp;
+      low_last = (low_last + clamp_pending > LOW_NONE) ? LOW_NONE : low_last + clamp_pending;
     low_now = seen;
     if (tick) begin
       epoch++;
@@ -644,11 +658,13 @@ module tb_refresh;
         low_now = LOW_NONE;
       end
     end
+    record_pending = refpb || ref_all;
+    reach_pending = reach;
+    clamp_pending = clamp;
     less_round = (postpone_floor() - 1) * NUM_BANKS;
-    least = (low_now < low_last) ? low_now : low_last;
     base = model_per_bank ? postpone_floor() : less_round + 1;
     limit = (least + less_round < base) ? least + less_round : base;
-    close = phase + (step << 4) >= int'(model_active.trefi);
+    if (running) close = phase_before + step * 17 >= int'(model_active.trefi) * (tick ? 2 : 1);
 
     commands_after = commands_of(balance, model_per_bank);
     recovering_before = recovering;
@@ -703,7 +719,7 @@ module tb_refresh;
     accepted_delay[0] = accepted;
 
     // rows do not age in self-refresh
-    if (!self_refresh) age += longint'(1) << shift;
+    if (!self_refresh) age += longint'(1) << shift_seen;
   endtask
 
   task automatic run_cycles(int cycles);
@@ -905,7 +921,8 @@ module tb_refresh;
       cfg_refresh.postpone_max = 4'(postpone_pick[$urandom_range(4)]);
       cfg_refresh.pullin_max = 4'(pullin_pick[$urandom_range(3)]);
       temp_target = $urandom_range(3);
-      fallback = $urandom_range(9) == 0;
+      fallback = (k % 6 == 5) || $urandom_range(9) == 0;
+      if (k % 6 == 5) temp_target = 2;
       phase_traffic(3000, T_RANDOM, T_IDLE, 1500);
     end
     report_phase("limit and rate changes");
