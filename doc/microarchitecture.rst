@@ -282,14 +282,18 @@ sequence. The engine then pulses its commit-done output.
 The interval counter adds ``NUM_BANKS`` shifted left by the rate shift to a
 16-bit remainder each cycle and subtracts tREFI when the sum reaches it, which
 marks one bank interval. The rate shift comes from the temperature filter, plus
-two while the fallback input is high. The remainder is cleared while the engine
-is disabled. While ``self_refresh_i`` is high the remainder and every count
-are held, and no request or hold is raised. A second register notes that the
-next bank interval ends within 16 cycles.
+two while the fallback input is high, and the step is registered before the
+counter uses it, so a change of rate counts from one cycle later. The
+remainder is cleared while the engine is disabled. While ``self_refresh_i`` is
+high the remainder and every count are held, and no request or hold is
+raised. A second register notes that the next bank interval ends within 16
+cycles.
 
 The balance is an 11-bit signed count of bank intervals. It rises by one at
 each bank interval, falls by one for a REFpb and by ``NUM_BANKS`` for a REF,
-and is clamped from below at the pull-in limit of the mode in use. A counter
+and is clamped from below at the pull-in limit of the mode in use. Both
+outcomes of the interval compare are added and clamped in parallel, and the
+compare, which is the latest signal, only selects between them. A counter
 beside the round mask holds the number of banks already refreshed in the
 round. The status converts the balance to commands of the mode, with a
 rounding-up shift in all-bank mode.
@@ -297,7 +301,11 @@ rounding-up shift in all-bank mode.
 Two registers keep the lowest reach of a refresh in the current and the
 previous epoch of 2\ :sup:`14` all-bank intervals, and an epoch counter of 14 +
 log2(``NUM_BANKS``) bits counts bank intervals. Whenever the clamp drops
-credit, both are raised by the amount dropped. The urgent limit is registered:
+credit, both are raised by the amount dropped. The reach of a granted refresh
+and the dropped credit are registered before they reach the low points, which
+keeps the grant off a long adder path. The urgent limit is registered from the
+low points, so it follows a refresh two cycles later. That lag is safe, because
+the refresh has already lowered the balance by at least one. The limit is
 the smaller of the count limit and the lower reach plus (max(``postpone_max``,
 1) − 1) · ``NUM_BANKS``. Refresh is urgent at that limit, or one below it when
 the near-end register is set. Below the limit the engine claims and closes
