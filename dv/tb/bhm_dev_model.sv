@@ -69,6 +69,33 @@ module bhm_dev_model
   longint par_due[$];
   int unsigned parity_failures = 0;
   int unsigned injected_count = 0;
+  int unsigned clear_pulses = 0;
+
+  // parity injection: chosen cycles, the n-th command of a kind, or a random rate
+  typedef struct {
+    longint when;
+    string  how;
+  } inject_cycle_t;
+
+  typedef struct {
+    longint                 cycle;
+    row_cmd_t               row;
+    col_cmd_t               col;
+    logic [BURST_W-1:0]     data;
+    logic [BURST_BYTES-1:0] enables;
+  } pin_cycle_t;
+
+  inject_cycle_t inject_cycles[$];
+  string trigger_kind = "";
+  string trigger_how = "";
+  int unsigned trigger_left = 0;
+  bit trigger_wait_clear = 1'b0;
+  int unsigned random_ppm = 0;
+  bit random_idle = 1'b0;
+  pin_cycle_t injected_log[$];
+  pin_cycle_t ignored_log[$];
+  int unsigned ignored_reads = 0;
+  int unsigned ignored_writes = 0;
 
   // read return, in command order
   longint read_due[$];
@@ -412,29 +439,115 @@ module bhm_dev_model
     busy_o <= busy_until >= now + 1;
   endtask
 
+  // command kinds an injection can aim at
+  function automatic bit kind_matches(string kind, row_cmd_t row, col_cmd_t col,
+                                      logic [BURST_BYTES-1:0] enables, output bit on_row);
+    bit read;
+    bit write;
+    read   = col.op inside {COL_RD, COL_RDA};
+    write  = col.op inside {COL_WR, COL_WRA};
+    on_row = 1'b1;
+    case (kind)
+      "ANY": begin
+        on_row = row.op != ROW_NOP;
+        return row.op != ROW_NOP || col.op != COL_NOP;
+      end
+      "ROW":   return row.op != ROW_NOP;
+      "ACT", "PRE", "PREA", "REF", "REFpb", "MRS", "PDE", "PDX", "SRE", "SRX": begin
+        return row.op != ROW_NOP && row_name(row.op) == kind;
+      end
+      default: ;
+    endcase
+    on_row = 1'b0;
+    case (kind)
+      "COL": return col.op != COL_NOP;
+      "RD": return read;
+      "WR": return write;
+      "RDA": return col.op == COL_RDA;
+      "WRA": return col.op == COL_WRA;
+      "WR_PARTIAL": return write && enables != '1;
+      default: $fatal(1, "dev pc%0d: no command kind %s", PC, kind);
+    endcase
+    return 1'b0;
+  endfunction
+
+  // flips the parity bit of the record on the way into the device, or only reports
+  function automatic bit corrupt(string how, inout row_cmd_t row, inout col_cmd_t col);
+    case (how)
+      "row": row.par = ~row.par;
+      "col": col.par = ~col.par;
+      "report": return 1'b1;
+      default: $fatal(1, "dev pc%0d: no injection %s", PC, how);
+    endcase
+    return ^row || ^col;
+  endfunction
+
+  function automatic bit inject_now(bit active, inout row_cmd_t row, inout col_cmd_t col);
+    bit hit;
+    bit on_row;
+    hit = 1'b0;
+    while (inject_cycles.size() != 0 && inject_cycles[0].when < now)
+    void'(inject_cycles.pop_front());
+    if (inject_cycles.size() != 0 && inject_cycles[0].when == now) begin
+      hit = corrupt(inject_cycles[0].how, row, col);
+      void'(inject_cycles.pop_front());
+    end
+
+    if (trigger_left != 0 && !trigger_wait_clear && kind_matches(
+            trigger_kind, row, col, wben_i, on_row
+        )) begin
+      trigger_left--;
+      if (trigger_left == 0) begin
+        hit = corrupt(trigger_how != "" ? trigger_how : on_row ? "row" : "col", row, col) || hit;
+      end
+    end
+    if (trigger_wait_clear && par_clear_i === 1'b1) trigger_wait_clear = 1'b0;
+
+    if (random_ppm != 0 && (active || random_idle) && $urandom_range(999_999) < random_ppm) begin
+      hit = corrupt(row.op != ROW_NOP ? "row" : "col", row, col) || hit;
+    end
+    return hit;
+  endfunction
+
   // one device cycle
   always @(posedge clk_i) begin
     bit failed;
     bit active;
+    bit injected;
+    row_cmd_t row_rec;
+    col_cmd_t col_rec;
     settle_banks();
-    failed = check_records();
-    active = row_cmd_i.op != ROW_NOP || col_cmd_i.op != COL_NOP;
+    failed   = check_records();
+    active   = row_cmd_i.op != ROW_NOP || col_cmd_i.op != COL_NOP;
+    row_rec  = row_cmd_i;
+    col_rec  = col_cmd_i;
+    injected = inject_now(active, row_rec, col_rec);
     if (inject_armed && active) begin
-      failed = 1'b1;
+      injected = 1'b1;
       inject_armed = 1'b0;
+    end
+    if (injected) begin
       injected_count++;
+      injected_log.push_back('{now, row_cmd_i, col_cmd_i, wdata_i, wben_i});
+      failed = 1'b1;
     end
     if (failed) begin
       parity_failures++;
       par_due.push_back(now + longint'(par_lat));
     end
 
-    if (ignoring && par_clear_i === 1'b1 && active && !failed) begin
-      illegal("command in the parity-clear cycle, which the device still ignores");
+    // the clear takes effect from the next cycle, so a command beside it is lost
+    if (par_clear_i === 1'b1) begin
+      clear_pulses++;
+      if (active && !failed) illegal("command in the parity-clear cycle, which the device ignores");
     end
-    if (!ignoring && !failed) begin
+    if (!ignoring && !failed && par_clear_i !== 1'b1) begin
       exec_row(row_cmd_i);
       exec_col(col_cmd_i, wdata_i, wben_i);
+    end else if (active) begin
+      ignored_log.push_back('{now, row_cmd_i, col_cmd_i, wdata_i, wben_i});
+      if (col_cmd_i.op inside {COL_RD, COL_RDA}) ignored_reads++;
+      if (col_cmd_i.op inside {COL_WR, COL_WRA}) ignored_writes++;
     end
     ignoring = failed || (ignoring && par_clear_i !== 1'b1);
 
@@ -480,6 +593,45 @@ module bhm_dev_model
   task automatic inject_parity_error();
     inject_armed = 1'b1;
   endtask
+
+  // how: "row" or "col" flips that record's parity, "report" fails the cycle as it is
+  task automatic inject_at(input longint when, input string how = "row");
+    int unsigned index;
+    index = 0;
+    while (index < inject_cycles.size() && inject_cycles[index].when <= when) index++;
+    inject_cycles.insert(index, '{when, how});
+  endtask
+
+  // the count-th command of a kind from now, or from the cycle after the next clear pulse
+  task automatic inject_on(input string kind, input int unsigned count = 1,
+                           input bit after_clear = 1'b0, input string how = "");
+    bit on_row;
+    void'(kind_matches(kind, '0, '0, '0, on_row));
+    trigger_kind = kind;
+    trigger_left = count;
+    trigger_how = how;
+    trigger_wait_clear = after_clear;
+  endtask
+
+  task automatic inject_random(input int unsigned per_million, input bit idle_cycles = 1'b0);
+    random_ppm  = per_million;
+    random_idle = idle_cycles;
+  endtask
+
+  task automatic inject_cancel();
+    inject_cycles.delete();
+    trigger_left = 0;
+    random_ppm   = 0;
+    inject_armed = 1'b0;
+  endtask
+
+  function automatic bit inject_pending();
+    return trigger_left != 0 || inject_cycles.size() != 0 || inject_armed;
+  endfunction
+
+  function automatic longint cycle_now();
+    return now;
+  endfunction
 
   task automatic expect_violations(input bit enable);
     expect_errors = enable;
@@ -537,6 +689,66 @@ module bhm_dev_model
 
   function automatic int unsigned injected_parity_errors();
     return injected_count;
+  endfunction
+
+  function automatic longint last_injected_cycle();
+    return injected_log.size() != 0 ? injected_log[$].cycle : -1;
+  endfunction
+
+  function automatic row_cmd_t last_injected_row();
+    return injected_log.size() != 0 ? injected_log[$].row : '0;
+  endfunction
+
+  function automatic col_cmd_t last_injected_col();
+    return injected_log.size() != 0 ? injected_log[$].col : '0;
+  endfunction
+
+  // a write that an earlier error made the device ignore, with the same data
+  function automatic bit was_ignored_write(input col_cmd_t col, input logic [BURST_W-1:0] data,
+                                           input logic [BURST_BYTES-1:0] enables,
+                                           input longint issued_by);
+    foreach (ignored_log[i]) begin
+      if (ignored_log[i].cycle < issued_by && ignored_log[i].col.op == col.op &&
+          ignored_log[i].col.bank == col.bank && ignored_log[i].col.col == col.col &&
+          ignored_log[i].data == data && ignored_log[i].enables == enables) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [BURST_W-1:0] last_injected_data();
+    return injected_log.size() != 0 ? injected_log[$].data : '0;
+  endfunction
+
+  function automatic logic [BURST_BYTES-1:0] last_injected_enables();
+    return injected_log.size() != 0 ? injected_log[$].enables : '0;
+  endfunction
+
+  // row open in a bank, or -1
+  function automatic int open_row_of(input int unsigned bank);
+    return bank_state[bank] == BANK_ACTIVE ? int'(open_row[bank]) : -1;
+  endfunction
+
+  function automatic int unsigned ignored_write_count();
+    return ignored_writes;
+  endfunction
+
+  function automatic int unsigned ignored_read_count();
+    return ignored_reads;
+  endfunction
+
+  function automatic int unsigned parity_clears();
+    return clear_pulses;
+  endfunction
+
+  function automatic int unsigned reports_due();
+    return par_due.size();
+  endfunction
+
+  // bursts still on the data pins or on their way back
+  function automatic bit bursts_in_flight();
+    return read_due.size() != 0 || now - u_timing.last_wr_any <= longint'(u_timing.timing.wl) + 1;
   endfunction
 
   function automatic int unsigned busy_overruns();

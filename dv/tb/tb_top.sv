@@ -80,8 +80,10 @@ module tb_top
   logic     [    NUM_PC-1:0]                  phy_par_err;
   logic     [    NUM_PC-1:0]                  phy_par_clear;
   logic                                       phy_init_done;
+  logic                                       phy_upd_req = 1'b0;
   logic                                       phy_upd_ack;
   logic                                       ctl_upd_req;
+  logic                                       ctl_upd_ack = 1'b0;
   logic     [    NUM_PC-1:0][            3:0] sb_data;
   logic     [    NUM_PC-1:0]                  sb_strobe;
   logic     [    NUM_PC-1:0]                  dev_busy;
@@ -152,10 +154,10 @@ module tb_top
       .phy_par_err_i  (phy_par_err),
       .phy_par_clear_o(phy_par_clear),
       .phy_init_done_i(phy_init_done),
-      .phy_upd_req_i  (1'b0),
+      .phy_upd_req_i  (phy_upd_req),
       .phy_upd_ack_o  (phy_upd_ack),
       .ctl_upd_req_o  (ctl_upd_req),
-      .ctl_upd_ack_i  (1'b0),
+      .ctl_upd_ack_i  (ctl_upd_ack),
       .sb_data_i      (sb_data),
       .sb_strobe_i    (sb_strobe),
       .dev_busy_i     (dev_busy),
@@ -567,7 +569,269 @@ module tb_top
     $display("FIGURE %s %0.1f %s target %s", name, value, unit, target);
   endfunction
 
+  // parity reports and clear pulses
+  int unsigned tb_par_lat = 4;
+  longint par_report_count[NUM_PC];
+  longint par_clear_count[NUM_PC];
+  longint par_report_cycle[NUM_PC];
+  longint par_recovery_max[NUM_PC];
+  bit par_init_clear_seen[NUM_PC];
+  bit par_report_open[NUM_PC];
+
+  initial begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      par_report_count[pc] = 0;
+      par_clear_count[pc]  = 0;
+      par_recovery_max[pc] = 0;
+    end
+  end
+
+  // every clear after the one of initialization answers a parity report
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_init_clear_seen <= '{default: 1'b0};
+      par_report_open     <= '{default: 1'b0};
+    end else begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (phy_par_err[pc]) begin
+          par_report_count[pc] <= par_report_count[pc] + 1;
+          if (!par_report_open[pc]) par_report_cycle[pc] <= cycle;
+          par_report_open[pc] <= 1'b1;
+        end
+        if (phy_par_clear[pc]) begin
+          par_clear_count[pc] <= par_clear_count[pc] + 1;
+          if (!par_init_clear_seen[pc]) begin
+            par_init_clear_seen[pc] <= 1'b1;
+          end else if (!par_report_open[pc] && !phy_par_err[pc]) begin
+            test_fail($sformatf(
+                      "pc%0d: parity clear at cycle %0d without a parity report", pc, cycle));
+          end else begin
+            if (cycle - par_report_cycle[pc] > par_recovery_max[pc]) begin
+              par_recovery_max[pc] <= cycle - par_report_cycle[pc];
+            end
+            par_report_open[pc] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // update windows
+  int unsigned tb_upd_max = POWER_DEFAULT.upd_window;
+  longint tb_upd_ack_bound = 2000;
+  longint upd_req_cycle;
+  longint upd_ack_cycle;
+  longint upd_ack_wait_max = 0;
+  longint upd_ack_windows = 0;
+  longint upd_ack_overruns = 0;
+  longint ctl_req_cycle;
+  longint ctl_req_windows = 0;
+  longint ctl_req_overruns = 0;
+  longint ctl_req_rises[$];
+  int unsigned ctl_ack_delay = 4;
+  int unsigned ctl_ack_hold = 20;
+  bit ctl_ack_silent = 1'b0;
+  bit ctl_ack_rose = 1'b0;
+  bit ctl_ack_done = 1'b0;
+  longint last_command[NUM_PC];
+  logic phy_upd_ack_q = 1'b0;
+  bit upd_waiting = 1'b0;
+  logic phy_upd_req_q = 1'b0;
+  logic ctl_upd_req_q = 1'b0;
+
+  initial begin
+    for (int pc = 0; pc < NUM_PC; pc++) last_command[pc] = -(longint'(1) << 40);
+  end
+
+  // a window opens only with nothing in flight on either lane
+  function automatic void check_drained(string window);
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (cycle - last_command[pc] < longint'(tb_par_lat)) begin
+        test_fail($sformatf(
+                  "%s opened at cycle %0d, %0d cycles after a command on pc%0d, before its parity report",
+                  window,
+                  cycle,
+                  cycle - last_command[pc],
+                  pc
+                  ));
+      end
+    end
+    if (g_dev[0].u_dev.bursts_in_flight() || g_dev[1].u_dev.bursts_in_flight()) begin
+      test_fail($sformatf("%s opened at cycle %0d with a data burst in flight", window, cycle));
+    end
+    if (g_dev[0].u_dev.ignoring_commands() || g_dev[1].u_dev.ignoring_commands()) begin
+      test_fail($sformatf("%s opened at cycle %0d while a device ignores commands", window, cycle));
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_upd_ack_q <= 1'b0;
+      phy_upd_req_q <= 1'b0;
+      ctl_upd_req_q <= 1'b0;
+      upd_waiting   <= 1'b0;
+    end else begin
+      phy_upd_ack_q <= phy_upd_ack;
+      phy_upd_req_q <= phy_upd_req;
+      ctl_upd_req_q <= ctl_upd_req;
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (phy_row_cmd[pc].op != ROW_NOP || phy_col_cmd[pc].op != COL_NOP)
+          last_command[pc] <= cycle;
+      end
+
+      // PHY-initiated window
+      if (phy_upd_req && !phy_upd_req_q) upd_req_cycle <= cycle;
+      if (phy_upd_ack && !phy_upd_ack_q) begin
+        upd_ack_cycle   <= cycle;
+        upd_ack_windows <= upd_ack_windows + 1;
+        if (!phy_upd_req)
+          test_fail($sformatf("phy_upd_ack_o rose at cycle %0d without a request", cycle));
+        if (cycle - upd_req_cycle > upd_ack_wait_max) upd_ack_wait_max <= cycle - upd_req_cycle;
+        check_drained("PHY update window");
+      end
+      if (phy_upd_req && !phy_upd_req_q) upd_waiting <= 1'b1;
+      if (phy_upd_ack || !phy_upd_req) upd_waiting <= 1'b0;
+      if (upd_waiting && !phy_upd_ack && cycle - upd_req_cycle == tb_upd_ack_bound) begin
+        test_fail($sformatf(
+                  "PHY update request of cycle %0d not acknowledged in %0d cycles",
+                  upd_req_cycle,
+                  tb_upd_ack_bound
+                  ));
+      end
+      if (phy_upd_ack && cycle - upd_ack_cycle == longint'(tb_upd_max) + 1) begin
+        test_fail($sformatf(
+                  "phy_upd_ack_o held past UPD_WINDOW.MAX (%0d cycles) from cycle %0d",
+                  tb_upd_max,
+                  upd_ack_cycle
+                  ));
+      end
+      if (!phy_upd_ack && phy_upd_ack_q && phy_upd_req && cycle - upd_ack_cycle >= tb_upd_max) begin
+        upd_ack_overruns <= upd_ack_overruns + 1;
+      end
+      if (phy_upd_ack && !phy_upd_req && !phy_upd_req_q) begin
+        test_fail($sformatf(
+                  "phy_upd_ack_o still high at cycle %0d, two cycles after the request fell", cycle
+                  ));
+      end
+
+      // controller-initiated window
+      if (ctl_upd_req && !ctl_upd_req_q) begin
+        ctl_req_cycle   <= cycle;
+        ctl_req_windows <= ctl_req_windows + 1;
+        ctl_req_rises.push_back(cycle);
+        check_drained("controller update window");
+      end
+      if (ctl_upd_req && cycle - ctl_req_cycle == longint'(tb_upd_max) + 1) begin
+        test_fail($sformatf(
+                  "ctl_upd_req_o held past UPD_WINDOW.MAX (%0d cycles) from cycle %0d",
+                  tb_upd_max,
+                  ctl_req_cycle
+                  ));
+      end
+      if (!ctl_upd_req && ctl_upd_req_q) begin
+        if (!ctl_ack_done && cycle - ctl_req_cycle < longint'(tb_upd_max)) begin
+          test_fail($sformatf(
+                    "ctl_upd_req_o fell at cycle %0d, %0d cycles after it rose, before the acknowledgement had risen and fallen",
+                    cycle,
+                    cycle - ctl_req_cycle
+                    ));
+        end
+        if (!ctl_ack_done) ctl_req_overruns <= ctl_req_overruns + 1;
+      end
+
+      // nothing reaches the pins inside a window
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if ((phy_upd_ack || ctl_upd_req) &&
+            (phy_row_cmd[pc].op != ROW_NOP || phy_col_cmd[pc].op != COL_NOP)) begin
+          test_fail($sformatf(
+                    "pc%0d: %s issued at cycle %0d inside an update window",
+                    pc,
+                    phy_row_cmd[pc].op != ROW_NOP ? phy_row_cmd[pc].op.name() : phy_col_cmd[pc].op.name(),
+                    cycle
+                    ));
+        end
+      end
+    end
+  end
+
+  // controller-update responder: acknowledges after a delay and holds for a while
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && ctl_upd_req && !ctl_upd_ack) begin
+        ctl_ack_rose = 1'b0;
+        ctl_ack_done = 1'b0;
+        if (!ctl_ack_silent) begin
+          repeat (ctl_ack_delay) @(posedge clk);
+          ctl_upd_ack <= 1'b1;
+          ctl_ack_rose = 1'b1;
+          repeat (ctl_ack_hold) @(posedge clk);
+          ctl_upd_ack <= 1'b0;
+          @(posedge clk);
+          ctl_ack_done = 1'b1;
+        end
+        while (ctl_upd_req && rst_n) @(posedge clk);
+      end
+    end
+  end
+
+  // PHY update: request, wait for the window, hold it, release
+  task automatic phy_update(int unsigned hold, output longint wait_cycles_seen,
+                            output longint window_cycles);
+    longint start;
+    phy_upd_req <= 1'b1;
+    @(posedge clk);
+    start = cycle;
+    while (!phy_upd_ack && cycle - start < tb_upd_ack_bound + 10) @(posedge clk);
+    wait_cycles_seen = cycle - start;
+    if (!phy_upd_ack) begin
+      phy_upd_req <= 1'b0;
+      window_cycles = 0;
+      return;
+    end
+    start = cycle;
+    while (phy_upd_ack && cycle - start < hold) @(posedge clk);
+    window_cycles = cycle - start;
+    phy_upd_req <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // power states entered on the pins
+  longint pde_count[NUM_PC];
+  longint sre_count[NUM_PC];
+  longint pdx_count[NUM_PC];
+  longint srx_count[NUM_PC];
+  longint last_power_entry[NUM_PC];
+
+  initial begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      pde_count[pc] = 0;
+      sre_count[pc] = 0;
+      pdx_count[pc] = 0;
+      srx_count[pc] = 0;
+      last_power_entry[pc] = -1;
+    end
+  end
+
+  // the device model flags every command it executes in a low-power state
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_power_check
+    always @(posedge clk) begin
+      if (rst_n) begin
+        case (phy_row_cmd[pc].op)
+          ROW_PDE: pde_count[pc] <= pde_count[pc] + 1;
+          ROW_SRE: sre_count[pc] <= sre_count[pc] + 1;
+          ROW_PDX: pdx_count[pc] <= pdx_count[pc] + 1;
+          ROW_SRX: srx_count[pc] <= srx_count[pc] + 1;
+          default: ;
+        endcase
+        if (phy_row_cmd[pc].op inside {ROW_PDE, ROW_SRE}) last_power_entry[pc] <= cycle;
+      end
+    end
+  end
+
   `include "bhm_top_tests.svh"
+  `include "bhm_replay_tests.svh"
+  `include "bhm_power_tests.svh"
 
   // closing checks
   task automatic finish_test();

@@ -861,6 +861,8 @@ task automatic run_test(string name);
       bit found;
       run_order_test(name, found);
       if (!found) run_config_test(name, found);
+      if (!found) run_replay_test(name, found);
+      if (!found) run_power_test(name, found);
       if (!found) test_fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -1,0 +1,596 @@
+localparam logic [APB_ADDR_W-1:0] REG_PWR_CTRL = 12'h2c0;
+localparam logic [APB_ADDR_W-1:0] REG_PWR_PD_IDLE = 12'h2c4;
+localparam logic [APB_ADDR_W-1:0] REG_PWR_SR_IDLE = 12'h2c8;
+localparam logic [APB_ADDR_W-1:0] REG_PWR_STATE = 12'h2cc;
+localparam logic [APB_ADDR_W-1:0] REG_UPD_WINDOW = 12'h300;
+localparam logic [APB_ADDR_W-1:0] REG_UPD_INTERVAL = 12'h304;
+localparam logic [APB_ADDR_W-1:0] REG_UPD_OVERRUN = 12'h308;
+localparam int unsigned IRQ_UPD_OVERRUN = 8;
+
+// last request accepted on AW, W or AR, the start of every idle period
+longint power_last_request = 0;
+
+always @(posedge clk) begin
+  if ((awvalid && awready) || (wvalid && wready) || (arvalid && arready)) begin
+    power_last_request <= cycle;
+  end
+end
+
+// commands other than NOP while both devices sit in self-refresh
+longint power_sr_commands = 0;
+
+always @(posedge clk) begin
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    if (rst_n && dev_self_refresh(
+            pc
+        ) && (phy_col_cmd[pc].op != COL_NOP ||
+              !(phy_row_cmd[pc].op inside {ROW_NOP, ROW_SRE, ROW_SRX, ROW_PDX}))) begin
+      power_sr_commands <= power_sr_commands + 1;
+    end
+  end
+end
+
+function automatic bit dev_power_down(int unsigned pc);
+  return (pc == 0) ? g_dev[0].u_dev.in_power_down() : g_dev[1].u_dev.in_power_down();
+endfunction
+
+function automatic bit dev_self_refresh(int unsigned pc);
+  return (pc == 0) ? g_dev[0].u_dev.in_self_refresh() : g_dev[1].u_dev.in_self_refresh();
+endfunction
+
+task automatic power_setup(bit pd_enable, bit sr_enable, int unsigned pd_idle,
+                           int unsigned sr_idle);
+  reg_write(REG_PWR_PD_IDLE, 32'(pd_idle));
+  reg_write(REG_PWR_SR_IDLE, 32'(sr_idle));
+  reg_write(REG_PWR_CTRL, {30'b0, sr_enable, pd_enable});
+  reg_expect(REG_PWR_PD_IDLE, 32'(pd_idle), "PWR_PD_IDLE");
+  reg_expect(REG_PWR_SR_IDLE, 32'(sr_idle), "PWR_SR_IDLE");
+  reg_expect(REG_PWR_CTRL, {30'b0, sr_enable, pd_enable}, "PWR_CTRL");
+endtask
+
+// both lanes issue an entry command of the kind within the timeout
+task automatic wait_power_entry(bit self_refresh, longint timeout, output bit entered);
+  longint start;
+  longint counts[NUM_PC];
+  start = cycle;
+  for (int pc = 0; pc < NUM_PC; pc++) counts[pc] = self_refresh ? sre_count[pc] : pde_count[pc];
+  entered = 1'b0;
+  while (!entered && cycle - start < timeout) begin
+    @(posedge clk);
+    entered = 1'b1;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if ((self_refresh ? sre_count[pc] : pde_count[pc]) == counts[pc]) entered = 1'b0;
+    end
+  end
+  if (!entered) begin
+    test_fail($sformatf(
+              "no %s on both pseudo channels within %0d cycles of idle",
+              self_refresh ? "SRE" : "PDE",
+              timeout
+              ));
+  end
+endtask
+
+// the entry came no earlier than the programmed idle time after the last request
+task automatic check_entry_idle(string what, longint idle);
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    $display("%s: pc%0d entered at cycle %0d, %0d cycles after the last request", what, pc,
+             last_power_entry[pc], last_power_entry[pc] - power_last_request);
+    if (last_power_entry[pc] - power_last_request < idle) begin
+      test_fail($sformatf(
+                "%s: pc%0d entered %0d cycles after the last request, idle time %0d",
+                what,
+                pc,
+                last_power_entry[pc] - power_last_request,
+                idle
+                ));
+    end
+  end
+endtask
+
+task automatic expect_power_state(logic [1:0] state, string what);
+  logic [31:0] data;
+  reg_read(REG_PWR_STATE, data);
+  if (data !== {30'b0, state}) begin
+    test_fail($sformatf("%s: PWR_STATE reads %h, expected %0d", what, data, state));
+  end
+endtask
+
+// power-down on the idle timer, woken by traffic and by due refreshes
+task automatic test_power_down();
+  int unsigned idle;
+  longint pdx_before[NUM_PC];
+  longint refreshes[NUM_PC];
+  longint start;
+  bit entered;
+  if (!$value$plusargs("PD_IDLE=%d", idle)) idle = $urandom_range(300, 20);
+  $display("power_down: PWR_PD_IDLE %0d", idle);
+  set_all_bank_refresh();
+  power_setup(1'b1, 1'b0, idle, 32'd400000);
+  wait_init();
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+  for (int round = 0; round < 4; round++) begin
+    replay_traffic(150, 4, 50);
+    wait_idle();
+    wait_power_entry(1'b0, longint'(idle) + 2 * longint'(TIMING_DEFAULT.trefi) + 2000, entered);
+    if (!entered) break;
+    check_entry_idle("power_down", idle);
+    for (int pc = 0; pc < NUM_PC; pc++) pdx_before[pc] = pdx_count[pc];
+    @(negedge clk);
+    if (dev_power_down(0) && dev_power_down(1)) begin
+      expect_power_state(2'd1, "power_down");
+      if (pdx_count[0] != pdx_before[0] || pdx_count[1] != pdx_before[1]) begin
+        $display("power_down: a lane left power-down while PWR_STATE was read, state not checked");
+      end
+    end
+
+    // idle across due refreshes, which wake the channel and let it sleep again
+    for (int pc = 0; pc < NUM_PC; pc++) refreshes[pc] = config_refresh_count[pc];
+    start = cycle;
+    wait_cycles($urandom_range(4 * TIMING_DEFAULT.trefi, TIMING_DEFAULT.trefi / 2));
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      $display("power_down: pc%0d %0d refreshes, %0d PDE and %0d PDX in %0d idle cycles", pc,
+               config_refresh_count[pc] - refreshes[pc], pde_count[pc], pdx_count[pc],
+               cycle - start);
+      if (cycle - start > 2 * TIMING_DEFAULT.trefi && config_refresh_count[pc] == refreshes[pc]) begin
+        test_fail($sformatf(
+                  "power_down: no refresh on pc%0d in %0d cycles of power-down", pc, cycle - start
+                  ));
+      end
+    end
+
+    // traffic wakes it
+    for (int pc = 0; pc < NUM_PC; pc++) pdx_before[pc] = pdx_count[pc];
+    replay_traffic(60, 4, 50);
+    wait_idle();
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (dev_power_down(pc)) begin
+        test_fail($sformatf("power_down: pc%0d still in power-down after traffic", pc));
+      end
+    end
+  end
+
+  // disabled, it stays awake
+  reg_write(REG_PWR_CTRL, 32'h0);
+  wait_idle();
+  start = cycle;
+  for (int pc = 0; pc < NUM_PC; pc++) pdx_before[pc] = pde_count[pc];
+  wait_cycles(4 * idle + 200);
+  if (pde_count[0] != pdx_before[0] || pde_count[1] != pdx_before[1]) begin
+    test_fail("power_down: PDE issued with PWR_CTRL.PD_ENABLE clear");
+  end
+  read_back_pages();
+endtask
+
+// self-refresh on the longer idle timer: no command reaches the lanes, and traffic wakes them
+task automatic test_self_refresh();
+  int unsigned sr_idle;
+  int unsigned pd_idle;
+  longint srx_before[NUM_PC];
+  longint refreshes[NUM_PC];
+  longint sr_commands;
+  longint start;
+  bit entered;
+  if (!$value$plusargs("SR_IDLE=%d", sr_idle)) sr_idle = $urandom_range(1200, 300);
+  pd_idle = $urandom_range(100, 16);
+  $display("self_refresh: PWR_PD_IDLE %0d, PWR_SR_IDLE %0d", pd_idle, sr_idle);
+  set_all_bank_refresh();
+  power_setup(1'b1, 1'b1, pd_idle, sr_idle);
+  wait_init();
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+  for (int round = 0; round < 3; round++) begin
+    replay_traffic(150, 4, 50);
+    wait_idle();
+    wait_power_entry(1'b1, longint'(sr_idle) + 4 * longint'(TIMING_DEFAULT.trefi) + 2000, entered);
+    if (!entered) break;
+    check_entry_idle("self_refresh", sr_idle);
+    @(negedge clk);
+    if (dev_self_refresh(0) && dev_self_refresh(1)) expect_power_state(2'd2, "self_refresh");
+    else test_fail("self_refresh: SRE on the pins but a device is not in self-refresh");
+
+    // no refresh and no other command while the device refreshes itself
+    for (int pc = 0; pc < NUM_PC; pc++) refreshes[pc] = config_refresh_count[pc];
+    sr_commands = power_sr_commands;
+    start = cycle;
+    wait_cycles($urandom_range(5 * TIMING_DEFAULT.trefi, 2 * TIMING_DEFAULT.trefi));
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (!dev_self_refresh(pc)) begin
+        test_fail($sformatf("self_refresh: pc%0d left self-refresh with no request", pc));
+      end
+      if (config_refresh_count[pc] != refreshes[pc]) begin
+        test_fail($sformatf(
+                  "self_refresh: pc%0d issued %0d refreshes in self-refresh",
+                  pc,
+                  config_refresh_count[pc] - refreshes[pc]
+                  ));
+      end
+    end
+    if (power_sr_commands != sr_commands) begin
+      test_fail($sformatf(
+                "self_refresh: %0d commands other than SRX in self-refresh",
+                power_sr_commands - sr_commands
+                ));
+    end
+
+    // traffic wakes it, and refresh carries on afterwards
+    for (int pc = 0; pc < NUM_PC; pc++) srx_before[pc] = srx_count[pc];
+    replay_traffic(60, 4, 50);
+    wait_idle();
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (srx_count[pc] == srx_before[pc]) begin
+        test_fail($sformatf("self_refresh: no SRX on pc%0d for the traffic", pc));
+      end
+      refreshes[pc] = config_refresh_count[pc];
+    end
+    reg_write(REG_PWR_CTRL, 32'h0);
+    wait_cycles(2 * TIMING_DEFAULT.trefi + 200);
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (config_refresh_count[pc] == refreshes[pc]) begin
+        test_fail($sformatf("self_refresh: no refresh on pc%0d after the exit", pc));
+      end
+    end
+    expect_power_state(2'd0, "self_refresh after the exit");
+    reg_write(REG_PWR_CTRL, 32'h3);
+  end
+  read_back_pages();
+endtask
+
+// reset with the channel in a low-power state it entered itself, and an access right after
+task automatic test_power_reset();
+  bit self_refresh;
+  bit entered;
+  int unsigned flag;
+  if (!$value$plusargs("SR=%d", flag)) flag = 1;
+  self_refresh = flag[0];
+  set_all_bank_refresh();
+  power_setup(1'b1, self_refresh, 32, 400);
+  wait_init();
+  for (int round = 0; round < 3; round++) begin
+    u_axi.set_gaps(10, 10, 10, 10, 10);
+    replay_traffic(100, 4, 50);
+    wait_idle();
+    wait_power_entry(self_refresh, 6000, entered);
+    wait_cycles($urandom_range(50, 5));
+    $display("power_reset: reset at cycle %0d, pc0 %s, pc1 %s", cycle, dev_self_refresh(0
+             ) ? "self-refresh" : dev_power_down(0) ? "power-down" : "active", dev_self_refresh(1
+             ) ? "self-refresh" : dev_power_down(1) ? "power-down" : "active");
+    if (entered && !(self_refresh ? dev_self_refresh(
+            0
+        ) && dev_self_refresh(
+            1
+        ) : dev_power_down(
+            0
+        ) && dev_power_down(
+            1
+        ))) begin
+      test_fail("power_reset: devices not in the low-power state at the reset");
+    end
+    reset_and_first_access($urandom_range(10, 2));
+    replay_pages.delete();
+    u_axi.set_gaps(10, 10, 10, 10, 10);
+    replay_traffic(100, 4, 50);
+    read_back_pages();
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (dev_self_refresh(pc) || dev_power_down(pc)) begin
+        test_fail($sformatf("power_reset: pc%0d still in a low-power state after reset", pc));
+      end
+    end
+    set_all_bank_refresh();
+    power_setup(1'b1, self_refresh, 32, 400);
+  end
+endtask
+
+// a parity error on a power command, replayed as it was
+task automatic test_power_parity();
+  string kind;
+  int unsigned pc;
+  bit self_refresh;
+  bit hit;
+  bit done;
+  parity_counts_t baseline;
+  if (!$value$plusargs("KIND=%s", kind)) kind = "PDE";
+  self_refresh = kind inside {"SRE", "SRX"};
+  pc = $urandom_range(NUM_PC - 1);
+  $display("power_parity: error on %s of pc%0d", kind, pc);
+  set_all_bank_refresh();
+  power_setup(1'b1, self_refresh, 40, 600);
+  replay_setup($urandom_range(PAR_LAT_MAX, 1));
+  replay_traffic(100, 4, 50);
+  wait_idle();
+  read_parity_counts(baseline);
+  dev_inject_on(pc, kind);
+  done = 1'b0;
+  fork
+    while (!done) begin
+      wait_cycles($urandom_range(3000, 200));
+      replay_traffic(20, 4, 50);
+    end
+    begin
+      wait_injected(pc, 1, kind, hit);
+      if (hit) wait_recovered(pc, baseline.clears[pc]);
+      done = 1'b1;
+    end
+  join
+  reg_write(REG_PWR_CTRL, 32'h0);
+  replay_traffic(100, 4, 50);
+  read_back_pages();
+  check_parity_counts("power_parity", baseline, pc, 32'(hit), 32'(hit), 32'(hit));
+endtask
+
+// a PHY update with refreshes owed: every owed refresh is issued before the acknowledgement
+task automatic test_upd_owed();
+  int unsigned held;
+  logic [31:0] stat;
+  int unsigned owed_before[NUM_PC];
+  int unsigned owed_at_ack[NUM_PC];
+  longint refreshes[NUM_PC];
+  longint waited;
+  longint window;
+  logic [31:0] overruns_before;
+  logic [31:0] overruns_after;
+  bit owed_any;
+  bit slverr;
+  held = $urandom_range(6000, 4000);
+
+  // no pull-in, so the idle channel cannot refresh ahead of the busy refresh
+  reg_write(REG_REF_CTRL, 32'h0000_0800);
+  reg_write(REG_REF_LIMIT, {16'd8000, 16'd400});
+  g_dev[0].u_dev.set_busy_limit(8000);
+  g_dev[1].u_dev.set_busy_limit(8000);
+  wait_init();
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+  replay_traffic(100, 4, 50);
+  wait_idle();
+  reg_read(REG_UPD_OVERRUN, overruns_before);
+
+  // a refresh held busy lets the owed count grow on both lanes
+  for (int pc = 0; pc < NUM_PC; pc++) refreshes[pc] = config_refresh_count[pc];
+  device_extend_busy(0, held);
+  device_extend_busy(1, held);
+  while (config_refresh_count[0] == refreshes[0] || config_refresh_count[1] == refreshes[1]) begin
+    @(posedge clk);
+  end
+  wait_cycles(held - 600);
+  owed_any = 1'b0;
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    reg_read(ref_stat(pc, 0), stat);
+    owed_before[pc] = stat[4:0];
+    refreshes[pc]   = config_refresh_count[pc];
+    if (owed_before[pc] != 0) owed_any = 1'b1;
+  end
+  $display("upd_owed: busy held %0d cycles, %0d and %0d refreshes owed at the request", held,
+           owed_before[0], owed_before[1]);
+  if (!owed_any)
+    test_fail("upd_owed: no refresh owed before the request, the case was not reached");
+
+  // acknowledgement bound: the rest of the busy refresh, the owed ones, and the drain
+  tb_upd_ack_bound = 600 + 64 + longint'(owed_before[0] + owed_before[1] + 2) *
+      longint'(TIMING_DEFAULT.trfc + TIMING_DEFAULT.trp);
+  fork
+    phy_update(300, waited, window);
+    begin
+      @(posedge clk);
+      while (!phy_upd_ack && phy_upd_req) @(posedge clk);
+      if (phy_upd_ack) begin
+        for (int pc = 0; pc < NUM_PC; pc++) begin
+          u_apb.read(ref_stat(pc, 0), stat, slverr, pc == 0);
+          owed_at_ack[pc] = stat[4:0];
+        end
+      end
+    end
+  join
+  $display(
+      "upd_owed: acknowledged after %0d cycles, window %0d cycles, refreshes issued %0d and %0d, owed at the acknowledgement %0d and %0d",
+      waited, window, config_refresh_count[0] - refreshes[0],
+      config_refresh_count[1] - refreshes[1], owed_at_ack[0], owed_at_ack[1]);
+  if (window != 0) begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (owed_at_ack[pc] != 0) begin
+        test_fail($sformatf(
+                  "upd_owed: pc%0d owes %0d refreshes in the update window", pc, owed_at_ack[pc]));
+      end
+      if (config_refresh_count[pc] - refreshes[pc] < longint'(owed_before[pc])) begin
+        test_fail($sformatf(
+                  "upd_owed: pc%0d issued %0d refreshes before the window, %0d were owed",
+                  pc,
+                  config_refresh_count[pc] - refreshes[pc],
+                  owed_before[pc]
+                  ));
+      end
+    end
+  end
+  reg_read(REG_UPD_OVERRUN, overruns_after);
+  if (overruns_after != overruns_before) test_fail("upd_owed: overrun counted for a short window");
+  replay_traffic(200, 4, 50);
+  read_back_pages();
+endtask
+
+// a PHY update held past UPD_WINDOW.MAX: the window closes, is counted, interrupts, and traffic runs
+task automatic test_upd_overrun();
+  int unsigned max;
+  logic [31:0] count_before;
+  logic [31:0] count_after;
+  logic [31:0] status;
+  longint start;
+  longint waited;
+  longint window;
+  longint overruns;
+  max = $urandom_range(300, 60);
+  $display("upd_overrun: UPD_WINDOW.MAX %0d", max);
+  reg_write(REG_UPD_WINDOW, 32'(max));
+  reg_expect(REG_UPD_WINDOW, 32'(max), "UPD_WINDOW");
+  tb_upd_max = max;
+  reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_UPD_OVERRUN);
+  wait_init();
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+  for (int round = 0; round < 3; round++) begin
+    replay_traffic(60, 4, 50);
+    reg_read(REG_UPD_OVERRUN, count_before);
+    overruns = upd_ack_overruns;
+
+    // held past the maximum, then kept high while traffic must still complete
+    phy_upd_req <= 1'b1;
+    start = cycle;
+    while (!phy_upd_ack && cycle - start < tb_upd_ack_bound) @(posedge clk);
+    if (!phy_upd_ack) begin
+      phy_upd_req <= 1'b0;
+      test_fail("upd_overrun: no acknowledgement");
+      break;
+    end
+    start = cycle;
+    while (phy_upd_ack && cycle - start < 2 * max + 100) @(posedge clk);
+    $display("upd_overrun: acknowledgement held %0d cycles", cycle - start);
+    replay_traffic(20, 2, 50);
+    wait_idle(longint'(20 * max) + 20000);
+    phy_upd_req <= 1'b0;
+    wait_cycles(4);
+    reg_read(REG_UPD_OVERRUN, count_after);
+    if (count_after[15:0] != count_before[15:0] + 16'(upd_ack_overruns - overruns) ||
+        upd_ack_overruns == overruns) begin
+      test_fail($sformatf(
+                "upd_overrun: UPD_OVERRUN went from %0d to %0d for %0d overruns seen",
+                count_before[15:0],
+                count_after[15:0],
+                upd_ack_overruns - overruns
+                ));
+    end
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_UPD_OVERRUN]) test_fail($sformatf("upd_overrun: IRQ_STATUS %h", status));
+    @(negedge clk);
+    if (irq !== 1'b1) test_fail("upd_overrun: irq_o low with UPD_OVERRUN set and enabled");
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_UPD_OVERRUN);
+    wait_cycles(2);
+    @(negedge clk);
+    if (irq !== 1'b0) test_fail("upd_overrun: irq_o high after UPD_OVERRUN was cleared");
+
+    // a window inside the maximum is not an overrun
+    reg_read(REG_UPD_OVERRUN, count_before);
+    phy_update(max / 2, waited, window);
+    reg_read(REG_UPD_OVERRUN, count_after);
+    if (window == 0) test_fail("upd_overrun: a short request was not acknowledged");
+    if (count_after != count_before) test_fail("upd_overrun: a short window counted as overrun");
+  end
+  read_back_pages();
+endtask
+
+// controller updates every UPD_INTERVAL cycles, answered, then unanswered, then disabled
+task automatic test_upd_ctl();
+  int unsigned interval;
+  int unsigned max;
+  longint start;
+  longint windows;
+  longint overruns;
+  longint gap;
+  logic [31:0] count_before;
+  logic [31:0] count_after;
+  interval = $urandom_range(3000, 1200);
+  max = $urandom_range(400, 150);
+  ctl_ack_delay = $urandom_range(10, 1);
+  ctl_ack_hold = $urandom_range(max / 2, 2);
+  $display("upd_ctl: UPD_INTERVAL %0d, UPD_WINDOW.MAX %0d, acknowledgement after %0d held %0d",
+           interval, max, ctl_ack_delay, ctl_ack_hold);
+  reg_write(REG_UPD_WINDOW, 32'(max));
+  tb_upd_max = max;
+  wait_init();
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+  reg_write(REG_UPD_INTERVAL, 32'(interval));
+  reg_expect(REG_UPD_INTERVAL, 32'(interval), "UPD_INTERVAL");
+
+  // answered, under traffic
+  ctl_req_rises.delete();
+  start = cycle;
+  while (cycle - start < 10 * interval) begin
+    replay_traffic(20, 4, 50);
+    wait_cycles($urandom_range(200));
+  end
+  wait_idle();
+  windows = ctl_req_rises.size();
+  $display("upd_ctl: %0d controller updates in %0d cycles", windows, cycle - start);
+  if (windows < 5 || windows > (cycle - start) / interval + 1) begin
+    test_fail($sformatf(
+              "upd_ctl: %0d controller updates in %0d cycles at an interval of %0d",
+              windows,
+              cycle - start,
+              interval
+              ));
+  end
+  for (int i = 1; i < ctl_req_rises.size(); i++) begin
+    gap = ctl_req_rises[i] - ctl_req_rises[i-1];
+    if (gap < longint'(interval) - 2 || gap > longint'(interval + max) + tb_upd_ack_bound) begin
+      test_fail($sformatf(
+                "upd_ctl: controller updates %0d cycles apart at cycle %0d", gap, ctl_req_rises[i]
+                ));
+    end
+  end
+
+  // unanswered: each window ends at the maximum and counts an overrun
+  reg_read(REG_UPD_OVERRUN, count_before);
+  overruns = ctl_req_overruns;
+  ctl_ack_silent = 1'b1;
+  windows = ctl_req_windows;
+  while (ctl_req_windows < windows + 3) @(posedge clk);
+  while (ctl_upd_req) @(posedge clk);
+  wait_cycles(4);
+  ctl_ack_silent = 1'b0;
+  reg_read(REG_UPD_OVERRUN, count_after);
+  $display("upd_ctl: %0d unanswered windows, UPD_OVERRUN %0d to %0d", ctl_req_overruns - overruns,
+           count_before[15:0], count_after[15:0]);
+  if (ctl_req_overruns - overruns < 3 ||
+      count_after[15:0] != count_before[15:0] + 16'(ctl_req_overruns - overruns)) begin
+    test_fail($sformatf(
+              "upd_ctl: UPD_OVERRUN went up by %0d for %0d unanswered windows",
+              16'(count_after[15:0] - count_before[15:0]),
+              ctl_req_overruns - overruns
+              ));
+  end
+
+  // disabled
+  reg_write(REG_UPD_INTERVAL, 32'h0);
+  wait_cycles(4);
+  windows = ctl_req_windows;
+  replay_traffic(100, 4, 50);
+  wait_cycles(3 * interval);
+  if (ctl_req_windows != windows) test_fail("upd_ctl: controller update with UPD_INTERVAL of 0");
+  read_back_pages();
+endtask
+
+// PHY and controller updates at random times under random traffic
+task automatic test_upd_traffic();
+  bit running;
+  longint waited;
+  longint window;
+  reg_write(REG_UPD_INTERVAL, 32'($urandom_range(5000, 2000)));
+  wait_init();
+  u_axi.set_gaps(10, 10, 10, 20, 20);
+  running = 1'b1;
+  fork
+    begin
+      replay_traffic(1500, 8, 50);
+      wait_idle();
+      running = 1'b0;
+    end
+    while (running) begin
+      wait_cycles($urandom_range(3000, 100));
+      if (running) phy_update($urandom_range(300, 1), waited, window);
+      if (running && window == 0) test_fail("upd_traffic: PHY update not acknowledged");
+    end
+  join
+  $display("upd_traffic: %0d PHY windows, longest wait %0d cycles, %0d controller windows",
+           upd_ack_windows, upd_ack_wait_max, ctl_req_windows);
+  read_back_pages();
+endtask
+
+task automatic run_power_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "power_down": test_power_down();
+    "self_refresh": test_self_refresh();
+    "power_reset": test_power_reset();
+    "power_parity": test_power_parity();
+    "upd_owed": test_upd_owed();
+    "upd_overrun": test_upd_overrun();
+    "upd_ctl": test_upd_ctl();
+    "upd_traffic": test_upd_traffic();
+    default: found = 1'b0;
+  endcase
+endtask
