@@ -367,6 +367,80 @@ module tb_dev_model;
     settle();
   endtask
 
+  // injection by kind and count, after a clear, at a chosen cycle and at a rate
+  task automatic legal_injection();
+    logic        [BURST_W-1:0] data;
+    int unsigned               reports;
+    int unsigned               injected;
+    longint                    failing;
+    data     = random_burst();
+    reports  = par_seen.size();
+    injected = u_dev.injected_parity_errors();
+
+    u_dev.inject_on("ACT", 2);
+    step(row(ROW_ACT, 0, 1));
+    after(4, row(ROW_ACT, 4, 1));
+    failing = last;
+    after(4, row(ROW_ACT, 8, 1));
+    idle(PAR_LAT);
+    check("report for the second ACT",
+          par_seen.size() - reports == 1 && par_seen[reports] == failing + PAR_LAT);
+    check("injected ACT logged",
+          u_dev.last_injected_row().op == ROW_ACT && u_dev.last_injected_row().bank == 4);
+    check("ignoring after the injected ACT", u_dev.ignoring_commands());
+    pulse_clear();
+    after(2, row(ROW_ACT, 8, 2));
+    after(4, row(ROW_ACT, 4, 3));
+    expect_count("ACTs after an injected ACT were ignored", 0);
+    settle();
+
+    // counting starts after the next clear, on a row that already holds data
+    u_dev.inject_on("WR", 1, 1'b1);
+    step(row(ROW_ACT, 0, 5));
+    after(12, row(ROW_NOP), col(COL_WR, 0, 1), data, '1);
+    check("no injection before the clear", !u_dev.ignoring_commands());
+    idle(2);
+    pulse_clear();
+    after(2, row(ROW_NOP), col(COL_WR, 0, 2), data, '1);
+    check("first WR after the clear failed", u_dev.ignoring_commands());
+    check("ignored write recorded", u_dev.was_ignored_write(col(COL_WR, 0, 2), data, '1, 1 << 30));
+    check("executed write not recorded", !u_dev.was_ignored_write(
+          col(COL_WR, 0, 1), data, '1, 1 << 30));
+    idle(PAR_LAT);
+    pulse_clear();
+
+    // only a write with an enable low counts as partial
+    u_dev.inject_on("WR_PARTIAL");
+    after(4, row(ROW_NOP), col(COL_WR, 0, 3), data, '1);
+    check("full write passes a partial-write injection", !u_dev.ignoring_commands());
+    after(1, row(ROW_NOP), col(COL_WR, 0, 4), data, 32'h0000_ffff);
+    check("partial write failed", u_dev.ignoring_commands());
+    idle(PAR_LAT);
+    pulse_clear();
+
+    // a report on an idle cycle
+    reports = par_seen.size();
+    u_dev.inject_at(u_dev.cycle_now() + 3, "report");
+    idle(4);
+    check("report-only injection on an idle cycle", u_dev.ignoring_commands());
+    idle(PAR_LAT);
+    check("one report for it", par_seen.size() - reports == 1);
+    pulse_clear();
+
+    // every command cycle at a rate of one in one
+    u_dev.inject_random(1_000_000);
+    idle(3);
+    check("idle cycles pass a random injection", !u_dev.ignoring_commands());
+    after(2, row(ROW_NOP), col(COL_RD, 0, 1));
+    check("random injection", u_dev.ignoring_commands());
+    u_dev.inject_cancel();
+    idle(PAR_LAT);
+    pulse_clear();
+    check("five injections", u_dev.injected_parity_errors() - injected == 5);
+    expect_count("injection", 0);
+    settle();
+  endtask
+
   task automatic legal_retention();
     logic [BURST_W-1:0] data;
     data = random_burst();
@@ -726,6 +800,14 @@ module tb_dev_model;
     after(2, row(ROW_ACT, 1, 1));
     expect_count("command in the clear cycle", 1);
     settle();
+
+    // the same holds while the device listens
+    par_clear <= 1'b1;
+    step(row(ROW_ACT, 2, 1));
+    par_clear <= 1'b0;
+    after(2, row(ROW_ACT, 2, 1));
+    expect_count("command beside a clear while listening", 1);
+    settle();
   endtask
 
   initial begin
@@ -741,6 +823,7 @@ module tb_dev_model;
     legal_refresh();
     legal_modes();
     legal_parity();
+    legal_injection();
     legal_retention();
 
     u_dev.expect_violations(1'b1);
