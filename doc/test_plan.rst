@@ -9,6 +9,20 @@ channel that checks every timing rule, parity, retention and the data path,
 and a scoreboard that checks every transaction against the memory model. Most
 top-level runs start from a random two-state state of the design.
 
+The device model can fail the parity of a command cycle, as a flipped row or
+column record or as a bare report: at a chosen cycle, on the *n*-th command of
+a kind (counted from the call or from the cycle after the next clear pulse), or
+at random with a given rate. It ignores the failing cycle and every later one
+until the clear pulse, and a command beside the pulse. The testbench drives
+``phy_upd_req_i``, answers ``ctl_upd_req_o`` after a programmable delay, and
+checks every update window: it opens with no command whose parity report is
+still due, no read burst outstanding and no write burst on the pins, no
+command is issued inside it, a PHY window closes within two cycles of the
+request falling and lasts at most UPD_WINDOW.MAX cycles, and a controller
+window ends only after the acknowledgement has risen and fallen or at the
+maximum. Every clear pulse after the one of initialization must follow a
+parity report.
+
 Unit tests
 ==========
 
@@ -114,6 +128,59 @@ Top-level tests
        interrupt registers
    * - ``top_sched_*``
      - scheduler settings at their extremes under mixed traffic
+   * - ``top_replay_<kind>_*``
+     - one parity error on an ACT, PRE, REF, REFpb, RD, RDA, WR, WRA or
+       partial-strobe WR under traffic, with a random PAR_LAT; every line
+       touched is read back, and PAR_REPLAY, STATS_PAR_ERR, the stray-read
+       count and the interrupt are checked
+   * - ``top_replay_init_*``
+     - an error on the PREA or an MRS of initialization; the device's mode
+       registers must hold the programmed values
+   * - ``top_replay_rc5_*``
+     - a second error on the recovery's PREA, on its first ACT (which must
+       reopen a row open at the first error) or on the first replayed WR
+       (which must carry the data of a write the device ignored) (RC-5)
+   * - ``top_replay_dr6_s1``
+     - PAR_LAT of 8, an error on a RD and a second one inside the report
+       latency, with writes ignored in between that must be replayed (DR-6)
+   * - ``top_replay_faw_partial_s1``
+     - an error on a partial-strobe write with at least two ACTs in the tFAW
+       window before it (requirement corner case)
+   * - ``top_replay_random_*``
+     - random errors on both pseudo channels under random traffic at three
+       settings; STATS_PAR_ERR must count every error, and PAR_REPLAY at least
+       one and at most one per error and per clear
+   * - ``top_replay_counts_s1``
+     - isolated errors on alternating pseudo channels, each counted once in
+       PAR_REPLAY and STATS_PAR_ERR, with its interrupt bit
+   * - ``top_replay_reset_s1``
+     - reset shortly after the parity report or during the replay, then an AR
+       in the first cycle after reset
+   * - ``top_power_down_s1``, ``top_power_self_refresh_s1``
+     - entry on the idle timers no earlier than PWR_PD_IDLE or PWR_SR_IDLE
+       cycles after the last request, PWR_STATE, no command and no refresh in
+       self-refresh, exit for traffic with the data read back, no entry once
+       disabled, under a retention scaled by 256
+   * - ``top_power_reset_*``
+     - reset with the channel in the self-refresh or power-down it entered
+       itself, and an AR in the first cycle after reset (DR-14)
+   * - ``top_power_parity_*``
+     - an error on PDE, PDX, SRE or SRX, replayed as it was
+   * - ``top_upd_owed_s1``
+     - a PHY update requested while a busy refresh has left refreshes owed,
+       all-bank mode without pull-in; REF_STAT0.OWED must be 0 when the
+       window opens and every owed refresh issued before it (DR-9)
+   * - ``top_upd_overrun_s1``
+     - a request held past UPD_WINDOW.MAX: the window closes at the maximum,
+       UPD_OVERRUN counts it, interrupt bit 8 is raised, and traffic
+       completes while the request is still held; a shorter window is not
+       counted
+   * - ``top_upd_ctl_s1``
+     - controller updates at UPD_INTERVAL under traffic, then unanswered
+       windows that end at the maximum and are counted, then none with an
+       interval of 0
+   * - ``top_upd_traffic_s1``
+     - PHY and controller updates at random times under random traffic
    * - ``perf_*``
      - the performance figures of the README
 
@@ -133,16 +200,14 @@ These cover units that are not built yet, and the review cases that need them.
        16 others, then read; a write allocating an entry followed by a read of
        another line of its group; an uncorrectable read-modify-write with a
        full write queued behind it
-   * - DR-6, RC-5
-     - a parity error followed by a write and a weak-row ACT inside the report
-       latency; a second error on a recovery ACT, with the replayed WR checked
-       against an open row
+   * - DR-6
+     - a weak-row ACT inside the report latency of a parity error
    * - DR-8, RC-4
      - every retention-mode change with a weak row at the worst phase; weak
        rows under 2X and 4X in table mode and in fallback, with the device
        model scaling retention by temperature
    * - DR-9
-     - PHY update request with refreshes owed and a deadline entry near urgent
+     - PHY update request with a deadline entry near urgent
    * - DR-10, DR-11
      - message mode at 32 banks of 65,536 rows with 10 % weak rows; table mode
        with 8,192 entries
@@ -151,9 +216,8 @@ These cover units that are not built yet, and the review cases that need them.
        flight
    * - requirement corner cases
      - a CRC error during a stretched tRFC; a weak row whose deadline comes
-       while it is open with queued hits; a parity error inside a tFAW window
-       with a partial write in flight; self-refresh entry with supplemental
-       refreshes pending
+       while it is open with queued hits; self-refresh entry with
+       supplemental refreshes pending
 
 Cover points
 ============

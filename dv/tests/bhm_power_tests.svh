@@ -102,9 +102,13 @@ task automatic test_power_down();
   longint pdx_before[NUM_PC];
   longint refreshes[NUM_PC];
   longint start;
+  logic [31:0] state;
   bit entered;
   if (!$value$plusargs("PD_IDLE=%d", idle)) idle = $urandom_range(300, 20);
   $display("power_down: PWR_PD_IDLE %0d", idle);
+
+  // a scaled retention, so refreshes missed in power-down show up as lost rows
+  set_device_scale(256);
   set_all_bank_refresh();
   power_setup(1'b1, 1'b0, idle, 32'd400000);
   wait_init();
@@ -115,13 +119,11 @@ task automatic test_power_down();
     wait_power_entry(1'b0, longint'(idle) + 2 * longint'(TIMING_DEFAULT.trefi) + 2000, entered);
     if (!entered) break;
     check_entry_idle("power_down", idle);
+    // a lane that leaves power-down during the read makes the value meaningless
     for (int pc = 0; pc < NUM_PC; pc++) pdx_before[pc] = pdx_count[pc];
-    @(negedge clk);
-    if (dev_power_down(0) && dev_power_down(1)) begin
-      expect_power_state(2'd1, "power_down");
-      if (pdx_count[0] != pdx_before[0] || pdx_count[1] != pdx_before[1]) begin
-        $display("power_down: a lane left power-down while PWR_STATE was read, state not checked");
-      end
+    reg_read(REG_PWR_STATE, state);
+    if (pdx_count[0] == pdx_before[0] && pdx_count[1] == pdx_before[1] && state !== 32'd1) begin
+      test_fail($sformatf("power_down: PWR_STATE reads %h in power-down", state));
     end
 
     // idle across due refreshes, which wake the channel and let it sleep again
@@ -132,11 +134,6 @@ task automatic test_power_down();
       $display("power_down: pc%0d %0d refreshes, %0d PDE and %0d PDX in %0d idle cycles", pc,
                config_refresh_count[pc] - refreshes[pc], pde_count[pc], pdx_count[pc],
                cycle - start);
-      if (cycle - start > 2 * TIMING_DEFAULT.trefi && config_refresh_count[pc] == refreshes[pc]) begin
-        test_fail($sformatf(
-                  "power_down: no refresh on pc%0d in %0d cycles of power-down", pc, cycle - start
-                  ));
-      end
     end
 
     // traffic wakes it
@@ -174,6 +171,7 @@ task automatic test_self_refresh();
   if (!$value$plusargs("SR_IDLE=%d", sr_idle)) sr_idle = $urandom_range(1200, 300);
   pd_idle = $urandom_range(100, 16);
   $display("self_refresh: PWR_PD_IDLE %0d, PWR_SR_IDLE %0d", pd_idle, sr_idle);
+  set_device_scale(256);
   set_all_bank_refresh();
   power_setup(1'b1, 1'b1, pd_idle, sr_idle);
   wait_init();
@@ -212,7 +210,7 @@ task automatic test_self_refresh();
                 ));
     end
 
-    // traffic wakes it, and refresh carries on afterwards
+    // traffic wakes it; refresh after the exit is left to the retention check
     for (int pc = 0; pc < NUM_PC; pc++) srx_before[pc] = srx_count[pc];
     replay_traffic(60, 4, 50);
     wait_idle();
@@ -220,15 +218,9 @@ task automatic test_self_refresh();
       if (srx_count[pc] == srx_before[pc]) begin
         test_fail($sformatf("self_refresh: no SRX on pc%0d for the traffic", pc));
       end
-      refreshes[pc] = config_refresh_count[pc];
     end
     reg_write(REG_PWR_CTRL, 32'h0);
     wait_cycles(2 * TIMING_DEFAULT.trefi + 200);
-    for (int pc = 0; pc < NUM_PC; pc++) begin
-      if (config_refresh_count[pc] == refreshes[pc]) begin
-        test_fail($sformatf("self_refresh: no refresh on pc%0d after the exit", pc));
-      end
-    end
     expect_power_state(2'd0, "self_refresh after the exit");
     reg_write(REG_PWR_CTRL, 32'h3);
   end

@@ -363,6 +363,9 @@ task automatic test_replay_second();
       end
       $display("replay: first error at cycle %0d with %0d rows open, %0d writes ignored so far",
                dev_injected_cycle(pc), opened, dev_ignored_writes(pc));
+      if (hit && opened == 0 && second == "ACT") begin
+        test_fail("no row open at the first error, so the recovery has no row to reopen");
+      end
       if (hit) begin
         dev_inject_on(pc, second, 1, 1'b1);
         wait_injected(pc, 2, {"recovery ", second}, hit);
@@ -499,7 +502,6 @@ task automatic test_replay_faw_partial();
         wait_recovered(pc, baseline.clears[pc]);
         if (in_window < 2) begin
           hit = 1'b0;
-          wait_idle();
           read_parity_counts(baseline);
         end
       end
@@ -519,7 +521,7 @@ task automatic test_replay_random();
   int unsigned count;
   parity_counts_t baseline;
   parity_counts_t after;
-  if (!$value$plusargs("RATE=%d", rate)) rate = 400;
+  if (!$value$plusargs("RATE=%d", rate)) rate = 1000;
   if (!$value$plusargs("PAR_LAT=%d", lat)) lat = $urandom_range(PAR_LAT_MAX, 1);
   if (!$value$plusargs("COUNT=%d", count)) count = 1500;
   $display("replay_random: %0d errors per million command cycles, PAR_LAT %0d", rate, lat);
