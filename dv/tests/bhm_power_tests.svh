@@ -572,6 +572,145 @@ task automatic test_upd_traffic();
   read_back_pages();
 endtask
 
+localparam logic [APB_ADDR_W-1:0] REG_RET_CTRL = 12'h200;
+localparam logic [APB_ADDR_W-1:0] REG_RET_WINDOW = 12'h204;
+localparam logic [APB_ADDR_W-1:0] REG_RET_URGENT = 12'h208;
+localparam logic [APB_ADDR_W-1:0] REG_RET_STATUS = 12'h214;
+localparam logic [APB_ADDR_W-1:0] REG_RET_SWEEP = 12'h224;
+
+// weak-row message, CRC-8 with x^8 + x^2 + x + 1 over bits 47:8, most significant bit first
+function automatic logic [47:0] weak_row_frame(logic [7:0] sequence_number, int unsigned bank,
+                                               int unsigned row);
+  logic [47:0] frame;
+  logic [ 7:0] crc;
+  logic        feedback;
+  frame = {4'b1010, 4'b0001, sequence_number, 5'(bank), 3'b000, 16'(row), 8'h00};
+  crc   = 8'h00;
+  for (int i = 47; i >= 8; i--) begin
+    feedback = crc[7] ^ frame[i];
+    crc = {crc[6:0], 1'b0};
+    if (feedback) crc = crc ^ 8'h07;
+  end
+  frame[7:0] = crc;
+  return frame;
+endfunction
+
+// the base die's wires are overridden while a frame is sent, with strobe gaps of up to max_gap
+task automatic send_frame(int unsigned pc, logic [47:0] frame, int unsigned max_gap);
+  logic [NUM_PC-1:0][3:0] data;
+  logic [NUM_PC-1:0] strobe;
+  @(negedge clk);
+  for (int nibble = SB_NIBBLES - 1; nibble >= 0; nibble--) begin
+    data = '0;
+    strobe = '0;
+    data[pc] = frame[4*nibble+:4];
+    strobe[pc] = 1'b1;
+    force sb_data = data;
+    force sb_strobe = strobe;
+    @(negedge clk);
+    if (nibble != 0 && max_gap != 0) begin
+      force sb_data = '0;
+      force sb_strobe = '0;
+      repeat ($urandom_range(max_gap)) @(negedge clk);
+    end
+  end
+  release sb_data;
+  release sb_strobe;
+endtask
+
+// self-refresh entry with supplemental refreshes pending and a frame in flight
+task automatic test_sr_supplemental();
+  int unsigned pc;
+  int unsigned sr_idle;
+  int unsigned frames;
+  int unsigned banks[$];
+  int unsigned rows[$];
+  longint arrived[$];
+  longint act_seen[$];
+  longint sre_at;
+  longint srx_before;
+  logic [7:0] sequence_number;
+  logic [31:0] status;
+  longint start;
+  bit entered;
+  pc = $urandom_range(NUM_PC - 1);
+  sr_idle = $urandom_range(120, 40);
+  frames = $urandom_range(6, 2);
+  $display("sr_supplemental: %0d frames to pc%0d, PWR_SR_IDLE %0d", frames, pc, sr_idle);
+
+  // message mode with one-interval sweeps, so the mode change is short
+  set_all_bank_refresh();
+  reg_write(REG_RET_SWEEP, 32'd1);
+  reg_write(REG_RET_WINDOW, 32'd4000);
+  reg_write(REG_RET_URGENT, 32'd1000);
+  wait_init();
+  reg_write(REG_RET_CTRL, 32'd2);
+  start = cycle;
+  do
+    reg_read(REG_RET_STATUS, status);
+  while ((status[9:8] != 2'd2 || status[1]) && cycle - start < 40000);
+  if (status[9:8] != 2'd2 || status[1]) begin
+    test_fail($sformatf("sr_supplemental: RET_STATUS %h, message mode not in effect", status));
+    return;
+  end
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+  replay_traffic(60, 4, 50);
+  wait_idle();
+
+  // frames arrive as the idle timers run out, the last one stretched across the entry point
+  power_setup(1'b1, 1'b1, 16, sr_idle);
+  srx_before = srx_count[pc];
+  sre_at = -1;
+  sequence_number = 8'($urandom());
+  fork
+    for (int i = 0; i < frames; i++) begin
+      banks.push_back($urandom_range(NUM_BANKS - 1));
+      rows.push_back($urandom_range((1 << ROW_BITS) - 1));
+      send_frame(pc, weak_row_frame(sequence_number, banks[i], rows[i]), i == frames - 1 ? 3 : 0);
+      arrived.push_back(cycle);
+      act_seen.push_back(-1);
+      sequence_number++;
+      wait_cycles(i == frames - 2 ? sr_idle - 8 : $urandom_range(20, 12));
+    end
+    begin
+      start = cycle;
+      while (sre_at < 0 && cycle - start < 20000) begin
+        @(posedge clk);
+        if (phy_row_cmd[pc].op == ROW_ACT) begin
+          foreach (banks[i]) begin
+            if (act_seen[i] < 0 && phy_row_cmd[pc].bank == banks[i] &&
+                phy_row_cmd[pc].row == rows[i]) begin
+              act_seen[i] = cycle;
+            end
+          end
+        end
+        if (phy_row_cmd[pc].op == ROW_SRE) sre_at = cycle;
+      end
+    end
+  join
+  if (sre_at < 0) test_fail("sr_supplemental: no SRE within 20000 cycles");
+  foreach (banks[i]) begin
+    $display("sr_supplemental: frame %0d bank %0d row %0d arrived at %0d, ACT at %0d, SRE at %0d",
+             i, banks[i], rows[i], arrived[i], act_seen[i], sre_at);
+    if (i < arrived.size() && sre_at >= 0 && (act_seen[i] < 0 || act_seen[i] > sre_at)) begin
+      test_fail($sformatf(
+                "sr_supplemental: SRE at cycle %0d before the weak row of frame %0d was activated",
+                sre_at,
+                i
+                ));
+    end
+  end
+  if (arrived.size() == frames && sre_at >= 0 && sre_at < arrived[frames-1]) begin
+    test_fail($sformatf("sr_supplemental: SRE at cycle %0d while a frame was still arriving", sre_at
+              ));
+  end
+
+  // traffic wakes the channel with the data intact
+  replay_traffic(60, 4, 50);
+  read_back_pages();
+  if (srx_count[pc] == srx_before) test_fail("sr_supplemental: no SRX for the traffic");
+endtask
+
 task automatic run_power_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -583,6 +722,7 @@ task automatic run_power_test(string name, output bit found);
     "upd_overrun": test_upd_overrun();
     "upd_ctl": test_upd_ctl();
     "upd_traffic": test_upd_traffic();
+    "sr_supplemental": test_sr_supplemental();
     default: found = 1'b0;
   endcase
 endtask
