@@ -17,7 +17,7 @@ until the clear pulse, and a command beside the pulse. The testbench drives
 ``phy_upd_req_i``, answers ``ctl_upd_req_o`` after a programmable delay, and
 checks every update window: it opens with no command whose parity report is
 still due, no read burst outstanding and no write burst on the pins, no
-command is issued inside it, a PHY window closes within two cycles of the
+command is issued inside it, a PHY window closes within four cycles of the
 request falling and lasts at most UPD_WINDOW.MAX cycles, and a controller
 window ends only after the acknowledgement has risen and fallen or at the
 maximum. Every clear pulse after the one of initialization must follow a

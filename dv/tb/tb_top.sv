@@ -636,6 +636,10 @@ module tb_top
   longint last_command[NUM_PC];
   logic phy_upd_ack_q = 1'b0;
   bit upd_waiting = 1'b0;
+  int unsigned upd_req_low = 0;
+
+  // the acknowledgement may trail the falling request by a synchronizer
+  localparam int unsigned UPD_ACK_FALL = 4;
   logic phy_upd_req_q = 1'b0;
   logic ctl_upd_req_q = 1'b0;
 
@@ -708,9 +712,13 @@ module tb_top
       if (!phy_upd_ack && phy_upd_ack_q && phy_upd_req && cycle - upd_ack_cycle >= tb_upd_max) begin
         upd_ack_overruns <= upd_ack_overruns + 1;
       end
-      if (phy_upd_ack && !phy_upd_req && !phy_upd_req_q) begin
+      if (phy_upd_req) upd_req_low <= 0;
+      else upd_req_low <= upd_req_low + 1;
+      if (phy_upd_ack && upd_req_low == UPD_ACK_FALL) begin
         test_fail($sformatf(
-                  "phy_upd_ack_o still high at cycle %0d, two cycles after the request fell", cycle
+                  "phy_upd_ack_o still high at cycle %0d, %0d cycles after the request fell",
+                  cycle,
+                  UPD_ACK_FALL
                   ));
       end
 

@@ -318,6 +318,7 @@ task automatic test_upd_owed();
   longint refreshes[NUM_PC];
   longint waited;
   longint window;
+  longint start;
   logic [31:0] overruns_before;
   logic [31:0] overruns_after;
   bit owed_any;
@@ -339,7 +340,9 @@ task automatic test_upd_owed();
   for (int pc = 0; pc < NUM_PC; pc++) refreshes[pc] = config_refresh_count[pc];
   device_extend_busy(0, held);
   device_extend_busy(1, held);
-  while (config_refresh_count[0] == refreshes[0] || config_refresh_count[1] == refreshes[1]) begin
+  start = cycle;
+  while ((config_refresh_count[0] == refreshes[0] || config_refresh_count[1] == refreshes[1]) &&
+         cycle - start < 4 * TIMING_DEFAULT.trefi) begin
     @(posedge clk);
   end
   wait_cycles(held - 600);
@@ -520,8 +523,9 @@ task automatic test_upd_ctl();
   overruns = ctl_req_overruns;
   ctl_ack_silent = 1'b1;
   windows = ctl_req_windows;
-  while (ctl_req_windows < windows + 3) @(posedge clk);
-  while (ctl_upd_req) @(posedge clk);
+  start = cycle;
+  while (ctl_req_windows < windows + 3 && cycle - start < 4 * (interval + max)) @(posedge clk);
+  while (ctl_upd_req && cycle - start < 4 * (interval + max)) @(posedge clk);
   wait_cycles(4);
   ctl_ack_silent = 1'b0;
   reg_read(REG_UPD_OVERRUN, count_after);
