@@ -6,8 +6,8 @@ Banff-HBMC is one top level, ``bhm_top``, that holds the channel units and two
 instances of the pseudo-channel wrapper ``bhm_pc``. The channel units are the
 host port, the reorder buffer, the register block, the initialization
 sequencer and the temperature filter. Each ``bhm_pc`` contains the transaction
-queue, the scheduler, the bank and timing tracker, the refresh engine and the
-PHY command port with its read return. The pins, the registers and the rules
+queue, the scheduler, the bank and timing tracker, the refresh engine, the deadline
+queue and the PHY command port with its read return. The pins, the registers and the rules
 seen from outside are specified in ``interface.rst`` and ``registers.rst``.
 
 ::
@@ -51,6 +51,9 @@ wrapper keeps arrays of up to 4,096 bits in flops and maps larger ones onto
 64-bit wide one-read one-write register files of 64 or 128 words, whose
 behavioural models are in ``rtl/macros/``. Its read is registered, and a read
 of the word being written in the same cycle returns undefined data.
+The single-port wrapper ``bhm_ram_sp`` keeps the same flop limit and maps
+larger arrays of 39-bit words onto 2048 × 39 single-port RAMs. Its read data
+appears in the cycle after the read and is undefined after a write.
 
 Host port
 =========
@@ -207,10 +210,24 @@ in this order:
 
 #. an initialization command, only while scheduling is disabled
 #. an urgent refresh request
+#. an urgent weak-row request
 #. the row command of a starving entry
 #. a refresh request
+#. a weak-row request while the deadline queue is more than half full
 #. the row command of any other entry
+#. a weak-row ACT into a closed bank for which no host request waits
 #. an idle close, round-robin over the banks that want one
+
+A weak-row request comes from the deadline queue's register and is checked
+against the live readiness like a refresh request. A weak-row ACT needs its
+bank ready for ACT and not held by refresh, and it waits while refresh is
+urgent. A weak-row PRE is taken only when the entry is urgent, or when the
+queue is more than half full and the bank has no queued hits. Like a refresh
+PRE, it is granted only after it has been requested for a cycle, and its bank
+is left out of the column pick from a register in between. An urgent entry
+holds its bank against host ACTs, and it may close a row that still has queued
+hits. Stage 1 provides the banks with any host request, which gate the
+normal-priority weak-row ACT.
 
 The scheduler switches to writes when writes are ready and the pending write
 count has reached ``wr_high``, no read is ready, or the oldest write is
@@ -228,6 +245,74 @@ for the row just closed by an idle close or an auto-precharge. It stays
 between ``idle_min`` and ``idle_max``, and only banks whose limit is at
 ``idle_min`` use auto-precharge. The policy follows the chosen commands one
 cycle late, which keeps it off the pick path.
+
+Sideband receiver
+=================
+
+``bhm_sb_rx`` is placed once per pseudo channel in the retention unit. A
+nibble counter, a strobe-gap counter, a 40-bit header shift register and a
+CRC register follow the link. The CRC register takes one nibble per strobe
+cycle over all 12 nibbles, and a frame whose CRC field is correct leaves it at
+zero, so the check is a compare with zero in the cycle of the last nibble. The
+sync, type and sequence compares use the header register in the same cycle.
+The events, the frame fields and the expected sequence number are registered,
+and ``idle_o`` is the inverted busy flag.
+
+=================  ======  ==================================================
+Port               Dir     Description
+=================  ======  ==================================================
+``sb_data_i``      in      nibble of the link
+``sb_strobe_i``    in      the nibble is valid
+``resync_i``       in      the next good frame sets the expected number
+``frame_*_o``      out     good frame and its bank and row, one cycle
+``crc_err_o``      out     CRC, sync or type error, or strobe gap, one cycle
+``seq_gap_o``      out     good frame with an unexpected number, one cycle
+``idle_o``         out     no frame in progress
+=================  ======  ==================================================
+
+Deadline queue
+==============
+
+``bhm_dlq`` is placed once per pseudo channel in ``bhm_pc``. Its 64 entries
+are a ring of flops with a head and a tail pointer. A push writes the tail
+entry (bank, row and a 25-bit deadline from a free-running cycle counter plus
+the window) and sets its pending flag, unless the tracker shows the row open
+or the acknowledged command of the same cycle is an ACT of it. Each
+acknowledged ACT is compared with all 64 entries and clears the pending flag
+of every match. The count of entries in use is the pointer difference.
+
+Two rotating priority encoders start at the head. The first finds the oldest
+pending entry. Its index moves the head over the retired entries ahead of it
+in the next cycle, and its deadline is registered. The slack (the registered
+deadline minus the counter) then sets the urgent and soon flags and the
+missed-deadline event, each from a register. A per-entry missed flag keeps the
+event to one per entry. The flags hold their value in the cycle in which the
+entry they follow retires, so that they do not drop while the head moves on.
+
+The second encoder finds the oldest entry that is pending and not issued. Its
+index, bank and row are registered, and in the next cycle the tracker's open
+flag and row of that bank choose ACT, PRE or no request, which is registered
+as the request to the scheduler. A grant of an ACT sets the entry's issued
+flag. Because the registered offer is a cycle old, no request is shown in the
+cycle after a grant.
+
+==================  ======  ==================================================
+Port                Dir     Description
+==================  ======  ==================================================
+``window_i``        in      ``RET_WINDOW``
+``urgent_i``        in      ``RET_URGENT.SLACK``
+``soon_i``          in      slack limit of the soon flag
+``push_*``          in      new weak row, with ``push_ready_o``
+``bank_open_i``     in      open flags of the tracker
+``open_row_i``      in      open rows of the tracker
+``ack_row_cmd_i``   in      row command acknowledged by the PHY port
+``req_*_o``         out     row-slot request, urgency and high level
+``req_gnt_i``       in      the scheduler took the request
+``empty_o``         out     no entry in use
+``soon_o``          out     the oldest entry's slack is below ``soon_i``
+``missed_o``        out     the oldest entry reached its deadline, one cycle
+``status_o``        out     entries in use and peak
+==================  ======  ==================================================
 
 Bank and timing tracker
 =======================
@@ -386,6 +471,72 @@ DONE       ``init_done`` high, scheduling and refresh enabled
 The exit wait reads tXP and tXS from the shadow set, while the tracker
 enforces the active set.
 
+Weak-row table and timing wheel
+===============================
+
+``bhm_wrt`` holds the weak-row table in a ``bhm_ram_sp`` of 8,192 × 39 bits,
+four 2048 × 39 RAMs selected by index bits 12:11. The RAM select of the output
+is registered with each read. The single port belongs to the register window
+while the wheel is stopped and to the scan while it runs.
+
+The wheel keeps the current slot and a slot timer that counts down from the
+period minus one, loaded at the start of the wheel and at every slot start
+from ``slot_period`` >> temperature shift. The scan keeps a pointer to the
+next unscanned entry and reads that entry ahead of its use. The start of the
+wheel and each return to slot 0 read entry 0, and each push reads the next
+entry, so the head is the RAM output in the cycle after a read and a held copy
+of it after that. The head is pushed in the cycle its slot is at or before the
+current slot and the queue of its pseudo channel is ready, and the same
+decision selects the next RAM address. This gives one push per cycle with a
+RAM latency of one, at the cost of a path from the RAM output to the RAM
+address.
+
+=================  ==============================================================
+Cycle              Action
+=================  ==============================================================
+*s*                last cycle of a slot, timer at zero
+*s* + 1            new slot, head compared with it for the overflow check
+*s* + 2            overflow event registered, counted by the control
+=================  ==============================================================
+
+At the return to slot 0 the head already holds entry 0, so the overflow check
+is made in the last cycle of slot 2047 on the pointer after that cycle's push.
+The revolution event is registered from the same cycle and shows in the first
+cycle of slot 0. ``wake_o`` is the push condition without the queue ready.
+
+Retention control
+=================
+
+``bhm_ret_ctrl`` runs the mode change, the fallback and the cause log. The
+mode change is a four-state machine.
+
+=======  ==============================================================
+State    Action
+=======  ==============================================================
+IDLE     start a change when RET_CTRL.MODE differs from the method in
+         effect, latching it as the target
+DRAIN    old method at 4X until the change timer ends a sweep
+MRS      ``mrs_valid_o`` with the target until ``mrs_done_i``, then
+         switch the method in effect
+SETTLE   new method at 4X until a revolution (table mode) or the end
+         of a sweep
+=======  ==============================================================
+
+Two ``bhm_sweep_timer`` instances time the sweeps, one for the change and one
+for the clean sweeps of the fallback. Each counts an interval of
+tREFI >> (temperature shift + 2) cycles down and counts the intervals of a
+sweep in a second counter, so the sweep length needs neither a multiplier nor
+a divider. Both count only after initialization. The change timer restarts
+when a change starts and at the switch, and the fallback timer restarts at
+every cause event.
+
+The cause events are reduced to one per cause and a lowest code in the cycle
+they arrive. CRC errors and sequence gaps are masked outside message mode, and
+bad frames there are added to the stray count. Each count is a 16-bit
+saturating adder with an increment of up to four, because both pseudo
+channels and the wheel can report in one cycle. The rate boost is registered
+from the next fallback state and the next change state.
+
 Registers
 =========
 
@@ -428,6 +579,7 @@ Storage
 ==============================  ===============================  ====================================
 Array                           Size                             Implementation
 ==============================  ===============================  ====================================
+deadline queue, per PC          64 × (bank, row, 25-bit stamp)   flops
 reorder-buffer data             128 × 512 bits                   eight 128 × 64 register files
 write data buffer               2 × 64 × 576 bits                nine 64 × 64 register files per copy
 reorder-buffer entries          128                              flops
@@ -438,6 +590,7 @@ write line, completion FIFOs    4 lines each                     flops
 insert FIFO, ROB skid           2 lines each                     flops
 B table                         16 bursts                        flops
 read return, per PC             21 tags, 4 bursts, 1 line        flops
+weak-row table                  8,192 × 39 bits                  four 2048 × 39 single-port RAMs
 ==============================  ===============================  ====================================
 
 Cross-unit timing paths
@@ -465,6 +618,8 @@ insert FIFO to queue             same-line compare over all queue entries
 splitter to reorder buffer       map into the decode-error flag, ID into the 128-entry tail
                                  lookup
 ``dev_busy_i`` to tracker        input ends a due refresh at the next edge
+wheel to deadline queues         RAM read data through the slot compare and the queue ready
+                                 into the push and the next RAM address
 ===============================  ==============================================================
 
 Special cases
@@ -489,13 +644,13 @@ reads then return no data, and the read return waits on their tags.
 Units not built in this release
 ===============================
 
-The retention unit, the ECC datapath, the scrub walker and error log, the
+The retention unit apart from the sideband receivers and the deadline queues,
+the ECC datapath, the scrub walker and error log, the
 parity replay buffer and recovery, and power management with the PHY and
 controller update windows are not built in this release. Their behaviour is
 fixed by the sections Inline ECC, Retention, Parity and replay, and Power and
 updates of ``interface.rst``, by its ordering table for scrub entries, and by
 the scrub and error-log registers of ``registers.rst``. In the built design the
-fallback input of each refresh engine is tied low, the sideband inputs are
-unused, the poison flag of the decoded lines is zero, the merge port of the
-write buffer is tied off, the internal queue entries stay idle, and
+fallback input of each refresh engine is tied low, the poison flag of the
+decoded lines is zero, the merge port of the write buffer is tied off, the internal queue entries stay idle, and
 ``phy_upd_ack_o`` and ``ctl_upd_req_o`` are held low.
