@@ -746,9 +746,13 @@ module bhm_dev_model
     return par_due.size();
   endfunction
 
-  // bursts still on the data pins or on their way back
-  function automatic bit bursts_in_flight();
-    return read_due.size() != 0 || now - u_timing.last_wr_any <= longint'(u_timing.timing.wl) + 1;
+  // bursts still on their way back or on the data pins
+  function automatic bit reads_in_flight();
+    return read_due.size() != 0;
+  endfunction
+
+  function automatic bit write_in_flight();
+    return now - u_timing.last_wr_any <= longint'(u_timing.timing.wl) + 1;
   endfunction
 
   function automatic int unsigned busy_overruns();

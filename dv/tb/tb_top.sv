@@ -660,8 +660,18 @@ module tb_top
                   ));
       end
     end
-    if (g_dev[0].u_dev.bursts_in_flight() || g_dev[1].u_dev.bursts_in_flight()) begin
-      test_fail($sformatf("%s opened at cycle %0d with a data burst in flight", window, cycle));
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (pc == 0 ? g_dev[0].u_dev.reads_in_flight() : g_dev[1].u_dev.reads_in_flight()) begin
+        test_fail(
+            $sformatf(
+            "%s opened at cycle %0d with a read burst of pc%0d still to return", window, cycle, pc
+            ));
+      end
+      if (pc == 0 ? g_dev[0].u_dev.write_in_flight() : g_dev[1].u_dev.write_in_flight()) begin
+        test_fail(
+            $sformatf(
+            "%s opened at cycle %0d with a write burst of pc%0d on the pins", window, cycle, pc));
+      end
     end
     if (g_dev[0].u_dev.ignoring_commands() || g_dev[1].u_dev.ignoring_commands()) begin
       test_fail($sformatf("%s opened at cycle %0d while a device ignores commands", window, cycle));
@@ -810,6 +820,8 @@ module tb_top
   longint pdx_count[NUM_PC];
   longint srx_count[NUM_PC];
   longint last_power_entry[NUM_PC];
+  longint last_pde[NUM_PC];
+  longint last_sre[NUM_PC];
 
   initial begin
     for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -818,6 +830,8 @@ module tb_top
       pdx_count[pc] = 0;
       srx_count[pc] = 0;
       last_power_entry[pc] = -1;
+      last_pde[pc] = -1;
+      last_sre[pc] = -1;
     end
   end
 
@@ -833,6 +847,8 @@ module tb_top
           default: ;
         endcase
         if (phy_row_cmd[pc].op inside {ROW_PDE, ROW_SRE}) last_power_entry[pc] <= cycle;
+        if (phy_row_cmd[pc].op == ROW_PDE) last_pde[pc] <= cycle;
+        if (phy_row_cmd[pc].op == ROW_SRE) last_sre[pc] <= cycle;
       end
     end
   end

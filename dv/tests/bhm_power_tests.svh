@@ -7,6 +7,9 @@ localparam logic [APB_ADDR_W-1:0] REG_UPD_INTERVAL = 12'h304;
 localparam logic [APB_ADDR_W-1:0] REG_UPD_OVERRUN = 12'h308;
 localparam int unsigned IRQ_UPD_OVERRUN = 8;
 
+// allowance for the drain before a controller update, averaged over the run
+localparam longint CTL_GAP_SLACK = 50;
+
 // last request accepted on AW, W or AR, the start of every idle period
 longint power_last_request = 0;
 
@@ -48,19 +51,17 @@ task automatic power_setup(bit pd_enable, bit sr_enable, int unsigned pd_idle,
   reg_expect(REG_PWR_CTRL, {30'b0, sr_enable, pd_enable}, "PWR_CTRL");
 endtask
 
-// both lanes issue an entry command of the kind within the timeout
+// both lanes issue an entry command of the kind after the last request, within the timeout
 task automatic wait_power_entry(bit self_refresh, longint timeout, output bit entered);
   longint start;
-  longint counts[NUM_PC];
-  start = cycle;
-  for (int pc = 0; pc < NUM_PC; pc++) counts[pc] = self_refresh ? sre_count[pc] : pde_count[pc];
+  start   = cycle;
   entered = 1'b0;
   while (!entered && cycle - start < timeout) begin
-    @(posedge clk);
     entered = 1'b1;
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      if ((self_refresh ? sre_count[pc] : pde_count[pc]) == counts[pc]) entered = 1'b0;
+      if ((self_refresh ? last_sre[pc] : last_pde[pc]) <= power_last_request) entered = 1'b0;
     end
+    if (!entered) @(posedge clk);
   end
   if (!entered) begin
     test_fail($sformatf(
@@ -478,6 +479,7 @@ task automatic test_upd_ctl();
   longint gap;
   logic [31:0] count_before;
   logic [31:0] count_after;
+  logic [31:0] status;
   interval = $urandom_range(3000, 1200);
   max = $urandom_range(400, 150);
   ctl_ack_delay = $urandom_range(10, 1);
@@ -509,12 +511,21 @@ task automatic test_upd_ctl();
               interval
               ));
   end
+  // the drain before each request varies, so single gaps scatter around the interval
   for (int i = 1; i < ctl_req_rises.size(); i++) begin
     gap = ctl_req_rises[i] - ctl_req_rises[i-1];
-    if (gap < longint'(interval) - 2 || gap > longint'(interval + max) + tb_upd_ack_bound) begin
+    if (gap < longint'(interval / 2) || gap > longint'(interval + max) + tb_upd_ack_bound) begin
       test_fail($sformatf(
                 "upd_ctl: controller updates %0d cycles apart at cycle %0d", gap, ctl_req_rises[i]
                 ));
+    end
+  end
+  if (ctl_req_rises.size() > 1) begin
+    gap = (ctl_req_rises[$] - ctl_req_rises[0]) / (ctl_req_rises.size() - 1);
+    $display("upd_ctl: mean gap %0d cycles", gap);
+    if (gap < longint'(interval) - CTL_GAP_SLACK ||
+        gap > longint'(interval + max) + CTL_GAP_SLACK) begin
+      test_fail($sformatf("upd_ctl: controller updates %0d cycles apart on average", gap));
     end
   end
 
@@ -529,6 +540,9 @@ task automatic test_upd_ctl();
   wait_cycles(4);
   ctl_ack_silent = 1'b0;
   reg_read(REG_UPD_OVERRUN, count_after);
+  reg_read(REG_IRQ_STATUS, status);
+  if (!status[IRQ_UPD_OVERRUN])
+    test_fail($sformatf("upd_ctl: IRQ_STATUS %h after overruns", status));
   $display("upd_ctl: %0d unanswered windows, UPD_OVERRUN %0d to %0d", ctl_req_overruns - overruns,
            count_before[15:0], count_after[15:0]);
   if (ctl_req_overruns - overruns < 3 ||
