@@ -614,29 +614,30 @@ function automatic logic [47:0] weak_row_frame(logic [7:0] sequence_number, int 
 endfunction
 
 // the base die's wires are overridden while a frame is sent, with strobe gaps of up to max_gap
+logic [NUM_PC-1:0][3:0] frame_data = '0;
+logic [NUM_PC-1:0] frame_strobe = '0;
+
 task automatic send_frame(int unsigned pc, logic [47:0] frame, int unsigned max_gap);
-  logic [NUM_PC-1:0][3:0] data;
-  logic [NUM_PC-1:0] strobe;
   @(negedge clk);
+  frame_data   = '0;
+  frame_strobe = '0;
+  force sb_data = frame_data;
+  force sb_strobe = frame_strobe;
   for (int nibble = SB_NIBBLES - 1; nibble >= 0; nibble--) begin
-    data = '0;
-    strobe = '0;
-    data[pc] = frame[4*nibble+:4];
-    strobe[pc] = 1'b1;
-    force sb_data = data;
-    force sb_strobe = strobe;
+    frame_data[pc]   = frame[4*nibble+:4];
+    frame_strobe[pc] = 1'b1;
     @(negedge clk);
-    if (nibble != 0 && max_gap != 0) begin
-      force sb_data = '0;
-      force sb_strobe = '0;
-      repeat ($urandom_range(max_gap)) @(negedge clk);
-    end
+    frame_data   = '0;
+    frame_strobe = '0;
+    if (nibble != 0 && max_gap != 0) repeat ($urandom_range(max_gap)) @(negedge clk);
   end
   release sb_data;
   release sb_strobe;
 endtask
 
-// self-refresh entry with supplemental refreshes pending and a frame in flight
+// self-refresh entry with supplemental refreshes pending and frames in flight: a burst of
+// back-to-back frames keeps the receiver busy and the deadline queue filled while the self-refresh
+// idle time runs out, so the entry must wait for the burst and for every weak row it names
 task automatic test_sr_supplemental();
   int unsigned pc;
   int unsigned sr_idle;
@@ -645,15 +646,17 @@ task automatic test_sr_supplemental();
   int unsigned rows[$];
   longint arrived[$];
   longint act_seen[$];
+  longint burst_start;
+  longint burst_end;
   longint sre_at;
   longint srx_before;
   logic [7:0] sequence_number;
   logic [31:0] status;
   longint start;
-  bit entered;
+  bit sending;
   pc = $urandom_range(NUM_PC - 1);
-  sr_idle = $urandom_range(120, 40);
-  frames = $urandom_range(6, 2);
+  sr_idle = $urandom_range(250, 150);
+  frames = 10;
   $display("sr_supplemental: %0d frames to pc%0d, PWR_SR_IDLE %0d", frames, pc, sr_idle);
 
   // message mode with one-interval sweeps, so the mode change is short
@@ -675,20 +678,25 @@ task automatic test_sr_supplemental();
   replay_traffic(60, 4, 50);
   wait_idle();
 
-  // frames arrive as the idle timers run out, the last one stretched across the entry point
   power_setup(1'b1, 1'b1, 16, sr_idle);
   srx_before = srx_count[pc];
   sre_at = -1;
+  sending = 1'b1;
   sequence_number = 8'($urandom());
+  burst_start = cycle;
+  burst_end = -1;
   fork
-    for (int i = 0; i < frames; i++) begin
-      banks.push_back($urandom_range(NUM_BANKS - 1));
-      rows.push_back($urandom_range((1 << ROW_BITS) - 1));
-      send_frame(pc, weak_row_frame(sequence_number, banks[i], rows[i]), i == frames - 1 ? 3 : 0);
-      arrived.push_back(cycle);
-      act_seen.push_back(-1);
-      sequence_number++;
-      wait_cycles(i == frames - 2 ? sr_idle - 8 : $urandom_range(20, 12));
+    begin
+      for (int i = 0; i < frames && sre_at < 0; i++) begin
+        banks.push_back($urandom_range(NUM_BANKS - 1));
+        rows.push_back($urandom_range((1 << ROW_BITS) - 1));
+        send_frame(pc, weak_row_frame(sequence_number, banks[i], rows[i]), 3);
+        arrived.push_back(cycle);
+        act_seen.push_back(-1);
+        sequence_number++;
+      end
+      burst_end = cycle;
+      sending   = 1'b0;
     end
     begin
       start = cycle;
@@ -706,21 +714,25 @@ task automatic test_sr_supplemental();
       end
     end
   join
+  $display("sr_supplemental: frames from cycle %0d to %0d, SRE at %0d", burst_start, burst_end,
+           sre_at);
+  if (burst_end - burst_start <= sr_idle) begin
+    test_fail("sr_supplemental: the burst ended before the idle time, the case was not reached");
+  end
   if (sre_at < 0) test_fail("sr_supplemental: no SRE within 20000 cycles");
-  foreach (banks[i]) begin
-    $display("sr_supplemental: frame %0d bank %0d row %0d arrived at %0d, ACT at %0d, SRE at %0d",
-             i, banks[i], rows[i], arrived[i], act_seen[i], sre_at);
-    if (i < arrived.size() && sre_at >= 0 && (act_seen[i] < 0 || act_seen[i] > sre_at)) begin
+  else if (sre_at < burst_end) begin
+    test_fail($sformatf("sr_supplemental: SRE at cycle %0d while frames were arriving", sre_at));
+  end
+  foreach (arrived[i]) begin
+    $display("sr_supplemental: frame %0d bank %0d row %0d arrived at %0d, ACT at %0d", i, banks[i],
+             rows[i], arrived[i], act_seen[i]);
+    if (sre_at >= 0 && (act_seen[i] < 0 || act_seen[i] > sre_at)) begin
       test_fail($sformatf(
                 "sr_supplemental: SRE at cycle %0d before the weak row of frame %0d was activated",
                 sre_at,
                 i
                 ));
     end
-  end
-  if (arrived.size() == frames && sre_at >= 0 && sre_at < arrived[frames-1]) begin
-    test_fail($sformatf("sr_supplemental: SRE at cycle %0d while a frame was still arriving", sre_at
-              ));
   end
 
   // traffic wakes the channel with the data intact
