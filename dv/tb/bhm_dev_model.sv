@@ -730,6 +730,22 @@ module bhm_dev_model
     return bank_state[bank] == BANK_ACTIVE ? int'(open_row[bank]) : -1;
   endfunction
 
+  // ignored writes after a cycle that no injection failed, so only the error made them lost
+  function automatic int unsigned ignored_writes_after(input longint first);
+    int unsigned count;
+    bit injected;
+    count = 0;
+    foreach (ignored_log[i]) begin
+      if (ignored_log[i].cycle <= first || !(ignored_log[i].col.op inside {COL_WR, COL_WRA})) begin
+        continue;
+      end
+      injected = 1'b0;
+      foreach (injected_log[j]) if (injected_log[j].cycle == ignored_log[i].cycle) injected = 1'b1;
+      if (!injected) count++;
+    end
+    return count;
+  endfunction
+
   function automatic int unsigned ignored_write_count();
     return ignored_writes;
   endfunction

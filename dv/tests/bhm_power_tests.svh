@@ -281,6 +281,7 @@ task automatic test_power_parity();
   bit hit;
   bit done;
   parity_counts_t baseline;
+  force phy_init_done = 1'b0;
   if (!$value$plusargs("KIND=%s", kind)) kind = "PDE";
   self_refresh = kind inside {"SRE", "SRX"};
   pc = $urandom_range(NUM_PC - 1);

@@ -224,9 +224,12 @@ task automatic wait_recovered(int unsigned pc, longint clears);
   wait_cycles(200);
 endtask
 
+// the latency is changed while the PHY is untrained, so no report is due across the change;
+// the caller forces phy_init_done low first
 task automatic replay_setup(int unsigned lat);
   set_par_lat(lat);
   reg_write(REG_IRQ_ENABLE, 32'h0000_0003);
+  release phy_init_done;
   wait_init();
   u_axi.set_gaps(10, 10, 10, 10, 10);
 endtask
@@ -240,6 +243,7 @@ task automatic test_replay_kind();
   parity_counts_t baseline;
   bit hit;
   bit done;
+  force phy_init_done = 1'b0;
   if (!$value$plusargs("KIND=%s", kind)) kind = "ACT";
   if (!$value$plusargs("PAR_LAT=%d", lat)) lat = $urandom_range(PAR_LAT_MAX, 1);
   pc = $urandom_range(NUM_PC - 1);
@@ -336,6 +340,7 @@ task automatic test_replay_second();
   bit done;
   row_cmd_t row;
   col_cmd_t col;
+  force phy_init_done = 1'b0;
   if (!$value$plusargs("SECOND=%s", second)) second = "ACT";
   if (!$value$plusargs("PAR_LAT=%d", lat)) lat = $urandom_range(PAR_LAT_MAX, 4);
   pc = $urandom_range(NUM_PC - 1);
@@ -405,30 +410,32 @@ task automatic test_replay_second();
   check_parity_counts("replay_second", baseline, pc, hit ? 2 : 1, 1, 2);
 endtask
 
-// errors inside the report latency, followed by writes that the device ignores
+// errors inside the report latency, followed by writes that the device ignores (DR-6)
 task automatic test_replay_latency_write();
   int unsigned pc;
   int unsigned ignored;
+  longint first;
   parity_counts_t baseline;
   bit hit;
   bit done;
+  force phy_init_done = 1'b0;
   pc = $urandom_range(NUM_PC - 1);
   replay_setup(PAR_LAT_MAX);
   replay_traffic(100, 4, 60);
   wait_idle();
   read_parity_counts(baseline);
-  ignored = dev_ignored_writes(pc);
-  dev_inject_on(pc, "RD", $urandom_range(8, 2));
+  dev_inject_on(pc, "WR", $urandom_range(8, 2));
   done = 1'b0;
   fork
     while (!done) begin
-      replay_traffic(30, 4, 70, 32);
+      replay_traffic(30, 8, 90, 32);
       wait_cycles($urandom_range(20));
     end
     begin
-      wait_injected(pc, 1, "RD", hit);
+      wait_injected(pc, 1, "WR", hit);
       if (hit) begin
-        dev_inject_at(pc, dev_injected_cycle(pc) + $urandom_range(PAR_LAT_MAX - 1, 2), "col");
+        first = dev_injected_cycle(pc);
+        dev_inject_at(pc, first + $urandom_range(PAR_LAT_MAX - 1, 1), "col");
         wait_injected(pc, 2, "second error inside the latency", hit);
         wait_recovered(pc, baseline.clears[pc]);
       end
@@ -436,9 +443,12 @@ task automatic test_replay_latency_write();
     end
   join
   read_back_pages();
-  $display("replay_dr6: %0d writes ignored by pc%0d", dev_ignored_writes(pc) - ignored, pc);
-  if (dev_ignored_writes(pc) == ignored) begin
-    test_fail("no write was issued inside the report latency, so the case was not reached");
+  ignored = (pc == 0) ? g_dev[0].u_dev.ignored_writes_after(first) :
+      g_dev[1].u_dev.ignored_writes_after(first);
+  $display("replay_dr6: %0d writes after the first error ignored by pc%0d", ignored, pc);
+  if (hit && ignored == 0) begin
+    test_fail(
+        "no write followed the errors inside the report latency, so the case was not reached");
   end
   check_parity_counts("replay_dr6", baseline, pc, hit ? 2 : 1, 1, 2);
 endtask
@@ -453,6 +463,7 @@ task automatic test_replay_faw_partial();
   parity_counts_t baseline;
   bit hit;
   bit done;
+  force phy_init_done = 1'b0;
   pc = $urandom_range(NUM_PC - 1);
   replay_setup($urandom_range(PAR_LAT_MAX, 2));
   read_parity_counts(baseline);
@@ -521,6 +532,7 @@ task automatic test_replay_random();
   int unsigned count;
   parity_counts_t baseline;
   parity_counts_t after;
+  force phy_init_done = 1'b0;
   if (!$value$plusargs("RATE=%d", rate)) rate = 1000;
   if (!$value$plusargs("PAR_LAT=%d", lat)) lat = $urandom_range(PAR_LAT_MAX, 1);
   if (!$value$plusargs("COUNT=%d", count)) count = 1500;
@@ -581,6 +593,7 @@ task automatic test_replay_counts();
   int unsigned rounds;
   bit hit;
   bit done;
+  force phy_init_done = 1'b0;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 6;
   replay_setup(4);
   for (int round = 0; round < rounds; round++) begin
@@ -614,12 +627,14 @@ task automatic test_replay_reset();
   int unsigned pc;
   int unsigned target;
   longint reports;
+  longint clears;
   bit hit;
+  force phy_init_done = 1'b0;
+  replay_setup($urandom_range(PAR_LAT_MAX, 1));
   for (int round = 0; round < 4; round++) begin
     pc = $urandom_range(NUM_PC - 1);
-    replay_setup($urandom_range(PAR_LAT_MAX, 1));
     reports = par_report_count[pc];
-    target  = dev_injected(pc) + 1;
+    target = dev_injected(pc) + 1;
     dev_inject_on(pc, "ANY", $urandom_range(30, 5));
     fork
       begin
@@ -627,11 +642,18 @@ task automatic test_replay_reset();
         random_traffic(2000, 16, 4, 6, 50);
       end
       begin
-        // the reset follows the report, so no report of a cycle before it arrives after it
+        // the reset follows the report, so no report of a cycle before it arrives after it;
+        // even rounds reset before the clear, odd rounds during the recovery after it
         wait_injected(pc, target, "any command", hit);
         if (hit) begin
           while (par_report_count[pc] == reports) @(posedge clk);
-          wait_cycles(round % 2 == 0 ? $urandom_range(3) : $urandom_range(40, 4));
+          if (round % 2 == 0) begin
+            wait_cycles($urandom_range(2));
+          end else begin
+            clears = par_clear_count[pc];
+            while (par_clear_count[pc] == clears) @(posedge clk);
+            wait_cycles($urandom_range(12));
+          end
         end
       end
     join_any
@@ -641,10 +663,9 @@ task automatic test_replay_reset();
              ) ? "ignoring" : "listening");
     dev_inject_cancel(0);
     dev_inject_cancel(1);
+    force phy_init_done = 1'b0;
     reset_and_first_access($urandom_range(10, 2));
-    g_dev[0].u_dev.set_par_lat(4);
-    g_dev[1].u_dev.set_par_lat(4);
-    tb_par_lat = 4;
+    replay_setup($urandom_range(PAR_LAT_MAX, 1));
     u_axi.set_gaps(10, 10, 10, 30, 30);
     random_traffic(200, 16, 4, 4, 50);
     wait_idle();
