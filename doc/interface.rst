@@ -536,26 +536,57 @@ command until it sees ``phy_par_clear_o``.
 The device accepts commands again from the cycle after the clear pulse. A
 command issued in the cycle of the pulse is ignored.
 
-A clean report acknowledges its cycle's commands. From an error report until
-the clear pulse, reports acknowledge nothing, and the set of unacknowledged
-commands is frozen at the error. Only commands issued after the clear can be
-acknowledged again. The same holds at every later error, including one during
-replay.
+Every cycle that carries a row record, a column record or a forwarded read
+burst is unacknowledged until its report. A clean report acknowledges its
+cycle. From an error report until the clear pulse, reports acknowledge nothing,
+and the set of unacknowledged cycles is frozen at the error. Only cycles issued
+after the clear can be acknowledged again. The same holds at every later error,
+including one during recovery or replay. ``PAR_LAT`` must not be changed while
+a cycle is unacknowledged.
 
-On an error the controller stops scheduling, drops the read-return tags of the
-ignored reads, pulses the clear, waits until every bank may be precharged,
-issues PREA, re-activates the rows that were open according to the
-acknowledged commands, and replays the unacknowledged commands in order under
-the live timing checks. The open-row table used for this is updated only by
-acknowledged commands of the original stream and of replay, never by the
-recovery's own PREA and ACTs, so a second error during recovery restarts from
-the same table. An acknowledged write is never replayed, and a write ignored
-by the device is always replayed. Write-buffer slots are freed only when their
-writes are acknowledged.
+An error report that falls in a cycle issued before the last clear, or after an
+earlier error that has not been cleared yet, starts nothing, because the
+device ignored that cycle anyway. It is counted in STATS_PAR_ERR and raises the
+parity-error event like every other error. Each error report that starts a
+recovery is counted in PAR_REPLAY.
 
-The replay buffer and recovery are not built in this release: an error is
-counted and raises its interrupt, the ignored commands are lost, and because
-no clear follows, the pseudo channel stops until the next reset.
+On an error the controller stops scheduling. Commands already chosen still
+reach the pins and join the unacknowledged set. Then the controller recovers
+in this order:
+
+1. It drops the read-return tags of the ignored reads, and pulses the clear in
+   a cycle without a command, after the last ignored command.
+2. If the acknowledged commands leave the device in power-down or self-refresh,
+   it replays the first unacknowledged cycle, which is the exit, and waits
+   until that exit is acknowledged.
+3. If the tracker counted a PDE or SRE that the device ignored, it issues PDX
+   or SRX. The device ignores an exit outside its low-power state.
+4. It waits until every bank may be precharged and issues PREA.
+5. It re-activates, in ascending bank order, the rows that the open-row table
+   shows open.
+6. It replays the unacknowledged cycles in order, each with its row and column
+   records together, once the tracker allows both.
+
+Every recovery and replayed command obeys the timing rules. The open-row table
+is updated only by acknowledged commands of the original stream and of replay
+(ACT opens a bank, PRE, PREA, RDA and WRA close it), never by the recovery's
+own PREA, ACT, PDX and SRX, so a second error during recovery restarts from
+the same table. An acknowledged write is never replayed, and a write ignored by
+the device is always replayed with the data and byte enables it first carried.
+A write-buffer slot is freed only when the last burst of its write is
+acknowledged. A replayed REF or REFpb is not counted again by the refresh
+engine, and a replayed column command does not advance its queue entry.
+
+A forwarded read burst has no record on the pins, but it keeps its place in
+the read order, so it is replayed like a read. When its data was already
+returned before the error, its cycle is replayed without it.
+
+``recovering_o`` (to the power unit) is high from the error report until the
+last recovery or replayed cycle has been on the pins. ``idle_o`` is high when
+no command is in the launch, alignment or output stages, no read is
+outstanding, no cycle is unacknowledged and no recovery is in progress.
+``ack_row_cmd_o`` carries the row record of each acknowledged cycle, with its
+parity, in the cycle of the acknowledgement.
 
 Timing
 ======
@@ -1141,18 +1172,133 @@ the first R beat, against a target of RL + 14.
 Power and updates
 =================
 
-Power-down is entered on both pseudo channels after a programmed idle time and
-left for a request or a due refresh. Self-refresh is entered after a longer
-idle time, once the deadline queues are empty, the sideband receivers are idle
-and every bank is closed. Refresh rounds, owed counts, the wheel, the fallback
-state and the logs carry across both states. A PHY update request is
-acknowledged within a bounded time, after every owed refresh has been issued,
-every deadline entry that would turn urgent within the maximum window has been
-served, no command is in flight and all read data has returned. The window
-lasts while the request is held, up to a programmed maximum, and an overrun is
-logged.
+Power management, the update windows and the retention mode-register write
+share one rule: the controller first stops choosing host commands, then stops
+scheduling, and then issues its own row commands on both pseudo channels under
+the usual timing rules. Scheduling resumes when both pseudo channels have taken
+the last of them. No power step, update or mode-register write starts while a
+parity recovery runs on either pseudo channel.
 
-Power management and the update handshakes are not built in this release.
-``phy_upd_ack_o`` and ``ctl_upd_req_o`` stay low.
+Power-down
+----------
+
+With ``PWR_CTRL.PD_ENABLE`` set, the channel enters power-down after
+``PWR_PD_IDLE`` consecutive idle cycles (0 acts as 1). A cycle is idle when, on
+both pseudo channels, the transaction queue is empty, no refresh is owed, the
+deadline queue is empty, the PHY command port has no command in flight and no
+read outstanding, and no recovery runs, and when no update, mode-register write
+or wheel wake is pending. Scheduling stops in the cycle after the last idle
+cycle of the count, and PDE is issued on both pseudo channels. Banks may stay
+open in power-down.
+
+The channel leaves power-down with PDX on both pseudo channels when a queue
+receives a request, a refresh becomes owed, a deadline queue receives an entry,
+an update or a mode-register write is requested, the wheel wakes, or
+``PD_ENABLE`` is cleared. Scheduling resumes once both have taken PDX, and the
+tracker holds every command for tXP. An exit condition that appears before
+either pseudo channel has taken PDE abandons the entry, and no PDE is issued.
+Once one pseudo channel has taken PDE, both complete the entry and then exit.
+
+Self-refresh
+------------
+
+With ``PWR_CTRL.SR_ENABLE`` set, self-refresh is due when every host queue has
+been empty for ``PWR_SR_IDLE`` consecutive cycles (0 acts as 1). Only a host
+request restarts this count. Refreshes, deadline entries, updates and the wheel
+hold off the entry but do not restart the count, because they recur in an idle
+channel. The entry starts when, in addition, both deadline queues are empty,
+both sideband receivers have been idle for three cycles, no update,
+mode-register write or wheel wake is pending and no recovery runs. From
+power-down the channel first issues PDX. Scheduling stops, and PREA and then
+SRE are issued on both pseudo channels. A refresh owed at the entry stays owed.
+
+Pending supplemental refreshes delay the entry: while a deadline queue holds an
+entry, the scheduler keeps running and serves it, and the entry starts only
+once both queues are empty. A frame that arrives during the entry, or any exit
+condition below, abandons the entry as long as neither pseudo channel has taken
+the PREA or the SRE that is currently issued.
+
+Each refresh engine is told of self-refresh from its SRE to its SRX. It keeps
+its owed and pulled-in counts and its round, and accrues nothing while the
+device refreshes itself. The channel leaves self-refresh with SRX on both
+pseudo channels when a queue receives a request, a deadline queue receives an
+entry, an update or a mode-register write is requested, the wheel wakes, or
+``SR_ENABLE`` is cleared. A refresh that falls due does not end self-refresh.
+In table mode the wheel keeps running in self-refresh, so its wake ends it.
+After SRX the tracker holds every command for tXS, and the sideband receivers
+resynchronize, so that the first good frame sets the expected sequence number.
+
+``PWR_STATE`` reads 1 from the cycle after the last PDE is taken to the cycle
+in which the last PDX is taken, and 2 likewise from SRE to SRX. When several
+actions are due in the active state, they are taken in this order: the
+mode-register write, a PHY update, a controller update, self-refresh entry,
+power-down entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Commands on each pseudo channel
+   * - power-down
+     - PDE, then PDX at the exit
+   * - self-refresh from the active state
+     - PREA, SRE, then SRX at the exit
+   * - self-refresh from power-down
+     - PDX, PREA, SRE, then SRX at the exit
+   * - retention mode-register write
+     - PREA, MRS with bank[3:0] = 15 and row[7:0] = value
+
+A reset in power-down or self-refresh leaves the device there, and
+initialization issues PDX and SRX.
+
+PHY update
+----------
+
+When ``phy_upd_req_i`` rises, the controller stops choosing host row and column
+commands on both pseudo channels, while refresh, weak-row and idle-close
+commands continue. It waits until no refresh is owed and no deadline entry is
+soon on either pseudo channel. An entry is soon when its slack is below
+``RET_URGENT.SLACK`` + ``UPD_WINDOW.MAX``, so that it cannot turn urgent during
+the window. Scheduling then stops, and once both PHY command ports have no
+command in flight and no read outstanding, ``phy_upd_ack_o`` rises. The
+acknowledgement therefore follows the request within the time needed to issue
+at most ``postpone_max`` owed refreshes, serve the soon deadline entries and
+return the reads in flight.
+
+The acknowledgement stays high while the request is held, for at most
+``UPD_WINDOW.MAX`` cycles (0 acts as 1). It falls in the cycle after the
+request falls, and scheduling resumes. A request still high at the maximum is
+an overrun: the acknowledgement falls, ``UPD_OVERRUN.COUNT`` counts it,
+interrupt bit 8 (UPD_OVERRUN) is set, and scheduling resumes. That request gets
+no second window, so the PHY must lower it before it asks again. A request
+that falls before the acknowledgement ends the drain.
+
+Refreshes fall due during the window and are issued after it, so
+``UPD_WINDOW.MAX`` must not exceed ``postpone_max`` refresh intervals of the
+mode at the highest rate in use. In per-bank mode with the default timing and
+``postpone_max`` of 8 that is 776 cycles at 1X, 384 at 2X and 192 at 4X, so the
+reset value of 400 suits all-bank refresh and per-bank refresh at 1X only.
+
+Controller update
+-----------------
+
+With ``UPD_INTERVAL`` not 0, a controller update falls due every
+``UPD_INTERVAL`` cycles, counted without pause from the end of initialization.
+The controller drains as for a PHY update, raises ``ctl_upd_req_o`` and holds
+it until ``ctl_upd_ack_i`` has risen and fallen, or for at most
+``UPD_WINDOW.MAX`` cycles, which counts as an overrun. An interval that ends
+while a controller update is pending or in progress is merged into it. A
+pending PHY request is served first.
+
+Mode-register write
+-------------------
+
+The retention unit's write of mode register 15 is issued as PREA and then MRS
+on both pseudo channels. In the active state the controller first stops host
+commands and waits until both PHY command ports are idle, so that no second
+burst of a line is left waiting for a bank that PREA closes. This relies on
+the second burst following the first within the three cycles of the port, so
+tCCD_L and tCCD_S must not be programmed above 3 while a retention mode change
+can take place.
 
 .. include:: registers.rst

@@ -5,10 +5,11 @@ Banff-HBMC microarchitecture
 Banff-HBMC is one top level, ``bhm_top``, that holds the channel units and two
 instances of the pseudo-channel wrapper ``bhm_pc``. The channel units are the
 host port, the reorder buffer, the register block, the initialization
-sequencer and the temperature filter. Each ``bhm_pc`` contains the transaction
-queue, the scheduler, the bank and timing tracker, the refresh engine, the deadline
-queue and the PHY command port with its read return. The pins, the registers and the rules
-seen from outside are specified in ``interface.rst`` and ``registers.rst``.
+sequencer, the power unit and the temperature filter. Each ``bhm_pc`` contains
+the transaction queue, the scheduler, the bank and timing tracker, the refresh
+engine, the deadline queue and the PHY command port with its read return. The
+pins, the registers and the rules seen from outside are specified in
+``interface.rst`` and ``registers.rst``.
 
 ::
 
@@ -208,7 +209,7 @@ no entry ACT is chosen, so that tRTP, tWR and tFAW cannot hold the refresh
 past its postponement limit. The row slot is granted
 in this order:
 
-#. an initialization command, only while scheduling is disabled
+#. an initialization or maintenance command, only while scheduling is disabled
 #. an urgent refresh request
 #. an urgent weak-row request
 #. the row command of a starving entry
@@ -420,17 +421,111 @@ registered, so the alignment stage holds the commands level with the write
 data. The output stage registers the records with their parity, and the write
 data and byte enables of a WR or WRA. Data bytes whose enable is low go out as
 zero, because the buffer never wrote them. All other records and data words
-are zero.
+are zero. Each stage also carries whether its commands came from the
+scheduler, from replay or from the recovery itself.
 
-=========  ==============================================================
-Cycle      Action
-=========  ==============================================================
-*t*        scheduler choice, tracker and queue update
-*t* + 1    launch register, write buffer read
-*t* + 2    alignment register, write data ready, read-return tag pushed,
-           write slot freed after the second burst of a write
-*t* + 3    records with parity, write data and byte enables on the pins
-=========  ==============================================================
+=====================  ======================================================
+Cycle                  Action
+=====================  ======================================================
+*t*                    choice through the command mux, tracker and queue
+                       update
+*t* + 1                launch register, write buffer read
+*t* + 2                alignment register, write data ready, read-return tag
+                       pushed
+*t* + 3                records with parity, write data and byte enables on
+                       the pins
+*t* + 4                cycle written into the replay buffer
+*t* + ``PAR_LAT`` + 3  parity report on ``phy_par_err_i``
+*t* + ``PAR_LAT`` + 4  report registered, cycle acknowledged or recovery
+                       started, write slot freed after the last burst
+=====================  ======================================================
+
+Command mux
+-----------
+
+``bhm_pc`` places a mux between the scheduler and the units that follow it.
+While the port's replay unit is active, it selects the replay unit's row
+command and column choice, and the port's ``hold_o`` stops the scheduler. The
+tracker, the PHY port and the queue's row-hit tracking take the mux output.
+The refresh engine and the queue's burst and write-count updates take the
+scheduler's own choice, so a replayed REF is not counted twice and a replayed
+burst does not advance its entry. The deadline queue sees the replayed and
+recovery commands through the tracker's open-row state and the acknowledged
+row commands.
+
+Replay buffer
+-------------
+
+``bhm_replay`` keeps the unacknowledged cycles in a 16-entry circular buffer
+of flops. An entry holds the row command and the full column choice, with the
+queue index, reorder-buffer index, half and write-buffer slot. The write data
+is not copied. A replayed write reads its slot again through the launch stage,
+which is possible because the slot is freed only at the acknowledgement of its
+last burst. Each scheduler cycle with a row command, a column command or a
+forwarded burst is written at the tail one cycle after the pins.
+
+A 16-entry shift register records for each pin cycle whether it is an entry
+(original or replayed) and whether the device was listening. The report
+registered in the port reads the record ``PAR_LAT`` positions back. A clean
+report of a listening entry acknowledges the head of the buffer. It updates
+the acknowledged open-row table, the acknowledged power state, frees the write
+slot after the last burst and drives ``ack_row_cmd_o``. An error report of a
+listening cycle clears the listening flag of every recorded cycle, so no later
+report acknowledges anything until the clear, and starts a recovery with the
+replay pointer at the head. A clear on the pins clears the flags too, so
+cycles issued before it are never acknowledged.
+
+An error leaves at most ``PAR_LAT`` + 1 reported cycles and the four cycles in
+the stages and the hold register unacknowledged, 13 at ``PAR_LAT`` = 8. During
+recovery no new cycle enters, so 16 entries are enough.
+
+Recovery states
+---------------
+
+The state is registered, and ``hold_o`` is high in every state but IDLE. A
+command of the replay unit is formed in the same cycle from the live readiness
+of the tracker and the read credits, like a choice of the scheduler. An error
+report in any state moves to DRAIN and issues nothing in that cycle.
+
+===========  ================================================================
+State        Action
+===========  ================================================================
+IDLE         scheduler commands pass
+DRAIN        wait until the launch, alignment and output stages are empty,
+             then pulse the clear and drop the read tags of the unacknowledged
+             cycles
+EXIT         replay the exit that the acknowledged power state needs
+EXIT_WAIT    wait until that exit is acknowledged
+WAKE         issue PDX or SRX when the tracker counted an ignored PDE or SRE
+PREA         issue PREA when the tracker allows it
+REOPEN       issue one ACT per cycle for the lowest bank still to reopen in
+             the acknowledged open-row table, when ``act_ok`` allows it
+REPLAY       issue the entry at the replay pointer when the tracker allows
+             both its records, and move the pointer
+===========  ================================================================
+
+The tracker's own power state is followed in two flops from every chosen
+command, because the tracker counts ignored commands as issued.
+
+Read tags at a replay
+---------------------
+
+``bhm_rd_return`` counts the tags, forwarded bursts and device reads that were
+pushed for unacknowledged cycles. At the clear it removes that many of the
+newest tags and forwarded bursts from its FIFOs and lowers the count of reads
+that owe data. A forwarded burst of an unacknowledged cycle may already have
+left the FIFO, when every older tag had been served. Its line is already
+complete, so the count of such bursts goes to the replay unit, which replays
+the next that many tagged cycles with their column choice cleared. Because
+the tags of a line are consecutive and the replay keeps their order, the line
+register pairs the two halves of every line also across a replay.
+
+The tag FIFO holds 21 tags of 16 bits, the largest supported RL (16) plus five
+for the bursts in the pipeline. A device read may be chosen only while the
+committed tags, including those in the launch and alignment stages, leave room
+for it. A forwarded burst also needs at most two committed forward entries and
+two free tags. Both FIFOs are built from flops with a read pointer and a
+count, so that dropping entries only lowers the count.
 
 ``bhm_rd_return`` pushes a tag (forward flag, queue index, reorder-buffer
 index and half) for each RD, RDA or forwarded burst at the alignment stage,
@@ -439,12 +534,6 @@ registered and matched to the head tag, and a forwarded burst at the head is
 taken only in a cycle without device data. Two bursts are assembled into a
 line register, which goes to the reorder buffer together with the done signal
 of its queue entry.
-
-The tag FIFO holds 21 tags of 16 bits, the largest supported RL (16) plus five
-for the bursts in the pipeline. A device read may be chosen only while the
-committed tags, including those in the launch and alignment stages, leave room
-for it. A forwarded burst also needs at most two committed forward entries and
-two free tags.
 
 Note that the merge of forwarded and device bursts relies on read data
 returning at a fixed latency. Each forwarded burst takes a column slot, so
@@ -472,6 +561,69 @@ DONE       ``init_done`` high, scheduling and refresh enabled
 
 The exit wait reads tXP and tXS from the shadow set, while the tracker
 enforces the active set.
+
+Power and updates
+=================
+
+``bhm_power`` sequences power-down, self-refresh, the PHY and controller update
+windows and the retention mode-register write for the whole channel. It drives
+the enable and the host block of both schedulers and offers one row command at
+a time to both on the maintenance path. In ``bhm_top`` that path belongs to
+``bhm_init`` until initialization is done and to ``bhm_power`` afterwards. Each
+scheduler takes the offered PREA, MRS, PDE, PDX, SRE or SRX in its row slot
+while it is disabled and the tracker allows it, and the unit moves on when
+both have taken it. The offer and the taken flags are registers, and the ready
+of a scheduler returns into the taken flags in the same cycle.
+
+=========  ========  ============  ========================================================
+State      Enable    Host block    Action
+=========  ========  ============  ========================================================
+INIT       low       low           wait for the end of initialization
+ACTIVE     high      low           count idle cycles, start the next action
+PDE        low       low           offer PDE, withdrawn on an exit condition while untaken
+PD         low       low           wait for an exit condition or self-refresh
+PDX        low       low           offer PDX, then go to SR_PREA or ACTIVE
+SR_PREA    low       low           offer PREA, withdrawn while untaken
+SRE        low       low           offer SRE, withdrawn while untaken
+SR         low       low           wait for an exit condition
+SRX        low       low           offer SRX, then pulse the sideband resync
+DRAIN      high      high          wait for no owed refresh and no soon deadline entry, or
+                                   for idle ports before the mode-register write
+QUIESCE    low       high          wait for idle ports
+UPD_PHY    low       high          ``phy_upd_ack_o`` high
+UPD_CTL    low       high          ``ctl_upd_req_o`` high
+MRS_PREA   low       low           offer PREA
+MRS        low       low           offer MRS of mode register 15, then pulse done
+=========  ========  ============  ========================================================
+
+The power-down count is 16 bits and runs only in ACTIVE. Any cycle that is not
+idle clears it. The self-refresh count is 32 bits and is cleared only while a
+host queue holds a request, so that it keeps counting through power-down,
+refreshes and updates. The window count restarts in each update window, and
+the interval count restarts at each controller update interval. All counts
+saturate. The thresholds are registered from the settings, one less than each
+setting, so a setting of 0 acts as 1 and a new setting takes effect a cycle
+later.
+
+A withdrawal is decided against the ready of the same cycle, so an offer that a
+scheduler takes in the cycle of an exit condition is completed. Withdrawal
+applies only to PDE and to the PREA and SRE of a self-refresh entry. The
+self-refresh entry also requires the sideband idle inputs of the two previous
+cycles, because a frame that has just ended reaches its deadline queue a cycle
+or two after its receiver turns idle.
+
+The overrun, resync and done outputs are one-cycle pulses from registers. The
+retention unit lowers its request in the cycle after the done pulse, and the
+unit ignores the request in the cycle of the pulse. After an overrun of a PHY
+window a flag ignores the request until it falls.
+
+Before the mode-register write in the active state, the host block lets the
+scheduler issue a waiting second burst, and the wait for idle ports makes sure
+it has. Because the second burst of a read or write follows the first within
+tCCD, and the first keeps the port busy for three cycles, the ports cannot be
+idle while a second burst waits as long as tCCD_L and tCCD_S are at most 3.
+A PHY or controller update does not need this, because no bank is closed for
+it, and a second burst left waiting is issued after the window.
 
 Weak-row table and timing wheel
 ===============================
@@ -593,6 +745,7 @@ write line, completion FIFOs    4 lines each                     flops
 insert FIFO, ROB skid           2 lines each                     flops
 B table                         16 bursts                        flops
 read return, per PC             21 tags, 4 bursts, 1 line        flops
+replay buffer, per PC           16 × 62 bits                     flops
 weak-row table                  8,192 × 39 bits                  four 2048 × 39 single-port RAMs
 ==============================  ===============================  ====================================
 
@@ -609,7 +762,10 @@ launch register to write buffer  out of ``bhm_pc`` to the read port of the buffe
                                  host port, wire delay only
 write buffer to PHY port         RAM read data and half select in the host port, into the
                                  output register or the forward FIFO of the PHY port
-scheduler to tracker             chosen commands into the timers and the open-row table
+scheduler to tracker             chosen commands through the command mux into the timers and
+                                 the open-row table
+tracker to replay unit           readiness of the entry's banks into the replay command and the
+                                 command mux
 scheduler to queue               chosen commands and the one-hot entry of the column command
                                  into burst phase, row hits and write count
 queue to scheduler               ready flags, formed from registered dependencies and the
@@ -639,21 +795,25 @@ cycle, three cycles before the REF reaches the pins. The device must therefore
 raise busy no later than tRFC − 4 cycles after the REF or REFpb appears on the
 pins, or the extension is missed.
 
-A reported parity error is registered, counted and raised as an interrupt.
-The controller issues no parity clear outside initialization, so the device
-ignores all later commands of that pseudo channel until the next reset. Its
-reads then return no data, and the read return waits on their tags.
+The tracker counts the commands that the device ignored after a parity error
+as issued, so after an error its timers are at least as strict as the device
+needs, and the recovery waits for them like the scheduler would. Ignored REF
+and REFpb commands keep the tracker busy for tRFC or tRFCpb before PREA, since
+the device raises no busy for them.
+
+The queue's row hits take the recovery's ACTs and the replayed row commands,
+but its burst updates take only the scheduler's choice, so the auto-precharge
+of a replayed RDA or WRA does not clear the hits of its bank. A line inserted
+between the original RDA or WRA and the recovery can then keep a hit on a bank
+that the tracker has closed. Closing that gap needs an input of the queue for
+the auto-precharges of replayed bursts, which the command mux can drive.
 
 Units not built in this release
 ===============================
 
-The retention unit apart from the sideband receivers and the deadline queues,
-the ECC datapath, the scrub walker and error log, the
-parity replay buffer and recovery, and power management with the PHY and
-controller update windows are not built in this release. Their behaviour is
-fixed by the sections Inline ECC, Retention, Parity and replay, and Power and
-updates of ``interface.rst``, by its ordering table for scrub entries, and by
-the scrub and error-log registers of ``registers.rst``. In the built design the
-fallback input of each refresh engine is tied low, the poison flag of the
-decoded lines is zero, the merge port of the write buffer is tied off, the internal queue entries stay idle, and
-``phy_upd_ack_o`` and ``ctl_upd_req_o`` are held low.
+The ECC datapath, the scrub walker and the error log are not built in this
+release. Their behaviour is fixed by the section Inline ECC of
+``interface.rst``, by its ordering table for scrub entries, and by the scrub
+and error-log registers of ``registers.rst``. In the built design the poison
+flag of the decoded lines is zero, the merge port of the write buffer is tied
+off, and the internal queue entries stay idle.
