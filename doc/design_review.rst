@@ -62,7 +62,8 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - Reports acknowledge nothing from an error until the clear pulse, and
        only commands issued after the clear are acknowledged again.
-     - replay model; top-level test with replay not built yet
+     - replay model; ``unit_phy_port_*`` (errors inside the report
+       latency), ``top_replay_dr6_s1``, ``top_replay_random_*``
    * - DR-7
      - A retried read inserted as a new entry lands behind a later write to
        its line, and an uncorrectable read-modify-write answers SLVERR after
@@ -86,7 +87,9 @@ it. A row whose unit is not built yet names the test that it will get.
      - Owed refreshes and soon-urgent deadline entries are served before the
        acknowledgement, and the window has a maximum that is logged on
        overrun.
-     - update handshake not built yet: update request with refreshes owed
+     - ``unit_power_*``, ``top_upd_owed_s1`` (refreshes owed),
+       ``top_upd_overrun_s1``; a top-level update with a deadline entry near
+       urgent is not written yet
    * - DR-10
      - At 32 banks of 65,536 rows with 10 % weak rows a one-wire sideband
        carries 187 % of its capacity, and a table entry needs 33 bits.
@@ -122,7 +125,9 @@ it. A row whose unit is not built yet names the test that it will get.
      - medium
      - Self-refresh waits for idle receivers and empty deadline queues, and
        initialization starts with a parity-clear pulse.
-     - ``unit_init_*`` (clear pulse first); self-refresh not built yet
+     - ``unit_init_*`` (clear pulse first), ``unit_power_*``,
+       ``top_power_sr_supplemental_s1``, ``top_power_reset_sr_s1``,
+       ``top_power_reset_pd_s2``, ``top_replay_reset_s1``
    * - RC-1
      - With RL 8, WL 3 and no read-to-write rule, a WR five cycles after a RD
        drives the data pins in the same cycle as the read burst.
@@ -162,8 +167,9 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - The open-row table is updated only by acknowledged commands of the
        original stream and of replay, never by the recovery's own commands.
-     - replay model (an error on a recovery ACT is explored); RTL replay not
-       built yet
+     - replay model; ``unit_phy_port_*`` (second errors),
+       ``top_replay_rc5_prea_s1``, ``top_replay_rc5_act_s2``,
+       ``top_replay_rc5_wr_s3``
    * - MC-1
      - A write allocates a check-burst entry without a fill, and a later read
        of another line of the group hits it and decodes against bytes that
