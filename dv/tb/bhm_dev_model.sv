@@ -90,9 +90,19 @@ module bhm_dev_model
     busy_o    = 1'b0;
   end
 
-  // base die sideband idle
-  assign sb_data_o   = '0;
-  assign sb_strobe_o = 1'b0;
+  // base die
+  bhm_base_die #(
+      .NUM_BANKS(NUM_BANKS),
+      .PC       (PC)
+  ) u_base_die (
+      .clk_i      (clk_i),
+      .sb_data_o  (sb_data_o),
+      .sb_strobe_o(sb_strobe_o)
+  );
+
+  // a weak row that the base die refreshes under busy costs one row cycle
+  int unsigned append_cycles = TIMING_DEFAULT.trc;
+  int unsigned weak_population = 0;
 
   function automatic void report(string message);
     violation_count++;
@@ -227,6 +237,57 @@ module bhm_dev_model
     return 1'b0;
   endfunction
 
+  // weak-row service at a REF or REFpb, in busy and message modes
+  function automatic void weak_service(int unsigned first, int unsigned last, int unsigned base);
+    weak_row_t   rows     [$];
+    weak_row_t   row;
+    longint      restored;
+    longint      need;
+    longint      worst;
+    longint      held;
+    bit          message;
+    int unsigned appended;
+    message = u_base_die.method == RET_MSG;
+    if (!message && u_base_die.method != RET_BUSY) return;
+    u_base_die.take_due(first, last, age, rows);
+    appended = 0;
+    worst = u_store.weak_limit - u_base_die.lead_age(4, u_timing.timing.trefi, message);
+    foreach (rows[i]) begin
+      row = rows[i];
+      restored = age - u_store.row_age(int'(row.bank), int'(row.row), age);
+      need = restored + u_store.weak_limit -
+          u_base_die.lead_age(temp_rate, u_timing.timing.trefi, message);
+      if (need > age) begin
+        u_base_die.schedule(row, restored + worst > age ? restored + worst : need);
+      end else if (message) begin
+        // a row already announced and not yet restored is not announced again
+        if (!(u_base_die.last_frame.exists(row) && u_base_die.last_frame[row] >= restored)) begin
+          u_base_die.send(row);
+          u_base_die.last_frame[row] = age;
+        end
+        u_base_die.schedule(row, age + 4 * u_base_die.BUCKET);
+      end else if ((appended + 1) * append_cycles + 8 <= busy_limit) begin
+        u_store.restore_row(int'(row.bank), int'(row.row), age, "at an appended refresh");
+        appended++;
+        u_base_die.schedule(row, age + worst);
+      end else begin
+        // the rest wait for the next refresh, which the lead allows for
+        u_base_die.schedule(row, age);
+      end
+    end
+    if (appended != 0) begin
+      u_base_die.rows_appended += appended;
+      held = longint'(base) + longint'(appended * append_cycles);
+      if (held > longint'(busy_next)) busy_next = int'(held);
+    end
+  endfunction
+
+  function automatic void set_method(logic [7:0] value);
+    weak_row_t withdrawn[$];
+    u_base_die.set_method(ret_mode_e'(value[1:0]), withdrawn);
+    foreach (withdrawn[i]) u_base_die.schedule(withdrawn[i], age);
+  endfunction
+
   // row command execution
   function automatic void exec_row(row_cmd_t cmd);
     int unsigned bank;
@@ -249,6 +310,7 @@ module bhm_dev_model
       if (power == POWER_SELF_REFRESH) begin
         u_timing.check_srx(now);
         power = POWER_ACTIVE;
+        u_base_die.self_refresh = 1'b0;
         u_timing.note_exit(now, 1'b1);
       end
       return;
@@ -300,6 +362,7 @@ module bhm_dev_model
       ROW_REF: begin
         if (any_bank_open(first_open)) illegal($sformatf("REF with bank %0d open", first_open));
         u_timing.check_ref(now);
+        weak_service(0, NUM_BANKS - 1, u_timing.timing.trfc);
         u_timing.note_ref(refresh_end(u_timing.timing.trfc));
         for (int unsigned b = 0; b < NUM_BANKS; b++) u_store.refresh(b, age);
       end
@@ -308,6 +371,7 @@ module bhm_dev_model
         if (!bank_in_range(name, bank)) return;
         if (bank_state[bank] != BANK_IDLE) illegal($sformatf("REFpb with bank %0d open", bank));
         u_timing.check_refpb(bank, now);
+        weak_service(bank, bank, u_timing.timing.trfcpb);
         u_timing.note_refpb(bank, now, refresh_end(u_timing.timing.trfcpb));
         u_store.refresh(bank, age);
       end
@@ -316,6 +380,7 @@ module bhm_dev_model
         if (any_bank_open(first_open)) illegal($sformatf("MRS with bank %0d open", first_open));
         u_timing.check_mrs(now);
         mode_reg[cmd.bank[3:0]] = cmd.row[7:0];
+        if (cmd.bank[3:0] == RET_MR) set_method(cmd.row[7:0]);
         u_timing.note_mrs(now);
       end
 
@@ -329,6 +394,7 @@ module bhm_dev_model
         if (any_bank_open(first_open)) illegal($sformatf("SRE with bank %0d open", first_open));
         u_timing.check_sre(now);
         power = POWER_SELF_REFRESH;
+        u_base_die.self_refresh = 1'b1;
         u_timing.note_sre(now);
       end
 
@@ -438,6 +504,12 @@ module bhm_dev_model
     end
     ignoring = failed || (ignoring && par_clear_i !== 1'b1);
 
+    while (u_base_die.lost.size() != 0) begin
+      weak_row_t row;
+      row = u_base_die.lost.pop_front();
+      u_store.excuse(int'(row.bank), int'(row.row));
+    end
+
     drive_outputs();
     if (power != POWER_SELF_REFRESH) age += temp_rate;
     now++;
@@ -492,8 +564,107 @@ module bhm_dev_model
   endtask
 
   task automatic set_weak_row(input int unsigned bank, input int unsigned row);
-    u_store.set_weak(bank, row);
+    add_weak_row(bank, row, 0);
   endtask
+
+  // a weak row whose last restore lies phase cycles of 1X age in the past
+  task automatic add_weak_row(input int unsigned bank, input int unsigned row, input longint phase);
+    weak_row_t entry;
+    if (!u_store.is_weak(bank, row)) weak_population++;
+    u_store.set_weak_phase(bank, row, phase, age);
+    entry.bank = MAX_BANK_W'(bank);
+    entry.row  = MAX_ROW_W'(row);
+    u_base_die.schedule(entry, age - phase + u_store.weak_limit - u_base_die.lead_age(
+                        4, u_timing.timing.trefi, 1'b1));
+  endtask
+
+  // a random population of permille / 1000 of the rows, divided by the retention scale, with
+  // phases spread over the weak retention less the base die's lead
+  task automatic add_weak_population(input int unsigned permille, input int unsigned scale,
+                                     ref weak_row_t rows[$]);
+    longint      span;
+    longint      target;
+    int unsigned bank;
+    int unsigned row;
+    weak_row_t   entry;
+    target = longint'(NUM_BANKS) * longint'(1 << ROW_BITS) * longint'(permille) / 1000 /
+        longint'(scale);
+    span = u_store.weak_limit - u_base_die.lead_age(temp_rate, u_timing.timing.trefi, 1'b1);
+    if (span < 1) span = 1;
+    for (longint added = 0; added < target;) begin
+      bank = $urandom_range(NUM_BANKS - 1);
+      row  = $urandom_range((1 << ROW_BITS) - 1);
+      if (u_store.is_weak(bank, row)) continue;
+      add_weak_row(bank, row, longint'($urandom()) % span);
+      entry.bank = MAX_BANK_W'(bank);
+      entry.row  = MAX_ROW_W'(row);
+      rows.push_back(entry);
+      added++;
+    end
+  endtask
+
+  // base-die settings and injectors
+  task automatic set_base_die_window(input int unsigned cycles);
+    u_base_die.window = cycles;
+  endtask
+
+  task automatic set_base_die_guard(input int unsigned rate);
+    u_base_die.guard_rate = rate;
+  endtask
+
+  task automatic set_frame_idle(input int unsigned cycles);
+    u_base_die.idle_max = cycles;
+  endtask
+
+  task automatic inject_crc_error(input int unsigned frames);
+    u_base_die.crc_armed += frames;
+  endtask
+
+  task automatic inject_dropped_frame(input int unsigned frames);
+    u_base_die.drop_armed += frames;
+  endtask
+
+  task automatic inject_strobe_gap(input int unsigned cycles);
+    u_base_die.gap_armed = cycles;
+  endtask
+
+  // a frame for a named row: through the method's queue, or forced at any time
+  task automatic send_frame(input int unsigned bank, input int unsigned row, input bit forced,
+                            input bit bad_type = 1'b0);
+    weak_row_t entry;
+    entry.bank = MAX_BANK_W'(bank);
+    entry.row  = MAX_ROW_W'(row);
+    if (forced) u_base_die.send_forced(entry, bad_type);
+    else u_base_die.send(entry);
+  endtask
+
+  function automatic int unsigned frames_sent();
+    return u_base_die.frames_sent;
+  endfunction
+
+  function automatic int unsigned frames_queued();
+    return u_base_die.queued();
+  endfunction
+
+  function automatic int unsigned rows_appended();
+    return u_base_die.rows_appended;
+  endfunction
+
+  function automatic ret_mode_e base_die_method();
+    return u_base_die.method;
+  endfunction
+
+  function automatic longint weak_row_age(input int unsigned bank, input int unsigned row);
+    return u_store.row_age(bank, row, age);
+  endfunction
+
+  function automatic longint weak_retention();
+    return u_store.weak_limit;
+  endfunction
+
+  function automatic longint device_age();
+    return age;
+  endfunction
 
   // open banks are precharged first, as the device requires
   task automatic enter_self_refresh();
@@ -501,6 +672,7 @@ module bhm_dev_model
       if (bank_state[b] != BANK_IDLE) close_bank(b, now);
     end
     power = POWER_SELF_REFRESH;
+    u_base_die.self_refresh = 1'b1;
     u_timing.note_sre(now);
   endtask
 

@@ -24,6 +24,14 @@ module bhm_dev_store
   longint row_closed[row_key_t];
   bit weak_rows[row_key_t];
 
+  // weak-row phase: until its first restore a weak row counts its age from weak_origin
+  longint weak_origin[row_key_t];
+  longint weak_since[row_key_t];
+  int unsigned weak_in_group[int unsigned][$];
+
+  // rows whose loss the base die has announced, reported without counting
+  bit excused[row_key_t];
+
   // refresh counter positions, bank-major, sized on first use
   longint visit[];
   int unsigned group_weak[];
@@ -74,6 +82,7 @@ module bhm_dev_store
   // scale must be a power of two so that a sweep covers whole rows
   function automatic void configure(int unsigned factor, longint age);
     int unsigned total_groups;
+    int unsigned index;
     if (factor == 0 || (factor & (factor - 1)) != 0 || factor > SWEEP_REFRESHES) begin
       $fatal(1, "dev pc%0d: retention scale %0d is not a power of two up to %0d", PC, factor,
              SWEEP_REFRESHES);
@@ -90,8 +99,11 @@ module bhm_dev_store
       visit[i] = age;
       group_weak[i] = 0;
     end
+    weak_in_group.delete();
     foreach (weak_rows[key]) begin
-      group_weak[group_index(int'(key[MAX_ROW_W+:MAX_BANK_W]), int'(key[MAX_ROW_W-1:0]))]++;
+      index = group_index(int'(key[MAX_ROW_W+:MAX_BANK_W]), int'(key[MAX_ROW_W-1:0]));
+      group_weak[index]++;
+      weak_in_group[index].push_back(int'(key[MAX_ROW_W-1:0]));
     end
     for (int b = 0; b < NUM_BANKS; b++) refresh_pointer[b] = 0;
   endfunction
@@ -150,12 +162,39 @@ module bhm_dev_store
   endfunction
 
   function automatic void set_weak(int unsigned bank, int unsigned row);
-    row_key_t key;
+    set_weak_phase(bank, row, 0, 0);
+  endfunction
+
+  // the row enters with an age of phase, as if last restored that long ago
+  function automatic void set_weak_phase(int unsigned bank, int unsigned row, longint phase,
+                                         longint age);
+    row_key_t    key;
+    int unsigned index;
     key = row_key(bank, row);
     if (!weak_rows.exists(key)) begin
+      index = group_index(bank, row);
       weak_rows[key] = 1'b1;
-      group_weak[group_index(bank, row)]++;
+      group_weak[index]++;
+      weak_in_group[index].push_back(row);
     end
+    weak_origin[key] = age - phase;
+    weak_since[key]  = age;
+  endfunction
+
+  function automatic bit is_weak(int unsigned bank, int unsigned row);
+    return weak_rows.exists(row_key(bank, row));
+  endfunction
+
+  function automatic void excuse(int unsigned bank, int unsigned row);
+    excused[row_key(bank, row)] = 1'b1;
+  endfunction
+
+  // a refresh of one row by the device itself, as the base die appends it
+  function automatic void restore_row(int unsigned bank, int unsigned row, longint age,
+                                      string where);
+    void'(check_row(bank, row, age, where, 1'b1));
+    if (!(row_is_open[bank] && open_row[bank] == row)) row_closed[row_key(bank, row)] = age;
+    excused.delete(row_key(bank, row));
   endfunction
 
   // retention
@@ -165,6 +204,8 @@ module bhm_dev_store
     key = row_key(bank, row);
     restored = visit[group_index(bank, row)];
     if (row_closed.exists(key) && row_closed[key] > restored) restored = row_closed[key];
+    if (weak_since.exists(key) && restored <= weak_since[key]) restored = weak_origin[key];
+    if (row_is_open[bank] && open_row[bank] == row) restored = age;
     return age - restored;
   endfunction
 
@@ -198,6 +239,13 @@ module bhm_dev_store
     limit = row_limit(bank, row);
     if (aged <= limit) return 1'b0;
     has_data = row_bursts.exists(row_key(bank, row));
+
+    // the data of an excused row is left intact, so the scoreboard keeps checking the others
+    if (excused.exists(row_key(bank, row))) begin
+      $display("dev pc%0d: retention: bank %0d row %0d %s after %0d cycles of age, lost frame", PC,
+               bank, row, where, aged);
+      return 1'b1;
+    end
     if (has_data) decay(bank, row);
     if (has_data || !quiet_if_empty || weak_rows.exists(row_key(bank, row))) begin
       report($sformatf(
@@ -248,6 +296,14 @@ module bhm_dev_store
     if (gap > nominal_limit + allowance() ||
         (group_weak[index] != 0 && gap > weak_limit + allowance())) begin
       scan_group(bank, position, age, "at refresh");
+    end else if (weak_in_group.exists(index)) begin
+      for (int i = 0; i < weak_in_group[index].size(); i++) begin
+        void'(check_row(bank, weak_in_group[index][i], age, "at refresh", 1'b1));
+      end
+    end
+    if (weak_in_group.exists(index)) begin
+      for (int i = 0; i < weak_in_group[index].size(); i++)
+      excused.delete(row_key(bank, weak_in_group[index][i]));
     end
     visit[index] = age;
     refresh_pointer[bank] = (position + 1) % positions;
@@ -262,6 +318,7 @@ module bhm_dev_store
   function automatic void row_close(int unsigned bank, longint age);
     if (!row_is_open[bank]) return;
     row_closed[row_key(bank, open_row[bank])] = age;
+    excused.delete(row_key(bank, open_row[bank]));
     row_is_open[bank] = 1'b0;
   endfunction
 
@@ -274,6 +331,10 @@ module bhm_dev_store
       if (gap > nominal_limit + allowance() ||
           (group_weak[index] != 0 && gap > weak_limit + allowance())) begin
         scan_group(index / positions, index % positions, age, "at the end");
+      end else if (weak_in_group.exists(index)) begin
+        for (int i = 0; i < weak_in_group[index].size(); i++) begin
+          void'(check_row(index / positions, weak_in_group[index][i], age, "at the end", 1'b1));
+        end
       end
     end
   endfunction

@@ -1,3 +1,4 @@
 dv/tb/bhm_dev_timing.sv
 dv/tb/bhm_dev_store.sv
+dv/tb/bhm_base_die.sv
 dv/tb/bhm_dev_model.sv

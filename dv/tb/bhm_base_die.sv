@@ -1,0 +1,242 @@
+`include "bhm_assert.svh"
+
+module bhm_base_die
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 16,
+    parameter int unsigned PC        = 0
+) (
+    input  logic       clk_i,
+    output logic [3:0] sb_data_o,
+    output logic       sb_strobe_o
+);
+
+  localparam int unsigned FRAME_CYCLES = SB_NIBBLES;
+  localparam longint BUCKET = 256;
+  localparam longint BANK_KEY = 64'd1 << 40;
+  localparam logic [3:0] SYNC = 4'b1010;
+  localparam logic [3:0] TYPE_WEAK = 4'b0001;
+  localparam int unsigned WINDOW_DEFAULT = 25000;
+
+  `BHM_ASSERT_INIT(PcLegal, PC < NUM_PC)
+
+  typedef struct {
+    weak_row_t row;
+    bit        forced;
+    bit        bad_type;
+  } frame_t;
+
+  // method from MR15 and the planning inputs
+  ret_mode_e method = RET_NONE;
+  int unsigned window = WINDOW_DEFAULT;
+  int unsigned guard_rate = 1;
+  int unsigned idle_max = 0;
+  bit self_refresh = 1'b0;
+
+  // weak rows by the age at which they next need service, keyed {bank, age / BUCKET}
+  weak_row_t calendar[longint][$];
+  longint last_frame[weak_row_t];
+
+  // transmitter
+  frame_t queue[$];
+  frame_t forced[$];
+  logic [47:0] shift = '0;
+  int nibble = -1;
+  int gap_left = 0;
+  int gap_at = -1;
+  longint next_start = 0;
+  longint now = 0;
+  logic [7:0] sequence_number = '0;
+
+  // injectors, each armed for the next frames
+  int unsigned crc_armed = 0;
+  int unsigned drop_armed = 0;
+  int unsigned gap_armed = 0;
+
+  // rows whose frames were lost, collected by the device model
+  weak_row_t lost[$];
+
+  // counts
+  int unsigned frames_sent = 0;
+  int unsigned frames_bad = 0;
+  int unsigned frames_dropped = 0;
+  int unsigned frames_stray = 0;
+  int unsigned frames_discarded = 0;
+  int unsigned rows_appended = 0;
+
+  initial begin
+    sb_data_o   = '0;
+    sb_strobe_o = 1'b0;
+  end
+
+  function automatic logic [7:0] crc8(logic [39:0] bits);
+    logic [7:0] crc;
+    logic       feedback;
+    crc = '0;
+    for (int i = 39; i >= 0; i--) begin
+      feedback = crc[7] ^ bits[i];
+      crc = {crc[6:0], 1'b0};
+      if (feedback) crc ^= 8'h07;
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [47:0] encode(weak_row_t row, logic [7:0] number, bit bad_type);
+    logic [39:0] body;
+    body = {SYNC, bad_type ? 4'b0110 : TYPE_WEAK, number, 5'(row.bank), 3'b000, 16'(row.row)};
+    return {body, crc8(body)};
+  endfunction
+
+  // calendar
+  function automatic longint key_of(int unsigned bank, longint need_age);
+    longint bucket;
+    bucket = need_age < 0 ? 0 : need_age / BUCKET;
+    return longint'(bank) * BANK_KEY + bucket;
+  endfunction
+
+  function automatic void schedule(weak_row_t row, longint need_age);
+    longint key;
+    key = key_of(int'(row.bank), need_age);
+    calendar[key].push_back(row);
+  endfunction
+
+  // every row of the banks whose need falls at or before horizon, removed from the calendar
+  function automatic void take_due(int unsigned first_bank, int unsigned last_bank, longint horizon,
+                                   ref weak_row_t rows[$]);
+    longint key;
+    longint stop;
+    longint found[$];
+    for (int unsigned bank = first_bank; bank <= last_bank; bank++) begin
+      stop = key_of(bank, horizon);
+      key  = longint'(bank) * BANK_KEY - 1;
+      found.delete();
+      while (calendar.next(key) && key <= stop) found.push_back(key);
+      foreach (found[i]) begin
+        rows = {rows, calendar[found[i]]};
+        calendar.delete(found[i]);
+      end
+    end
+  endfunction
+
+  function automatic void forget_rows();
+    calendar.delete();
+    last_frame.delete();
+  endfunction
+
+  function automatic int unsigned queued();
+    return queue.size() + forced.size() + (nibble >= 0 ? 1 : 0);
+  endfunction
+
+  // cycles from a decision to the frame's arrival, with the frames already queued ahead
+  function automatic longint margin();
+    return longint'(FRAME_CYCLES + idle_max) * longint'(queued() + 2) + 16;
+  endfunction
+
+  // age a row may reach before it is served, for the method in effect
+  function automatic longint lead_age(int unsigned rate, int unsigned trefi, bit message);
+    int unsigned plan_rate;
+    plan_rate = rate > guard_rate ? rate : guard_rate;
+    return 2 * longint'(trefi) + longint'(plan_rate) * (margin() + (message ? longint'(window) : 0));
+  endfunction
+
+  function automatic void send(weak_row_t row);
+    frame_t frame;
+    frame.row = row;
+    frame.forced = 1'b0;
+    frame.bad_type = 1'b0;
+    queue.push_back(frame);
+  endfunction
+
+  // a frame sent whatever the method and power state
+  function automatic void send_forced(weak_row_t row, bit bad_type);
+    frame_t frame;
+    frame.row = row;
+    frame.forced = 1'b1;
+    frame.bad_type = bad_type;
+    forced.push_back(frame);
+  endfunction
+
+  // frames not started are withdrawn when the method leaves message mode
+  function automatic void set_method(ret_mode_e mode, ref weak_row_t withdrawn[$]);
+    if (mode != RET_MSG) begin
+      foreach (queue[i]) begin
+        withdrawn.push_back(queue[i].row);
+        last_frame.delete(queue[i].row);
+      end
+      queue.delete();
+    end
+    method = mode;
+  endfunction
+
+  function automatic bit may_start(bit forced_frame);
+    if (now < next_start) return 1'b0;
+    if (forced_frame) return 1'b1;
+    return method == RET_MSG && !self_refresh;
+  endfunction
+
+  function automatic void start_frame();
+    frame_t frame;
+    bit     dropped;
+    if (forced.size() != 0 && may_start(1'b1)) frame = forced.pop_front();
+    else if (queue.size() != 0 && may_start(1'b0)) frame = queue.pop_front();
+    else return;
+
+    // a dropped frame still takes its sequence number, so the receiver sees a gap
+    dropped = drop_armed != 0 && !frame.forced;
+    shift   = encode(frame.row, sequence_number, frame.bad_type);
+    sequence_number++;
+    if (dropped) begin
+      drop_armed--;
+      frames_dropped++;
+      lost.push_back(frame.row);
+      $display("dev pc%0d: base die drops the frame of bank %0d row %0d at cycle %0d", PC,
+               frame.row.bank, frame.row.row, now);
+      return;
+    end
+    if (crc_armed != 0 && !frame.forced) begin
+      crc_armed--;
+      shift[0] = ~shift[0];
+      frames_bad++;
+      lost.push_back(frame.row);
+      $display("dev pc%0d: base die corrupts the CRC of bank %0d row %0d at cycle %0d", PC,
+               frame.row.bank, frame.row.row, now);
+    end
+    gap_at = -1;
+    if (gap_armed != 0 && !frame.forced) begin
+      gap_at   = 5;
+      gap_left = int'(gap_armed);
+      if (gap_armed > 4) begin
+        frames_discarded++;
+        lost.push_back(frame.row);
+      end
+      $display(
+          "dev pc%0d: base die holds the strobe for %0d cycles in the frame of bank %0d row %0d",
+          PC, gap_armed, frame.row.bank, frame.row.row);
+      gap_armed = 0;
+    end
+    if (frame.forced) frames_stray++;
+    frames_sent++;
+    nibble = 0;
+    next_start = now + FRAME_CYCLES + (gap_at >= 0 ? gap_left : 0) + $urandom_range(idle_max);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (nibble < 0) start_frame();
+    if (nibble >= 0 && nibble == gap_at && gap_left > 0) begin
+      gap_left--;
+      sb_strobe_o <= 1'b0;
+      sb_data_o   <= 4'($urandom());
+    end else if (nibble >= 0) begin
+      sb_strobe_o <= 1'b1;
+      sb_data_o   <= shift[47-4*nibble-:4];
+      nibble = nibble == FRAME_CYCLES - 1 ? -1 : nibble + 1;
+    end else begin
+      sb_strobe_o <= 1'b0;
+      sb_data_o   <= '0;
+    end
+    now++;
+  end
+
+  `BHM_ASSERT_KNOWN(SidebandKnown, {sb_strobe_o, sb_data_o}, clk_i, 1'b1)
+
+endmodule
