@@ -44,6 +44,7 @@ module bhm_base_die
   int nibble = -1;
   int gap_left = 0;
   int gap_at = -1;
+  bit gap_cut = 1'b0;
   longint next_start = 0;
   longint now = 0;
   logic [7:0] sequence_number = '0;
@@ -182,7 +183,7 @@ module bhm_base_die
     else return;
 
     // a dropped frame still takes its sequence number, so the receiver sees a gap
-    dropped = drop_armed != 0 && !frame.forced;
+    dropped = drop_armed != 0;
     shift   = encode(frame.row, sequence_number, frame.bad_type);
     sequence_number++;
     if (dropped) begin
@@ -193,7 +194,7 @@ module bhm_base_die
                frame.row.bank, frame.row.row, now);
       return;
     end
-    if (crc_armed != 0 && !frame.forced) begin
+    if (crc_armed != 0) begin
       crc_armed--;
       shift[0] = ~shift[0];
       frames_bad++;
@@ -202,9 +203,12 @@ module bhm_base_die
                frame.row.bank, frame.row.row, now);
     end
     gap_at = -1;
-    if (gap_armed != 0 && !frame.forced) begin
+    if (gap_armed != 0) begin
       gap_at   = 5;
       gap_left = int'(gap_armed);
+
+      // past four cycles the receiver has dropped the frame, so its tail is not sent
+      gap_cut  = gap_armed > 4;
       if (gap_armed > 4) begin
         frames_discarded++;
         lost.push_back(frame.row);
@@ -226,6 +230,7 @@ module bhm_base_die
       gap_left--;
       sb_strobe_o <= 1'b0;
       sb_data_o   <= 4'($urandom());
+      if (gap_left == 0 && gap_cut) nibble = -1;
     end else if (nibble >= 0) begin
       sb_strobe_o <= 1'b1;
       sb_data_o   <= shift[47-4*nibble-:4];

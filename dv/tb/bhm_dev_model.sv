@@ -603,6 +603,13 @@ module bhm_dev_model
     end
   endtask
 
+  // the rows turn normal, as on a stack without weak rows
+  task automatic clear_weak_rows();
+    u_store.clear_weak();
+    u_base_die.forget_rows();
+    weak_population = 0;
+  endtask
+
   // base-die settings and injectors
   task automatic set_base_die_window(input int unsigned cycles);
     u_base_die.window = cycles;

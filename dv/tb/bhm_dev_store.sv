@@ -181,6 +181,15 @@ module bhm_dev_store
     weak_since[key]  = age;
   endfunction
 
+  function automatic void clear_weak();
+    weak_rows.delete();
+    weak_origin.delete();
+    weak_since.delete();
+    weak_in_group.delete();
+    excused.delete();
+    foreach (group_weak[i]) group_weak[i] = 0;
+  endfunction
+
   function automatic bit is_weak(int unsigned bank, int unsigned row);
     return weak_rows.exists(row_key(bank, row));
   endfunction

@@ -568,6 +568,7 @@ module tb_top
   endfunction
 
   `include "bhm_top_tests.svh"
+  `include "bhm_retention_tests.svh"
 
   // closing checks
   task automatic finish_test();
@@ -600,7 +601,11 @@ module tb_top
     g_dev[0].u_dev.set_unwritten_zero(1'b1);
     g_dev[1].u_dev.set_unwritten_zero(1'b1);
     apply_reset(10);
-    run_test(test_name);
+    begin
+      bit found;
+      run_retention_test(test_name, found);
+      if (!found) run_test(test_name);
+    end
     finish_test();
   end
 
