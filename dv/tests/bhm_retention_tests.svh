@@ -574,9 +574,10 @@ task automatic ret_expect_dlq_peak(bit used, string where);
   end
 endtask
 
-// the default settings at a scale of 64: weak retention 50,000 cycles, a 4X sweep 49,920
+// settings at a scale of 128: weak retention 25,000 cycles, a 4X sweep 24,960, a revolution
+// 22,528 and a window of 2,000
 task automatic ret_setup_scaled(int unsigned exit_sweeps = 2);
-  ret_configure(64, 4000, 1000, 22, exit_sweeps);
+  ret_configure(128, 2000, 500, 11, exit_sweeps);
 endtask
 
 // modes
@@ -842,7 +843,7 @@ task automatic test_ret_fallback(string cause);
         reg_write(REG_REF_LIMIT, {16'd400, 16'd400});
         dev_set_busy_limit(400);
         reg_write(REG_RET_WINDOW, ret_window);
-        reg_write(REG_RET_URGENT, 32'd1000);
+        reg_write(REG_RET_URGENT, 32'd500);
       end
       ret_expect_counts(expected, $sformatf("after %s", cause));
       ret_expect_status(1'b1, first, cause == "busy_timeout" ? RET_NONE : RET_MSG, $sformatf(
@@ -957,6 +958,84 @@ task automatic test_ret_sideband_selfcheck();
   wait_idle();
 endtask
 
+// the base die's method set by an MR15 step of the initialization sequence
+task automatic ret_init_method(ret_mode_e mode);
+  init_step_t steps[5];
+  force phy_init_done = 1'b0;
+  wait_cycles(2);
+  steps[0] = '{op: INIT_PREA, mr: 4'd0, value: 8'd0, wait_cycles: 16'd2};
+  steps[1] = '{op: INIT_MRS, mr: RET_MR, value: 8'(mode), wait_cycles: 16'd0};
+  steps[2] = '{op: INIT_REF, mr: 4'd0, value: 8'd0, wait_cycles: 16'd0};
+  steps[3] = '{op: INIT_REF, mr: 4'd0, value: 8'd0, wait_cycles: 16'd0};
+  steps[4] = '{op: INIT_WAIT, mr: 4'd0, value: 8'd0, wait_cycles: 16'd16};
+  foreach (steps[i]) reg_write(REG_INIT_STEP0 + APB_ADDR_W'(4 * i), 32'(steps[i]));
+  reg_write(REG_INIT_CTRL, 32'd5);
+  release phy_init_done;
+  wait_init();
+  ret_expect_mr15(mode, "initialization");
+endtask
+
+// busy mode needs nothing of the retention unit but honouring busy, so it runs on any design
+task automatic test_ret_busy_model();
+  int unsigned appended[NUM_PC];
+  ret_init_method(RET_BUSY);
+  ret_scale = 64;
+  set_device_scale(ret_scale);
+  ret_add_population(100);
+  for (int pc = 0; pc < NUM_PC; pc++) appended[pc] = dev_rows_appended(pc);
+  ret_run(4 * weak_cycles());
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    $display("busy model: pc%0d %0d appended refreshes", pc, dev_rows_appended(pc) - appended[pc]);
+    if (dev_rows_appended(pc) == appended[pc]) test_fail($sformatf("pc%0d: nothing appended", pc));
+    if (dev_frames_sent(pc) != 0) test_fail($sformatf("pc%0d: frames in busy mode", pc));
+  end
+  if (dev_retention_violations() != 0) test_fail("busy model: weak rows lost");
+endtask
+
+// weak rows that nobody serves must be reported, and only they
+task automatic test_ret_checker_selfcheck();
+  int unsigned bank[NUM_PC];
+  int unsigned row[NUM_PC];
+  int unsigned found;
+  ret_init_method(RET_NONE);
+  ret_scale = 64;
+  set_device_scale(ret_scale);
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    bank[pc] = $urandom_range(NUM_BANKS - 1);
+    row[pc]  = random_row();
+    write_line(16'h1, line_addr(pc, bank[pc], row[pc], 0));
+  end
+
+  // the write's precharge restores the row, so the phase is set after it, with the row closed
+  wait_idle();
+  wait_cycles(2000);
+  for (int pc = 0; pc < NUM_PC; pc++) dev_add_weak_row(pc, bank[pc], row[pc], weak_cycles() - 1000);
+  g_dev[0].u_dev.expect_violations(1'b1);
+  g_dev[1].u_dev.expect_violations(1'b1);
+  wait_cycles(1000 + 8 * TIMING_DEFAULT.trefi + 2000);
+  g_dev[0].u_dev.final_check();
+  g_dev[1].u_dev.final_check();
+  found = dev_retention_violations();
+  g_dev[0].u_dev.expect_violations(1'b0);
+  g_dev[1].u_dev.expect_violations(1'b0);
+  if (found != NUM_PC) begin
+    test_fail($sformatf(
+              "checker selfcheck: %0d retention reports for %0d lost weak rows", found, NUM_PC));
+  end else begin
+    $display("checker selfcheck: both unserved weak rows were reported");
+  end
+
+  // the decayed lines hold undefined data from here on
+  g_dev[0].u_dev.clear_weak_rows();
+  g_dev[1].u_dev.clear_weak_rows();
+  g_dev[0].u_dev.u_store.violation_count = 0;
+  g_dev[1].u_dev.u_store.violation_count = 0;
+  for (int pc = 0; pc < NUM_PC; pc++) write_line(16'h2, line_addr(pc, bank[pc], row[pc], 0));
+  wait_idle();
+  random_traffic(100, 16, 4, 4, 50);
+  wait_idle();
+endtask
+
 // frames outside message mode are stray
 task automatic test_ret_stray();
   ret_counts_t expected;
@@ -1065,7 +1144,7 @@ task automatic test_ret_dr10();
   ret_permille = 100;
   wait_init();
   set_all_bank_refresh();
-  ret_configure(64, 1200, 400, 22, 2);
+  ret_configure(128, 1200, 400, 11, 2);
   ret_change(RET_MSG, 1'b1);
   ret_run(3 * weak_cycles());
   for (int pc = 0; pc < NUM_PC; pc++) $display("dr10: pc%0d %0d frames", pc, dev_frames_sent(pc));
@@ -1221,7 +1300,7 @@ task automatic test_ret_dr2();
   int unsigned row;
   wait_init();
   set_open_page();
-  ret_configure(64, 300, 250, 22, 2);
+  ret_configure(128, 300, 250, 11, 2);
   ret_change(RET_MSG);
   u_axi.set_gaps(0, 0, 0, 0, 0);
   for (int round = 0; round < 40; round++) begin
@@ -1456,6 +1535,8 @@ task automatic run_retention_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "ret_sideband_selfcheck": test_ret_sideband_selfcheck();
+    "ret_busy_model": test_ret_busy_model();
+    "ret_checker_selfcheck": test_ret_checker_selfcheck();
     "ret_mode_none": test_ret_mode_none();
     "ret_mode_busy": test_ret_mode(RET_BUSY);
     "ret_mode_message": test_ret_mode(RET_MSG);
