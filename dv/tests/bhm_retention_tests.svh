@@ -992,6 +992,35 @@ task automatic test_ret_busy_model();
   if (dev_retention_violations() != 0) test_fail("busy model: weak rows lost");
 endtask
 
+// the message rate of a 10 % population at 1X against the rate the specification derives,
+// 3 * p * NUM_BANKS * rows / 8192 frames per tREFI; phases spread evenly give up to 4/3 of it
+task automatic test_ret_message_rate();
+  int unsigned frames[NUM_PC];
+  real expected;
+  real rate;
+  ret_init_method(RET_MSG);
+  ret_add_population(100);
+  for (int pc = 0; pc < NUM_PC; pc++) frames[pc] = dev_frames_sent(pc);
+  wait_cycles(20 * TIMING_DEFAULT.trefi);
+  expected = 3.0 * 0.1 * real'(NUM_BANKS) * real'(1 << ROW_BITS) / real'(SWEEP_REFRESHES);
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    rate = real'(dev_frames_sent(pc) - frames[pc]) / 20.0;
+    figure($sformatf("ret_message_rate_pc%0d", pc), rate, "frames_per_tREFI", $sformatf(
+           "%0.1f", expected));
+    if (rate < 0.8 * expected || rate > 1.6 * expected) begin
+      test_fail($sformatf(
+                "pc%0d: %0.1f frames per tREFI, the specification gives %0.1f", pc, rate, expected
+                ));
+    end
+  end
+
+  // no row has outlived its retention yet, and nothing will serve them from here
+  g_dev[0].u_dev.clear_weak_rows();
+  g_dev[1].u_dev.clear_weak_rows();
+  random_traffic(100, 16, 4, 4, 50);
+  wait_idle();
+endtask
+
 // weak rows that nobody serves must be reported, and only they
 task automatic test_ret_checker_selfcheck();
   int unsigned bank[NUM_PC];
@@ -1537,6 +1566,7 @@ task automatic run_retention_test(string name, output bit found);
     "ret_sideband_selfcheck": test_ret_sideband_selfcheck();
     "ret_busy_model": test_ret_busy_model();
     "ret_checker_selfcheck": test_ret_checker_selfcheck();
+    "ret_message_rate": test_ret_message_rate();
     "ret_mode_none": test_ret_mode_none();
     "ret_mode_busy": test_ret_mode(RET_BUSY);
     "ret_mode_message": test_ret_mode(RET_MSG);
