@@ -117,6 +117,96 @@ Top-level tests
    * - ``perf_*``
      - the performance figures of the README
 
+Retention tests
+===============
+
+Each pseudo channel's device model carries a base-die model. It takes its
+method from MR15 and holds a population of weak rows, each at a quarter of the
+nominal retention and with its own phase, that is the age it has when it is
+placed. In message mode it sends a frame at a REF or REFpb for every weak row
+of the refreshed banks that would otherwise pass its retention before the next
+refresh of those banks plus the window and the frames already queued. In busy
+mode it refreshes such rows itself and holds ``dev_busy_i`` for one tRC per row
+from the cycle after the REF, within the busy limit, leaving the rest to the
+next refresh. It sends no frames in self-refresh, and in none and table mode
+it does nothing for weak rows. Injectors corrupt a CRC, drop a frame while
+taking its sequence number, hold the strobe inside a frame (a frame held for
+more than four cycles is cut short) and send frames in any mode. A row whose
+frame was lost is reported without being counted or corrupted until its next
+restore, because the specification accepts its loss. A reference receiver in
+the testbench decodes both sidebands by the frame rules.
+
+Long runs divide retention and ``RET_SWEEP.INTERVALS`` by 128 and scale the
+window, the threshold and the slot period with them: a weak row keeps 25,000
+cycles at 1X, a 4X sweep takes 24,960 cycles, a revolution 22,528 and the
+window is 2,000. Populations are divided by the same factor. Phases are spread
+evenly over the weak retention less the base die's lead, so frames start at
+the steady rate, about 4/3 of the rate that the specification derives because
+no sweep visit has yet restored a weak row. Every retention test ends with the
+closing checks of every top-level test: scoreboard, timing rules and the
+retention checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Checks
+   * - ``top_ret_sideband_check_s1``, ``top_ret_checker_check_s1``,
+       ``top_ret_busy_model_s1``, ``top_ret_message_rate_s1``
+     - the base-die model itself: frame format and CRC-8 against known
+       values, every injector against the reference receiver, unserved weak
+       rows reported, busy mode set by an MR15 step of initialization keeping
+       a 10 % population alive on the existing busy extension, and the
+       message rate of a 10 % population at 1X within 0.8 to 1.6 times the
+       specification's rate
+   * - ``top_ret_mode_*``
+     - each method with a 1 % population for three weak retentions:
+       register reset values, no change for a rewrite of the mode in effect,
+       the change's steps (4X for a 4X sweep with the old method, MR15 on both
+       lanes, 4X for a period of the new method, the rate after it), frames,
+       appended refreshes and busy extensions as the method calls for, the
+       table written and read back and refused while the wheel runs, the
+       deadline queue status, no fallback and no count
+   * - ``top_ret_fb_*``
+     - each fallback cause under traffic: CRC error, strobe gap of four
+       (accepted) and five (CRC error), sequence gap, 70 frames into a full
+       queue during a held REF (six overflows), a missed deadline with a
+       window of 300 during a held REF, a busy timeout in mode none; the exact
+       counts, the first cause, the interrupt and ``irq_o``, the 4X rate in
+       fallback, the exit after ``RET_EXIT`` clean 4X sweeps, CLEAR; and a
+       second event in fallback restarting the clean-sweep count
+   * - ``top_ret_stray_s1``
+     - good and bad frames in mode none and in busy mode counted as stray,
+       with no fallback and no interrupt
+   * - ``top_ret_changes_*`` (DR-8)
+     - all twelve mode changes over five paths, with a population from the
+       first method on and at each change a weak row at the oldest age the
+       old method leaves it, placed last in the table; weak rows leave with
+       a change to none
+   * - ``top_ret_dr10_s1``, ``top_ret_dr11_s1``
+     - message mode at 32 banks of 65,536 rows with 10 % weak rows and a
+       window of 1,200 under the bound of 1,301; table mode with 8,192
+       entries, retention divided by 32, and a table length of 8,193 refused
+   * - ``top_ret_temp_*`` (RC-4)
+     - 2X and 4X in table and message mode for two revolutions or retentions
+       each, and a busy timeout at each rate with the exit at the fallback
+       rate
+   * - ``top_ret_4x_owed_s1``, ``top_ret_dr2_s1``,
+       ``top_ret_crc_stretched_s1``, ``top_ret_open_row_s1``,
+       ``top_ret_reset_s1``
+     - the corner cases: a rise to 4X in table mode with refreshes owed
+       behind a stream of row hits; a frame for another row of a bank with a
+       stream of hits and an urgent threshold 50 cycles after arrival (the
+       weak-row half of DR-2), with the ACT seen within 400 cycles; a CRC
+       error while busy stretches a REF; weak rows announced while a stream
+       keeps them open; a reset with frames in flight, AR in the first cycle
+       after it, stray frames until the mode is set again
+   * - ``perf_ret_*``
+     - message mode at the default geometry, 1X and the reference timing
+       table: random 64-byte reads and sequential 4 KB streams on both
+       pseudo channels, measured on one address list without weak rows and
+       then with 1 % or 10 %; the loss must be at most 1 % and 4 %
+
 Planned tests
 =============
 
@@ -137,23 +227,15 @@ These cover units that are not built yet, and the review cases that need them.
      - a parity error followed by a write and a weak-row ACT inside the report
        latency; a second error on a recovery ACT, with the replayed WR checked
        against an open row
-   * - DR-8, RC-4
-     - every retention-mode change with a weak row at the worst phase; weak
-       rows under 2X and 4X in table mode and in fallback, with the device
-       model scaling retention by temperature
    * - DR-9
      - PHY update request with refreshes owed and a deadline entry near urgent
-   * - DR-10, DR-11
-     - message mode at 32 banks of 65,536 rows with 10 % weak rows; table mode
-       with 8,192 entries
    * - DR-14
      - self-refresh entry with supplemental refreshes pending and frames in
-       flight
+       flight; frames sent in self-refresh, which the base-die model can
+       inject but no test reaches until the power unit enters self-refresh
    * - requirement corner cases
-     - a CRC error during a stretched tRFC; a weak row whose deadline comes
-       while it is open with queued hits; a parity error inside a tFAW window
-       with a partial write in flight; self-refresh entry with supplemental
-       refreshes pending
+     - a parity error inside a tFAW window with a partial write in flight;
+       self-refresh entry with supplemental refreshes pending
 
 Cover points
 ============
