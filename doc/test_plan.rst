@@ -139,12 +139,14 @@ the testbench decodes both sidebands by the frame rules.
 Long runs divide retention and ``RET_SWEEP.INTERVALS`` by 128 and scale the
 window, the threshold and the slot period with them: a weak row keeps 25,000
 cycles at 1X, a 4X sweep takes 24,960 cycles, a revolution 22,528 and the
-window is 2,000. Populations are divided by the same factor. Phases are spread
-evenly over the weak retention less the base die's lead, so frames start at
-the steady rate, about 4/3 of the rate that the specification derives because
-no sweep visit has yet restored a weak row. Every retention test ends with the
-closing checks of every top-level test: scoreboard, timing rules and the
-retention checker.
+window is 2,000. Populations are divided by the same factor. A weak row's
+phase is its age when it is placed: the time since its last sweep refresh,
+less whole periods of its retention minus the base die's lead counted from an
+offset of its own. Counter positions that have not been refreshed since the
+scale was set are dated as a running sweep would have left them, so a
+population placed at 1X starts at the steady message rate. Every retention
+test ends with the closing checks of every top-level test: scoreboard, timing
+rules and the retention checker.
 
 .. list-table::
    :header-rows: 1
@@ -157,7 +159,7 @@ retention checker.
        values, every injector against the reference receiver, unserved weak
        rows reported, busy mode set by an MR15 step of initialization keeping
        a 10 % population alive on the existing busy extension, and the
-       message rate of a 10 % population at 1X within 0.8 to 1.6 times the
+       message rate of a 10 % population at 1X within 0.8 to 1.3 times the
        specification's rate
    * - ``top_ret_mode_*``
      - each method with a 1 % population for three weak retentions:
@@ -182,7 +184,9 @@ retention checker.
      - all twelve mode changes over five paths, with a population from the
        first method on and at each change a weak row at the oldest age the
        old method leaves it, placed last in the table; weak rows leave with
-       a change to none
+       a change to none. One stray frame per lane is accepted for each change
+       away from message mode, because a frame on the wires at the MR15 write
+       can end after the switch.
    * - ``top_ret_dr10_s1``, ``top_ret_dr11_s1``
      - message mode at 32 banks of 65,536 rows with 10 % weak rows and a
        window of 1,200 under the bound of 1,301; table mode with 8,192

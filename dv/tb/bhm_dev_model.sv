@@ -578,24 +578,30 @@ module bhm_dev_model
                         4, u_timing.timing.trefi, 1'b1));
   endtask
 
-  // a random population of permille / 1000 of the rows, divided by the retention scale, with
-  // phases spread over the weak retention less the base die's lead
+  // a random population of permille / 1000 of the rows, divided by the retention scale; each row
+  // has been refreshed by the sweep and since then every period of its retention less the base
+  // die's lead, from an offset of its own
   task automatic add_weak_population(input int unsigned permille, input int unsigned scale,
                                      ref weak_row_t rows[$]);
-    longint      span;
+    longint      period;
     longint      target;
+    longint      since;
+    longint      offset;
     int unsigned bank;
     int unsigned row;
     weak_row_t   entry;
     target = longint'(NUM_BANKS) * longint'(1 << ROW_BITS) * longint'(permille) / 1000 /
         longint'(scale);
-    span = u_store.weak_limit - u_base_die.lead_age(temp_rate, u_timing.timing.trefi, 1'b1);
-    if (span < 1) span = 1;
+    period = u_store.weak_limit - u_base_die.lead_age(temp_rate, u_timing.timing.trefi, 1'b1);
+    if (period < 1) period = 1;
+    u_store.settle_sweep(age);
     for (longint added = 0; added < target;) begin
       bank = $urandom_range(NUM_BANKS - 1);
       row  = $urandom_range((1 << ROW_BITS) - 1);
       if (u_store.is_weak(bank, row)) continue;
-      add_weak_row(bank, row, longint'($urandom()) % span);
+      since  = u_store.row_age(bank, row, age);
+      offset = longint'($urandom()) % period;
+      add_weak_row(bank, row, since < offset ? since : (since - offset) % period);
       entry.bank = MAX_BANK_W'(bank);
       entry.row  = MAX_ROW_W'(row);
       rows.push_back(entry);

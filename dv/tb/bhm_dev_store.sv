@@ -34,6 +34,7 @@ module bhm_dev_store
 
   // refresh counter positions, bank-major, sized on first use
   longint visit[];
+  bit visited[];
   int unsigned group_weak[];
   int unsigned refresh_pointer[NUM_BANKS] = '{default: 0};
   int unsigned positions = 0;
@@ -94,6 +95,7 @@ module bhm_dev_store
     weak_limit = nominal_limit / 4;
     total_groups = NUM_BANKS * positions;
     visit = new[total_groups];
+    visited = new[total_groups];
     group_weak = new[total_groups];
     foreach (visit[i]) begin
       visit[i] = age;
@@ -179,6 +181,22 @@ module bhm_dev_store
     end
     weak_origin[key] = age - phase;
     weak_since[key]  = age;
+  endfunction
+
+  // positions not refreshed since configure are dated as a running sweep would have left them,
+  // one refresh interval apart behind each bank's counter
+  function automatic void settle_sweep(longint age);
+    int unsigned ahead;
+    ensure_configured();
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned position = 0; position < positions; position++) begin
+        if (visited[bank*positions+position]) continue;
+        ahead = (position + positions - refresh_pointer[bank]) % positions;
+        visit[bank*positions+position] = age - longint'(positions - ahead) *
+            longint'(refresh_interval);
+        visited[bank*positions+position] = 1'b1;
+      end
+    end
   endfunction
 
   function automatic void clear_weak();
@@ -315,6 +333,7 @@ module bhm_dev_store
       excused.delete(row_key(bank, weak_in_group[index][i]));
     end
     visit[index] = age;
+    visited[index] = 1'b1;
     refresh_pointer[bank] = (position + 1) % positions;
   endfunction
 

@@ -542,10 +542,23 @@ function automatic void sb_report(string where);
   end
 endfunction
 
-task automatic ret_expect_clean(ret_mode_e mode, string where);
+// a frame already on the wires when MR15 leaves message mode may end after the switch, so a
+// change away from message mode may add one stray frame per lane
+task automatic ret_expect_clean(ret_mode_e mode, string where, int unsigned stray_allowed = 0);
+  ret_counts_t counts;
   sb_report(where);
   ret_expect_status(1'b0, CAUSE_NONE, mode, where);
-  ret_expect_counts(no_counts(), where);
+  ret_read_counts(counts);
+  $display("retention %s: %s", where, counts_text(counts));
+  if (counts.stray > stray_allowed) begin
+    test_fail(
+        $sformatf(
+        "retention %s: %0d stray frames, at most %0d expected", where, counts.stray, stray_allowed
+        ));
+  end
+  counts.stray = 0;
+  if (counts != no_counts())
+    test_fail($sformatf("retention %s: counts %s", where, counts_text(counts)));
   if (dev_retention_violations() != 0) begin
     test_fail($sformatf("retention %s: %0d retention violations", where, dev_retention_violations()
               ));
@@ -993,7 +1006,7 @@ task automatic test_ret_busy_model();
 endtask
 
 // the message rate of a 10 % population at 1X against the rate the specification derives,
-// 3 * p * NUM_BANKS * rows / 8192 frames per tREFI; phases spread evenly give up to 4/3 of it
+// 3 * p * NUM_BANKS * rows / 8192 frames per tREFI
 task automatic test_ret_message_rate();
   int unsigned frames[NUM_PC];
   real expected;
@@ -1007,7 +1020,7 @@ task automatic test_ret_message_rate();
     rate = real'(dev_frames_sent(pc) - frames[pc]) / 20.0;
     figure($sformatf("ret_message_rate_pc%0d", pc), rate, "frames_per_tREFI", $sformatf(
            "%0.1f", expected));
-    if (rate < 0.8 * expected || rate > 1.6 * expected) begin
+    if (rate < 0.8 * expected || rate > 1.3 * expected) begin
       test_fail($sformatf(
                 "pc%0d: %0.1f frames per tREFI, the specification gives %0.1f", pc, rate, expected
                 ));
@@ -1093,6 +1106,7 @@ endtask
 
 // every mode change along a path of modes, with weak rows at their worst phase
 task automatic test_ret_changes();
+  int unsigned away_from_message;
   string path;
   ret_mode_e mode;
   ret_mode_e next;
@@ -1109,6 +1123,7 @@ task automatic test_ret_changes();
     background_traffic(50, 6);
     begin
       mode = RET_NONE;
+      away_from_message = 0;
       for (int step = 0; step < path.len(); step++) begin
         next = ret_mode_e'(path[step] - "0");
         if (next == mode) continue;
@@ -1158,7 +1173,9 @@ task automatic test_ret_changes();
           g_dev[1].u_dev.clear_weak_rows();
           ret_rows.delete();
         end
-        ret_expect_clean(next, $sformatf("after the change to %0d", next));
+        if (mode == RET_MSG) away_from_message++;
+        ret_expect_clean(next, $sformatf("after the change to %0d", next),
+                         NUM_PC * away_from_message);
         mode = next;
       end
       config_traffic_on = 1'b0;
