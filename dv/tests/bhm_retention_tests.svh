@@ -737,11 +737,19 @@ endtask
 // a named frame, and the cycle its last nibble leaves the base die
 task automatic ret_frame(int unsigned pc, int unsigned bank, int unsigned row, output longint done);
   int unsigned sent;
-  sent = dev_frames_sent(pc);
+  longint start;
+  sent  = dev_frames_sent(pc);
+  start = cycle;
   dev_send_frame(pc, bank, row, 1'b0);
-  while (dev_frames_sent(pc) == sent) @(posedge clk);
-  while (dev_frames_queued(pc) != 0) @(posedge clk);
+  while (dev_frames_queued(pc) != 0 && cycle - start < 4000) @(posedge clk);
   done = cycle;
+  if (dev_frames_sent(pc) == sent || dev_frames_queued(pc) != 0) begin
+    test_fail($sformatf(
+              "pc%0d: the base die sent no frame in 4000 cycles, method %0d",
+              pc,
+              (pc == 0) ? g_dev[0].u_dev.base_die_method() : g_dev[1].u_dev.base_die_method()
+              ));
+  end
 endtask
 
 function automatic int unsigned random_row();
@@ -751,9 +759,12 @@ endfunction
 // a REF held by busy, all-bank mode, so no ACT can serve an entry meanwhile
 task automatic ret_hold_refresh(int unsigned pc, int unsigned held);
   longint seen;
-  seen = ret_refresh_cycle[pc];
+  longint start;
+  seen  = ret_refresh_cycle[pc];
+  start = cycle;
   device_extend_busy(pc, held);
-  while (ret_refresh_cycle[pc] == seen) @(posedge clk);
+  while (ret_refresh_cycle[pc] == seen && cycle - start < 20000) @(posedge clk);
+  if (ret_refresh_cycle[pc] == seen) test_fail($sformatf("pc%0d: no refresh in 20000 cycles", pc));
 endtask
 
 task automatic test_ret_fallback(string cause);
@@ -822,12 +833,15 @@ task automatic test_ret_fallback(string cause);
           // 70 frames into a queue of 64 while a REF is held, so six are dropped
           reg_write(REG_REF_LIMIT, {16'd4000, 16'd400});
           dev_set_busy_limit(4000);
-          ret_hold_refresh(pc, 2000);
+          ret_hold_refresh(pc, 1000);
           for (int n = 0; n < DLQ_DEPTH + 6; n++) begin
             dev_send_frame(pc, $urandom_range(NUM_BANKS - 1), random_row(), 1'b0);
           end
-          while (dev_frames_queued(pc) != 0) @(posedge clk);
+          sb_wait_quiet();
           event_cycle = cycle;
+          if (event_cycle - ret_refresh_cycle[pc] > 1000) begin
+            test_fail("overflow: the frames outlasted the held REF");
+          end
           expected.overflow = 6;
           first = CAUSE_OVERFLOW;
         end
@@ -913,7 +927,10 @@ endtask
 
 // the base die's frames, counted by the reference receiver; STRAY is left to the stray test
 task automatic sb_wait_quiet();
-  while (dev_frames_queued(0) + dev_frames_queued(1) != 0) @(posedge clk);
+  longint start;
+  start = cycle;
+  while (dev_frames_queued(0) + dev_frames_queued(1) != 0 && cycle - start < 4000) @(posedge clk);
+  if (cycle - start >= 4000) test_fail("sideband: frames still queued after 4000 cycles");
   wait_cycles(20);
 endtask
 
@@ -1460,7 +1477,7 @@ task automatic test_ret_reset();
               ));
   end
   reg_expect(REG_RET_CTRL, 32'h0, "RET_CTRL after reset");
-  while (dev_frames_queued(0) + dev_frames_queued(1) != 0) @(posedge clk);
+  sb_wait_quiet();
   dev_send_frame(0, 1, random_row(), 1'b0);
   dev_send_frame(1, 1, random_row(), 1'b0);
   wait_cycles(200);
