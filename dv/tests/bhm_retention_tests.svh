@@ -1280,6 +1280,7 @@ task automatic test_ret_temperature(ret_mode_e mode, bit fallback);
       wait_cycles(300);
       reg_write(REG_REF_LIMIT, {16'd400, 16'd400});
       dev_set_busy_limit(400);
+      wait_cycles(TIMING_DEFAULT.trefi);
       ret_expect_exit(event_cycle, 1, $sformatf("fallback at code %0d", code));
       reg_write(REG_RET_STATUS, 32'h8000_0000);
       reg_write(REG_IRQ_STATUS, 32'h1 << RET_IRQ_BIT);
