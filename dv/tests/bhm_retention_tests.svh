@@ -1009,11 +1009,11 @@ endtask
 task automatic test_ret_busy_model();
   int unsigned appended[NUM_PC];
   ret_init_method(RET_BUSY);
-  ret_scale = 64;
+  ret_scale = 128;
   set_device_scale(ret_scale);
   ret_add_population(100);
   for (int pc = 0; pc < NUM_PC; pc++) appended[pc] = dev_rows_appended(pc);
-  ret_run(4 * weak_cycles());
+  ret_run(3 * weak_cycles());
   for (int pc = 0; pc < NUM_PC; pc++) begin
     $display("busy model: pc%0d %0d appended refreshes", pc, dev_rows_appended(pc) - appended[pc]);
     if (dev_rows_appended(pc) == appended[pc]) test_fail($sformatf("pc%0d: nothing appended", pc));
@@ -1057,7 +1057,7 @@ task automatic test_ret_checker_selfcheck();
   int unsigned row[NUM_PC];
   int unsigned found;
   ret_init_method(RET_NONE);
-  ret_scale = 64;
+  ret_scale = 128;
   set_device_scale(ret_scale);
   for (int pc = 0; pc < NUM_PC; pc++) begin
     bank[pc] = $urandom_range(NUM_BANKS - 1);
