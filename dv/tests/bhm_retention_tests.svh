@@ -903,6 +903,7 @@ task automatic test_ret_fallback_restart();
       dev_inject_drop(0);
       ret_frame(0, 3, random_row(), done);
       ret_frame(0, 4, random_row(), done);
+      wait_cycles(50);
       ret_expect_irq(1'b1, "first gap");
       wait_cycles(sweep4_cycles() * 3 / 2);
       dev_inject_crc(1);
