@@ -1144,6 +1144,21 @@ task automatic test_ret_changes();
         next = ret_mode_e'(path[step] - "0");
         if (next == mode) continue;
 
+        // weak rows at the worst phase: the oldest the old method leaves them at the write
+        if (mode inside {RET_BUSY, RET_MSG}) begin
+          for (int pc = 0; pc < NUM_PC; pc++) begin
+            bank  = $urandom_range(NUM_BANKS - 1);
+            row   = random_row();
+            phase = weak_cycles() - 3 * TIMING_DEFAULT.trefi - ret_window;
+            dev_add_weak_row(pc, bank, row, phase);
+
+            // a table takes it in the last slot, so the wheel reaches it last
+            ret_rows.push_back('{pc: pc, bank: bank, row: row, slot: WHEEL_SLOTS - 1});
+            $display("retention: pc%0d worst-phase row bank %0d row %0d at age %0d", pc, bank, row,
+                     phase);
+          end
+        end
+
         // the wheel is stopped, so the table can be loaded for a change to it
         if (next == RET_TABLE) begin
           if (mode == RET_NONE) begin
@@ -1162,33 +1177,20 @@ task automatic test_ret_changes();
           ret_load_table(ret_rows);
         end
 
-        // weak rows at the worst phase: the oldest the old method leaves them at the write
-        if (mode inside {RET_BUSY, RET_MSG}) begin
-          for (int pc = 0; pc < NUM_PC; pc++) begin
-            bank  = $urandom_range(NUM_BANKS - 1);
-            row   = random_row();
-            phase = weak_cycles() - 3 * TIMING_DEFAULT.trefi - ret_window;
-            dev_add_weak_row(pc, bank, row, phase);
-
-            // a table takes it in the last slot, so the wheel reaches it last
-            ret_rows.push_back('{pc: pc, bank: bank, row: row, slot: WHEEL_SLOTS - 1});
-            $display("retention: pc%0d worst-phase row bank %0d row %0d at age %0d", pc, bank, row,
-                     phase);
-          end
-        end
         if (mode == RET_NONE) begin
           if (next == RET_TABLE) ret_change(next, 1'b0, 1'b1);
           else ret_change(next, 1'b1, 1'b0);
         end else begin
           ret_change(next);
         end
-        ret_run(weak_cycles());
+
+        // a stack with weak rows cannot run without a method, so they leave when 4X ends
         if (next == RET_NONE) begin
-          // a stack with weak rows cannot run without a method, so they leave with it
           g_dev[0].u_dev.clear_weak_rows();
           g_dev[1].u_dev.clear_weak_rows();
           ret_rows.delete();
         end
+        ret_run(weak_cycles());
         if (mode == RET_MSG) away_from_message++;
         ret_expect_clean(next, $sformatf("after the change to %0d", next),
                          NUM_PC * away_from_message);
