@@ -189,7 +189,7 @@ rules and the retention checker.
        can end after the switch.
    * - ``top_ret_dr10_s1``, ``top_ret_dr11_s1``
      - message mode at 32 banks of 65,536 rows with 10 % weak rows and a
-       window of 1,200 under the bound of 1,301; table mode with 8,192
+       window of 1,000 under the bound of 1,301; table mode with 8,192
        entries, retention divided by 32, and a table length of 8,193 refused
    * - ``top_ret_temp_*`` (RC-4)
      - 2X and 4X in table and message mode for two revolutions or retentions

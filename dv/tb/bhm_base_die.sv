@@ -133,11 +133,14 @@ module bhm_base_die
     return longint'(FRAME_CYCLES + idle_max) * longint'(queued() + 2) + 16;
   endfunction
 
-  // age a row may reach before it is served, for the method in effect
+  // age a row may reach before it is served, for the method in effect; the next REF or REFpb
+  // of the row's bank follows within one interval, and a row left over in busy mode waits for
+  // the one after
   function automatic longint lead_age(int unsigned rate, int unsigned trefi, bit message);
     int unsigned plan_rate;
     plan_rate = rate > guard_rate ? rate : guard_rate;
-    return 2 * longint'(trefi) + longint'(plan_rate) * (margin() + (message ? longint'(window) : 0));
+    if (!message) return 2 * longint'(trefi) + longint'(plan_rate) * margin();
+    return longint'(trefi) + longint'(plan_rate) * (margin() + longint'(window));
   endfunction
 
   function automatic void send(weak_row_t row);

@@ -244,6 +244,7 @@ module bhm_dev_model
     longint      restored;
     longint      need;
     longint      worst;
+    longint      lead;
     longint      held;
     bit          message;
     int unsigned appended;
@@ -251,12 +252,15 @@ module bhm_dev_model
     if (!message && u_base_die.method != RET_BUSY) return;
     u_base_die.take_due(first, last, age, rows);
     appended = 0;
+
+    // the lead is taken with the frames queued before this refresh, so the rows it adds do not
+    // pull in one another
     worst = u_store.weak_limit - u_base_die.lead_age(4, u_timing.timing.trefi, message);
+    lead = u_base_die.lead_age(temp_rate, u_timing.timing.trefi, message);
     foreach (rows[i]) begin
       row = rows[i];
       restored = age - u_store.row_age(int'(row.bank), int'(row.row), age);
-      need = restored + u_store.weak_limit -
-          u_base_die.lead_age(temp_rate, u_timing.timing.trefi, message);
+      need = restored + u_store.weak_limit - lead;
       if (need > age) begin
         u_base_die.schedule(row, restored + worst > age ? restored + worst : need);
       end else if (message) begin

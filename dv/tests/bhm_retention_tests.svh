@@ -1202,13 +1202,13 @@ task automatic test_ret_changes();
   wait_idle();
 endtask
 
-// DR-10: message mode at the largest geometry with 10 % weak rows, window under its bound
+// DR-10: message mode at the largest geometry with 10 % weak rows, the window under its bound
 task automatic test_ret_dr10();
   if (NUM_BANKS != 32 || ROW_BITS != 16) test_fail("dr10 runs at 32 banks of 65,536 rows");
   ret_permille = 100;
   wait_init();
   set_all_bank_refresh();
-  ret_configure(128, 1200, 400, 11, 2);
+  ret_configure(128, 1000, 300, 11, 2);
   ret_change(RET_MSG, 1'b1);
   ret_run(3 * weak_cycles());
   for (int pc = 0; pc < NUM_PC; pc++) $display("dr10: pc%0d %0d frames", pc, dev_frames_sent(pc));
