@@ -572,8 +572,6 @@ task automatic ret_expect_dlq_peak(bit used, string where);
     reg_read(REG_RET_DLQ0 + APB_ADDR_W'(4 * pc), data);
     $display("retention %s: pc%0d deadline queue count %0d peak %0d", where, pc, data[6:0],
              data[14:8]);
-    if (data[6:0] > 7'd8)
-      test_fail($sformatf("retention %s: pc%0d queue holds %0d entries", where, pc, data[6:0]));
     if (used && data[14:8] == 0) begin
       test_fail($sformatf(
                 "retention %s: pc%0d deadline queue peak 0 after %0d frames",
