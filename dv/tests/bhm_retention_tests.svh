@@ -1203,13 +1203,15 @@ endtask
 // DR-10: message mode at the largest geometry with 10 % weak rows, the window under its bound
 task automatic test_ret_dr10();
   if (NUM_BANKS != 32 || ROW_BITS != 16) test_fail("dr10 runs at 32 banks of 65,536 rows");
-  ret_permille = 100;
+  if (!$value$plusargs("PERMILLE=%d", ret_permille)) ret_permille = 100;
   wait_init();
   set_all_bank_refresh();
   ret_configure(128, 1000, 300, 11, 2);
   ret_change(RET_MSG, 1'b1);
   ret_run(3 * weak_cycles());
-  for (int pc = 0; pc < NUM_PC; pc++) $display("dr10: pc%0d %0d frames", pc, dev_frames_sent(pc));
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    $display("dr10: pc%0d %0d frames in %0d cycles", pc, dev_frames_sent(pc), 3 * weak_cycles());
+  end
   ret_expect_dlq_peak(1'b1, "dr10");
   ret_expect_clean(RET_MSG, "dr10");
 endtask
