@@ -187,9 +187,9 @@ rules and the retention checker.
        a change to none. One stray frame per lane is accepted for each change
        away from message mode, because a frame on the wires at the MR15 write
        can end after the switch.
-   * - ``top_ret_dr10_s1``, ``top_ret_dr11_s1``
-     - message mode at 32 banks of 65,536 rows with 10 % weak rows and a
-       window of 1,000 under the bound of 1,301; table mode with 8,192
+   * - ``top_ret_dr10_s1``, ``top_ret_dr10_half_s2``, ``top_ret_dr11_s1``
+     - message mode at 32 banks of 65,536 rows with 10 % weak rows, and with
+       5 %, and a window of 1,000 under the bound of 1,301; table mode with 8,192
        entries, retention divided by 32, and a table length of 8,193 refused
    * - ``top_ret_temp_*`` (RC-4)
      - 2X and 4X in table and message mode for two revolutions or retentions
