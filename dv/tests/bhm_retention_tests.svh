@@ -1330,7 +1330,7 @@ task automatic test_ret_4x_owed();
     owed = data[4:0];
   end
   $display("retention: %0d refreshes owed on pc0 at the rise to 4X, cycle %0d", owed, cycle);
-  if (owed == 0) $display("retention: no refresh was owed when the rate rose");
+  if (owed == 0) test_fail("4X with refreshes owed: no refresh was owed when the rate rose");
   temp_rate = 2'd2;
   set_device_rate(2'd2);
   wait_idle();
