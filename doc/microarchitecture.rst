@@ -277,7 +277,9 @@ Deadline queue
 are a ring of flops with a head and a tail pointer. A push writes the tail
 entry (bank, row and a 25-bit deadline from a free-running cycle counter plus
 the window) and sets its pending flag, unless the tracker shows the row open
-or the acknowledged command of the same cycle is an ACT of it. Each
+or the acknowledged command of the same cycle is an ACT of it. The window is
+registered ahead of the adder, so a new ``RET_WINDOW`` applies to pushes from
+the cycle after the write. Each
 acknowledged ACT is compared with all 64 entries and clears the pending flag
 of every match. The count of entries in use is the pointer difference.
 
@@ -499,8 +501,9 @@ Cycle              Action
 *s* + 2            overflow event registered, counted by the control
 =================  ==============================================================
 
-At the return to slot 0 the head already holds entry 0, so the overflow check
-is made in the last cycle of slot 2047 on the pointer after that cycle's push.
+At the return to slot 0 the pointer is reset and entry 0 is read in the last
+cycle of slot 2047, so the overflow check of that slot is made in the same
+cycle, on the pointer after its push.
 The revolution event is registered from the same cycle and shows in the first
 cycle of slot 0. ``wake_o`` is the push condition without the queue ready.
 
