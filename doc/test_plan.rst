@@ -173,7 +173,8 @@ rules and the retention checker.
      - each fallback cause under traffic: CRC error, strobe gap of four
        (accepted) and five (CRC error), sequence gap, 70 frames into a full
        queue during a held REF (six overflows), a missed deadline with a
-       window of 300 during a held REF, a busy timeout in mode none; the exact
+       window of 300 during a held REF, a busy timeout in busy mode after one
+       in mode none that must only be logged by refresh; the exact
        counts, the first cause, the interrupt and ``irq_o``, the 4X rate in
        fallback, the exit after ``RET_EXIT`` clean 4X sweeps, CLEAR; and a
        second event in fallback restarting the clean-sweep count
@@ -193,8 +194,8 @@ rules and the retention checker.
        entries, retention divided by 32, and a table length of 8,193 refused
    * - ``top_ret_temp_*`` (RC-4)
      - 2X and 4X in table and message mode for two revolutions or retentions
-       each, and a busy timeout at each rate with the exit at the fallback
-       rate
+       each, and in busy mode a busy timeout at each rate with the exit at
+       the fallback rate
    * - ``top_ret_4x_owed_s1``, ``top_ret_dr2_s1``,
        ``top_ret_crc_stretched_s1``, ``top_ret_open_row_s1``,
        ``top_ret_reset_s1``

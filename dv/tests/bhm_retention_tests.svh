@@ -763,6 +763,37 @@ task automatic ret_hold_refresh(int unsigned pc, int unsigned held);
   if (ret_refresh_cycle[pc] == seen) test_fail($sformatf("pc%0d: no refresh in 20000 cycles", pc));
 endtask
 
+// outside busy mode a busy timeout is logged by refresh and raises its interrupt, with no fallback
+task automatic ret_busy_timeout_outside(int unsigned pc);
+  logic [31:0] earlier;
+  logic [31:0] later;
+  logic [31:0] status;
+  ret_status_view_t view;
+  ret_read_status(view);
+  reg_read(ref_stat(pc, 2), earlier);
+  reg_write(REG_REF_LIMIT, {16'd60, 16'd400});
+  dev_set_busy_limit(60);
+  ret_hold_refresh(pc, TIMING_DEFAULT.trfc + 100);
+  wait_cycles(1000);
+  reg_write(REG_REF_LIMIT, {16'd400, 16'd400});
+  dev_set_busy_limit(400);
+  reg_read(ref_stat(pc, 2), later);
+  reg_read(REG_IRQ_STATUS, status);
+  if (later[15:0] != earlier[15:0] + 16'd1 || !status[2+pc]) begin
+    test_fail($sformatf(
+              "busy timeout in mode %0d: BUSY_TIMEOUT_COUNT %0d to %0d, IRQ_STATUS %h",
+              view.mode,
+              earlier[15:0],
+              later[15:0],
+              status
+              ));
+  end
+  reg_write(REG_IRQ_STATUS, 32'h0000_000c);
+  ret_expect_status(1'b0, CAUSE_NONE, view.mode, "busy timeout outside busy mode");
+  ret_expect_counts(no_counts(), "busy timeout outside busy mode");
+  ret_expect_irq(1'b0, "busy timeout outside busy mode");
+endtask
+
 task automatic test_ret_fallback(string cause);
   ret_counts_t expected;
   ret_cause_e first;
@@ -785,6 +816,10 @@ task automatic test_ret_fallback(string cause);
     background_traffic(50, 6);
     begin
       if (cause != "busy_timeout") ret_change(RET_MSG);
+      else begin
+        ret_busy_timeout_outside(pc);
+        ret_change(RET_BUSY);
+      end
 
       // frames that set the expected sequence number
       for (int n = 0; n < 3 && cause != "busy_timeout"; n++) begin
@@ -792,7 +827,7 @@ task automatic test_ret_fallback(string cause);
         ret_frame(1, $urandom_range(NUM_BANKS - 1), random_row(), done);
       end
       wait_cycles(2000);
-      ret_expect_clean(cause == "busy_timeout" ? RET_NONE : RET_MSG, "before the event");
+      ret_expect_clean(cause == "busy_timeout" ? RET_BUSY : RET_MSG, "before the event");
       case (cause)
         "crc": begin
           dev_inject_crc(pc);
@@ -869,13 +904,13 @@ task automatic test_ret_fallback(string cause);
         reg_write(REG_RET_URGENT, 32'd500);
       end
       ret_expect_counts(expected, $sformatf("after %s", cause));
-      ret_expect_status(1'b1, first, cause == "busy_timeout" ? RET_NONE : RET_MSG, $sformatf(
+      ret_expect_status(1'b1, first, cause == "busy_timeout" ? RET_BUSY : RET_MSG, $sformatf(
                         "after %s", cause));
       ret_expect_irq(1'b1, cause);
       ret_expect_exit(event_cycle, sweeps, cause);
       ret_expect_irq(1'b0, $sformatf("%s, after the exit", cause));
       ret_expect_counts(expected, $sformatf("after the exit from %s", cause));
-      ret_clear_counts(cause == "busy_timeout" ? RET_NONE : RET_MSG, 1'b0);
+      ret_clear_counts(cause == "busy_timeout" ? RET_BUSY : RET_MSG, 1'b0);
       config_traffic_on = 1'b0;
     end
   join
@@ -1620,7 +1655,7 @@ task automatic run_retention_test(string name, output bit found);
     "ret_dr11": test_ret_dr11();
     "ret_temp_table": test_ret_temperature(RET_TABLE, 1'b0);
     "ret_temp_message": test_ret_temperature(RET_MSG, 1'b0);
-    "ret_temp_fallback": test_ret_temperature(RET_TABLE, 1'b1);
+    "ret_temp_fallback": test_ret_temperature(RET_BUSY, 1'b1);
     "ret_4x_owed": test_ret_4x_owed();
     "ret_dr2": test_ret_dr2();
     "ret_crc_stretched": test_ret_crc_stretched();
