@@ -80,6 +80,13 @@ test-unit-%: $(REGS_OFFSETS)
 build-test-unit-%: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS) --compile-only
 
+# top-level tests by name prefix, for mutants that only the full design reaches
+test-top-%: $(REGS_OFFSETS)
+	python3 scripts/run_tests.py --list dv/tests.txt --prefix top_$* --build $(BUILD)/tests --jobs $(JOBS)
+
+build-test-top-%: $(REGS_OFFSETS)
+	python3 scripts/run_tests.py --list dv/tests.txt --prefix top_$* --build $(BUILD)/tests --jobs $(JOBS) --compile-only
+
 sim-compile:
 	@mkdir -p $(dir $(SIM_LOG))
 	@$(call sim_compile,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SIM_ARGS)) > $(SIM_LOG) 2>&1
