@@ -32,8 +32,8 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - A bank that gets a row command is left out of that cycle's column pick,
        and the tracker sees commands as they are chosen.
-     - ``unit_sched_*`` (phase ``dr2_starving_miss``); the weak-row half
-       waits for the retention unit
+     - ``unit_sched_*`` (phases ``dr2_starving_miss`` and
+       ``weak_urgent_hits``), ``top_ret_dr2_s1``
    * - DR-3
      - A read issues, then a later write to its line issues and deposits new
        check bytes before the read's data returns, so the read decodes against
@@ -78,8 +78,9 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - The channel goes to 4X with the old method running for a full 4X
        sweep, switches, and stays at 4X for a period of the new method.
-     - retention unit not built yet: every mode change under the retention
-       checker, weak row at the worst phase
+     - ``unit_retention_ctrl_*`` (every mode change and its 4X phases),
+       ``top_ret_changes_a_s1`` to ``top_ret_changes_e_s5`` (every change
+       under the retention checker, weak rows at the worst phase)
    * - DR-9
      - A PHY update window held for two tREFI with refreshes owed pushes rows
        past their retention.
@@ -97,14 +98,15 @@ it. A row whose unit is not built yet names the test that it will get.
      - A four-wire sideband, 39-bit table entries, deadline entries above host
        misses while the queue is more than half full, and a window bound per
        geometry in the specification.
-     - retention unit not built yet: message mode at the largest geometry
+     - ``top_ret_dr10_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %), both
+       failing and listed as known issues
    * - DR-11
      - 10 % weak rows at the default geometry is six times the 8,192-entry
        table.
      - high
      - The specification limits table mode to 8,192 weak rows per channel;
        larger populations use a device-initiated mode.
-     - retention unit not built yet: table mode with 8,192 entries
+     - ``top_ret_dr11_s1`` (8,192 entries, retention divided by 32)
    * - DR-12
      - At 32 banks per-bank refresh takes 10.2 % of the ACT slots, so random
        reads cannot reach 90 % of the tFAW bound.
@@ -159,8 +161,10 @@ it. A row whose unit is not built yet names the test that it will get.
      - The wheel's slot period is divided by the temperature rate, fallback
        runs at four times the temperature rate, and the device model scales
        retention with temperature.
-     - refresh engine rate shift in ``unit_refresh_engine_*``; the wheel waits
-       for the retention unit
+     - refresh engine rate shift in ``unit_refresh_engine_*``,
+       ``unit_retention_ctrl_*`` (wheel at 1X, 2X and 4X),
+       ``top_ret_temp_table_s1``, ``top_ret_temp_message_s2``,
+       ``top_ret_temp_fallback_s1``
    * - RC-5
      - A second parity error during recovery loses the list of rows to reopen,
        and the replayed WR meets a closed bank.
