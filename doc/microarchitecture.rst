@@ -723,11 +723,12 @@ Registers
 =========
 
 ``bhm_regs`` decodes and checks an APB4 transfer in its setup phase and
-answers in the access phase without wait states. The timing registers form the
-shadow set. The commit register pulses the commit to both refresh engines and
-sets a pending bit per pseudo channel, which its commit-done pulse clears. Only
-interrupt bits 3:0 (parity error and busy timeout per pseudo channel) are
-built, and the registers of units not built read zero.
+answers in the access phase without wait states, except for a read of the
+weak-row table, which takes one wait state for the RAM. The timing registers
+form the shadow set. The commit register pulses the commit to both refresh
+engines and sets a pending bit per pseudo channel, which its commit-done pulse
+clears. Interrupt bits 5 to 7 (ECC) and the ECC and scrub registers belong to
+units not built yet and read zero.
 
 Latency
 =======
