@@ -591,11 +591,6 @@ task automatic test_upd_traffic();
   read_back_pages();
 endtask
 
-localparam logic [APB_ADDR_W-1:0] REG_RET_CTRL = 12'h200;
-localparam logic [APB_ADDR_W-1:0] REG_RET_WINDOW = 12'h204;
-localparam logic [APB_ADDR_W-1:0] REG_RET_URGENT = 12'h208;
-localparam logic [APB_ADDR_W-1:0] REG_RET_STATUS = 12'h214;
-localparam logic [APB_ADDR_W-1:0] REG_RET_SWEEP = 12'h224;
 
 // weak-row message, CRC-8 with x^8 + x^2 + x + 1 over bits 47:8, most significant bit first
 function automatic logic [47:0] weak_row_frame(logic [7:0] sequence_number, int unsigned bank,

@@ -1,20 +1,3 @@
-// retention registers
-localparam logic [APB_ADDR_W-1:0] REG_RET_CTRL = 12'h200;
-localparam logic [APB_ADDR_W-1:0] REG_RET_WINDOW = 12'h204;
-localparam logic [APB_ADDR_W-1:0] REG_RET_URGENT = 12'h208;
-localparam logic [APB_ADDR_W-1:0] REG_RET_EXIT = 12'h20c;
-localparam logic [APB_ADDR_W-1:0] REG_RET_WHEEL = 12'h210;
-localparam logic [APB_ADDR_W-1:0] REG_RET_STATUS = 12'h214;
-localparam logic [APB_ADDR_W-1:0] REG_RET_COUNT0 = 12'h218;
-localparam logic [APB_ADDR_W-1:0] REG_RET_COUNT1 = 12'h21c;
-localparam logic [APB_ADDR_W-1:0] REG_RET_COUNT2 = 12'h220;
-localparam logic [APB_ADDR_W-1:0] REG_RET_SWEEP = 12'h224;
-localparam logic [APB_ADDR_W-1:0] REG_RET_DLQ0 = 12'h228;
-localparam logic [APB_ADDR_W-1:0] REG_WR_ADDR = 12'h230;
-localparam logic [APB_ADDR_W-1:0] REG_WR_DATA0 = 12'h234;
-localparam logic [APB_ADDR_W-1:0] REG_WR_DATA1 = 12'h238;
-localparam logic [APB_ADDR_W-1:0] REG_RET_TABLE_LEN = 12'h23c;
-
 localparam int unsigned RET_IRQ_BIT = 4;
 localparam int unsigned SWEEP_REFRESHES = 8192;
 localparam int unsigned WEAK_RETENTION = 3_200_000;

@@ -14,6 +14,23 @@ localparam logic [APB_ADDR_W-1:0] REG_SCHED_AGE = 12'h104;
 localparam logic [APB_ADDR_W-1:0] REG_SCHED_PAGE = 12'h108;
 localparam logic [APB_ADDR_W-1:0] REG_EMPTY = 12'hffc;
 
+// retention registers
+localparam logic [APB_ADDR_W-1:0] REG_RET_CTRL = 12'h200;
+localparam logic [APB_ADDR_W-1:0] REG_RET_WINDOW = 12'h204;
+localparam logic [APB_ADDR_W-1:0] REG_RET_URGENT = 12'h208;
+localparam logic [APB_ADDR_W-1:0] REG_RET_EXIT = 12'h20c;
+localparam logic [APB_ADDR_W-1:0] REG_RET_WHEEL = 12'h210;
+localparam logic [APB_ADDR_W-1:0] REG_RET_STATUS = 12'h214;
+localparam logic [APB_ADDR_W-1:0] REG_RET_COUNT0 = 12'h218;
+localparam logic [APB_ADDR_W-1:0] REG_RET_COUNT1 = 12'h21c;
+localparam logic [APB_ADDR_W-1:0] REG_RET_COUNT2 = 12'h220;
+localparam logic [APB_ADDR_W-1:0] REG_RET_SWEEP = 12'h224;
+localparam logic [APB_ADDR_W-1:0] REG_RET_DLQ0 = 12'h228;
+localparam logic [APB_ADDR_W-1:0] REG_WR_ADDR = 12'h230;
+localparam logic [APB_ADDR_W-1:0] REG_WR_DATA0 = 12'h234;
+localparam logic [APB_ADDR_W-1:0] REG_WR_DATA1 = 12'h238;
+localparam logic [APB_ADDR_W-1:0] REG_RET_TABLE_LEN = 12'h23c;
+
 // traffic helpers
 function automatic logic [AXI_ADDR_W-1:0] random_page();
   return random_line() & ~AXI_ADDR_W'(12'hfff);
