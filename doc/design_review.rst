@@ -89,8 +89,8 @@ it. A row whose unit is not built yet names the test that it will get.
        acknowledgement, and the window has a maximum that is logged on
        overrun.
      - ``unit_power_*``, ``top_upd_owed_s1`` (refreshes owed),
-       ``top_upd_overrun_s1``; a top-level update with a deadline entry near
-       urgent is not written yet
+       ``top_upd_deadline_s1`` (deadline entries near urgent),
+       ``top_upd_overrun_s1``
    * - DR-10
      - At 32 banks of 65,536 rows with 10 % weak rows a one-wire sideband
        carries 187 % of its capacity, and a table entry needs 33 bits.

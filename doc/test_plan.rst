@@ -170,6 +170,15 @@ Top-level tests
      - a PHY update requested while a busy refresh has left refreshes owed,
        all-bank mode without pull-in; REF_STAT0.OWED must be 0 when the
        window opens and every owed refresh issued before it (DR-9)
+   * - ``top_upd_deadline_s1``
+     - message mode with RET_WINDOW 2000 and RET_URGENT 500 at a retention
+       scaled by 128, four frames to one pseudo channel during a REF held by
+       busy for 1,600 cycles, and a PHY update requested while their slack is
+       about 700, inside the soon band of RET_URGENT + UPD_WINDOW.MAX. Every
+       weak-row ACT must be on the pins before the acknowledgement, which must
+       come within the rest of the REF, tRFC + tRP for each owed refresh and
+       two more, one tRC per entry and 64 cycles. No deadline may be missed
+       and no retention violated (DR-9).
    * - ``top_upd_overrun_s1``
      - a request held past UPD_WINDOW.MAX: the window closes at the maximum,
        UPD_OVERRUN counts it, interrupt bit 8 is raised, and traffic
@@ -298,8 +307,6 @@ no test reaches yet.
        full write queued behind it
    * - DR-6
      - a weak-row ACT inside the report latency of a parity error
-   * - DR-9
-     - PHY update request with a deadline entry near urgent
    * - DR-14
      - frames sent by the base-die model while the channel is in
        self-refresh

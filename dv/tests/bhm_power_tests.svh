@@ -737,6 +737,171 @@ task automatic test_sr_supplemental();
   if (srx_count[pc] == srx_before) test_fail("sr_supplemental: no SRX for the traffic");
 endtask
 
+// a PHY update requested while weak-row entries sit behind a held REF with slack inside the window:
+// the REF keeps their banks closed to ACT, so the entries are still pending when the request rises
+task automatic test_upd_deadline();
+  localparam int unsigned WINDOW = 2000;
+  localparam int unsigned URGENT = 500;
+  localparam int unsigned FRAMES = 4;
+  localparam int unsigned HELD = 1600;
+  localparam int unsigned SLACK_AT_REQUEST = 700;
+  int unsigned pc;
+  int unsigned banks[FRAMES];
+  int unsigned rows[FRAMES];
+  longint arrived[FRAMES];
+  longint act_seen[FRAMES];
+  longint ref_start;
+  longint request;
+  longint ack_at;
+  longint waited;
+  longint window;
+  longint slack;
+  int unsigned strobes;
+  int unsigned soon;
+  int unsigned owed[NUM_PC];
+  logic [31:0] stat;
+  logic [31:0] dlq;
+  logic [31:0] overruns_before;
+  logic [31:0] overruns_after;
+  bit watching;
+  pc = $urandom_range(NUM_PC - 1);
+
+  // message mode at a retention scaled by 128, all-bank refresh
+  wait_init();
+  set_all_bank_refresh();
+  reg_write(REG_REF_LIMIT, {16'd4000, 16'd400});
+  dev_set_busy_limit(4000);
+  ret_configure(128, WINDOW, URGENT, 11, 2);
+  ret_change(RET_MSG);
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+  replay_traffic(100, 4, 50);
+  wait_idle();
+  reg_read(REG_UPD_OVERRUN, overruns_before);
+
+  // distinct banks, so every entry needs its own ACT
+  for (int i = 0; i < FRAMES; i++) begin
+    banks[i] = (pc * 7 + i * 5) % NUM_BANKS;
+    rows[i] = $urandom_range((1 << ROW_BITS) - 1);
+    arrived[i] = -1;
+    act_seen[i] = -1;
+  end
+  $display("upd_deadline: pc%0d, RET_WINDOW %0d, RET_URGENT %0d, UPD_WINDOW.MAX %0d, REF held %0d",
+           pc, WINDOW, URGENT, tb_upd_max, HELD);
+
+  ret_hold_refresh(pc, HELD);
+  ref_start = cycle;
+  ack_at = -1;
+  watching = 1'b1;
+  fork
+    begin
+      for (int i = 0; i < FRAMES; i++) dev_send_frame(pc, banks[i], rows[i], 1'b0);
+    end
+
+    // frame ends on the wires, weak-row ACTs on the pins, and the acknowledgement
+    begin
+      strobes = 0;
+      while (watching) begin
+        @(posedge clk);
+        if (sb_strobe[pc] === 1'b1) begin
+          strobes++;
+          if (strobes % SB_NIBBLES == 0 && strobes / SB_NIBBLES <= FRAMES) begin
+            arrived[strobes/SB_NIBBLES-1] = cycle;
+          end
+        end
+        if (phy_row_cmd[pc].op == ROW_ACT) begin
+          for (int i = 0; i < FRAMES; i++) begin
+            if (act_seen[i] < 0 && arrived[i] >= 0 && phy_row_cmd[pc].bank == 5'(banks[i]) &&
+                phy_row_cmd[pc].row == 16'(rows[i])) begin
+              act_seen[i] = cycle;
+            end
+          end
+        end
+        if (phy_upd_ack && ack_at < 0) ack_at = cycle;
+      end
+    end
+
+    begin
+      while (arrived[0] < 0 && cycle - ref_start < 2000) @(posedge clk);
+      if (arrived[0] < 0) begin
+        test_fail("upd_deadline: no frame on the sideband within 2000 cycles of the REF");
+        watching = 1'b0;
+      end else begin
+
+        // request once the oldest entry's slack is inside the soon band, while the REF still runs
+        while (cycle < arrived[0] + longint'(WINDOW - SLACK_AT_REQUEST) - 4) @(posedge clk);
+        reg_read(REG_RET_DLQ0 + APB_ADDR_W'(4 * pc), dlq);
+        for (int n = 0; n < NUM_PC; n++) begin
+          reg_read(ref_stat(n, 0), stat);
+          owed[n] = stat[4:0];
+        end
+        if (cycle > ref_start + TIMING_DEFAULT.trfc + HELD - 100) begin
+          test_fail("upd_deadline: the request came too late in the held REF");
+        end
+
+        // the rest of the REF, the refreshes owed, one ACT per entry and the drain
+        tb_upd_ack_bound = (ref_start + TIMING_DEFAULT.trfc + HELD - cycle) + 64 +
+            longint'(owed[0] + owed[1] + 2) * longint'(TIMING_DEFAULT.trfc + TIMING_DEFAULT.trp) +
+            longint'(FRAMES) * longint'(TIMING_DEFAULT.trc);
+        $display(
+            "upd_deadline: request at cycle %0d, RET_DLQ count %0d, owed %0d and %0d, bound %0d",
+            cycle + 1, dlq[6:0], owed[0], owed[1], tb_upd_ack_bound);
+        phy_update(300, waited, window);
+        request  = upd_req_cycle;
+        watching = 1'b0;
+      end
+    end
+  join
+
+  // every entry that was soon at the request has its ACT before the window
+  soon = 0;
+  for (int i = 0; i < FRAMES; i++) begin
+    slack = arrived[i] + longint'(WINDOW) - request;
+    $display(
+        "upd_deadline: frame %0d bank %0d row %0d ended at %0d, slack %0d at the request, ACT at %0d",
+        i, banks[i], rows[i], arrived[i], slack, act_seen[i]);
+    if (arrived[i] < 0 || arrived[i] >= request) continue;
+    if (slack < longint'(URGENT + tb_upd_max)) soon++;
+    if (slack < longint'(URGENT + tb_upd_max) && act_seen[i] >= 0 && act_seen[i] < request) begin
+      test_fail($sformatf("upd_deadline: frame %0d served at %0d before the request", i, act_seen[i]
+                ));
+    end
+    if (slack < longint'(URGENT + tb_upd_max) && ack_at >= 0 &&
+        (act_seen[i] < 0 || act_seen[i] >= ack_at)) begin
+      test_fail($sformatf(
+                "upd_deadline: acknowledgement at cycle %0d before the ACT of frame %0d (bank %0d row %0d, slack %0d at the request)",
+                ack_at,
+                i,
+                banks[i],
+                rows[i],
+                slack
+                ));
+    end
+  end
+  $display(
+      "upd_deadline: %0d entries soon at the request, acknowledged at %0d after %0d cycles, window %0d",
+      soon, ack_at, waited, window);
+  if (soon == 0)
+    test_fail("upd_deadline: no entry was soon at the request, the case was not reached");
+  if (dlq[6:0] == 0) test_fail("upd_deadline: RET_DLQ count 0 at the request");
+  if (ack_at < 0) test_fail("upd_deadline: no acknowledgement");
+  else if (ack_at - request > tb_upd_ack_bound) begin
+    test_fail($sformatf(
+              "upd_deadline: acknowledged %0d cycles after the request, bound %0d",
+              ack_at - request,
+              tb_upd_ack_bound
+              ));
+  end
+  reg_read(REG_UPD_OVERRUN, overruns_after);
+  if (overruns_after != overruns_before)
+    test_fail("upd_deadline: overrun counted for a short window");
+
+  // traffic after the window, then the retention record
+  replay_traffic(100, 4, 50);
+  read_back_pages();
+  wait_cycles(2 * WINDOW);
+  ret_expect_clean(RET_MSG, "upd_deadline");
+endtask
+
 task automatic run_power_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -749,6 +914,7 @@ task automatic run_power_test(string name, output bit found);
     "upd_ctl": test_upd_ctl();
     "upd_traffic": test_upd_traffic();
     "sr_supplemental": test_sr_supplemental();
+    "upd_deadline": test_upd_deadline();
     default: found = 1'b0;
   endcase
 endtask
