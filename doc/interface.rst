@@ -874,7 +874,12 @@ only after it has been stable for ``temp_stable`` cycles.
 
 A busy input that is still high ``busy_limit`` cycles after tRFC or tRFCpb has
 passed is logged as a busy timeout, raises its interrupt, and the refresh is
-taken as ended. Each busy extension is counted and the longest is kept.
+taken as ended. Every refresh is measured from its own tRFC or tRFCpb. Because
+``dev_busy_i`` is shared by the pseudo channel, it extends every REFpb that is
+running, and an earlier REFpb can time out while a later one continues. Each
+busy extension is counted and the longest is kept. Refreshes that end in the
+same cycle are counted as one extension with the longest length among them,
+and as one busy timeout if any of them reached the limit.
 
 Device rules
 ============

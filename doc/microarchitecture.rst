@@ -352,9 +352,21 @@ loaded by the fourth ACT back.
 
 A REF marks the pseudo channel busy for tRFC, and a REFpb marks its bank busy
 for tRFCpb. A refresh becomes due one cycle before its time has passed and
-ends at the next edge if ``dev_busy_i`` is low or the extension has reached
-``busy_limit`` cycles. All refreshes that are due end together. The length of
-each extension and the busy timeouts go to the refresh engine.
+ends at the next edge if ``dev_busy_i`` is low or its own extension has reached
+``busy_limit`` cycles. The all-bank REF and every bank have an extension
+counter that runs while that refresh is due. The count starts one cycle
+before tRFC has passed, counted from the cycle of choice, while ``dev_busy_i``
+follows the command on the pins PHY_PORT_LATENCY cycles later, so the counter
+is compared with ``busy_limit`` + PHY_PORT_LATENCY + 1. The compare is made on
+the next count and registered. When busy falls, every due refresh ends in
+the same cycle. When one counter reaches the limit, only its refresh ends, and
+an overlapping REFpb that became due later keeps its bank busy.
+
+The refresh engine receives one report for each cycle in which refreshes end.
+It holds the longest extension among them and a timeout flag that is set when
+any of them ended at the limit with busy still high. The longest extension is
+found by a balanced tree of compares split over two register stages, so the
+report and the timeout follow the end by two cycles.
 
 The tracker is stricter than the device rules in two places. No command is
 ready during an all-bank REF, and PRE is ready only for an open bank.

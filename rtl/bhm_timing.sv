@@ -424,26 +424,26 @@ module bhm_timing
   end
 
   // refresh timing with the busy extension
-  logic                            ref_busy_q;
-  logic [    RFC_W-1:0]            rfc_q;
-  logic [NUM_BANKS-1:0]            refpb_busy_q;
-  logic [NUM_BANKS-1:0][RFC_W-1:0] rfcpb_q;
-  logic                            ref_due;
-  logic [NUM_BANKS-1:0]            refpb_due;
-  logic                            any_due;
-  logic                            limit_hit;
-  logic                            refresh_end;
-  logic [    EXT_W-1:0]            ext_q;
-  logic                            ext_valid_q;
-  logic [    EXT_W-1:0]            ext_cycles_q;
-  logic                            timeout_q;
+  localparam int unsigned NUM_REFRESH = NUM_BANKS + 1;
+  localparam int unsigned ALL_BANK = NUM_BANKS;
+  localparam int unsigned EXT_SLOTS = 2 ** $clog2(NUM_REFRESH);
+  localparam int unsigned EXT_STAGE_SLOTS = EXT_SLOTS / 8;
+
+  logic                              ref_busy_q;
+  logic [      RFC_W-1:0]            rfc_q;
+  logic [  NUM_BANKS-1:0]            refpb_busy_q;
+  logic [  NUM_BANKS-1:0][RFC_W-1:0] rfcpb_q;
+  logic [NUM_REFRESH-1:0]            due;
+  logic [NUM_REFRESH-1:0]            limit_hit;
+  logic [NUM_REFRESH-1:0]            refresh_end;
+  logic [NUM_REFRESH-1:0][EXT_W-1:0] ext_q;
 
   // a refresh is due one cycle ahead, so that it ends exactly at tRFC when busy is low
-  assign ref_due = ref_busy_q && rfc_q <= RFC_W'(1);
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      refpb_due[b] = refpb_busy_q[b] && rfcpb_q[b] <= RFC_W'(1);
+      due[b] = refpb_busy_q[b] && rfcpb_q[b] <= RFC_W'(1);
     end
+    due[ALL_BANK] = ref_busy_q && rfc_q <= RFC_W'(1);
   end
 
   // The count starts one cycle ahead of tRFC in the cycle of choice, while dev_busy_i
@@ -453,9 +453,31 @@ module bhm_timing
   logic [EXT_W:0] limit_at_pins;
 
   assign limit_at_pins = (EXT_W + 1)'(busy_limit_i) + (EXT_W + 1)'(EXT_OFFSET);
-  assign any_due       = ref_due || (refpb_due != '0);
-  assign limit_hit     = ((EXT_W + 1)'(ext_q) >= limit_at_pins) || (ext_q == '1);
-  assign refresh_end   = any_due && (!dev_busy_i || limit_hit);
+
+  // Every refresh counts its own extension, so an overlapping REFpb that became due later
+  // never ends early when an older one reaches the limit. The limit is compared on the next
+  // count and registered, to keep the compare out of the report tree.
+  for (genvar r = 0; r < NUM_REFRESH; r++) begin : g_ext
+    logic [EXT_W-1:0] ext_d;
+
+    assign refresh_end[r] = due[r] && (!dev_busy_i || limit_hit[r]);
+
+    always_comb begin
+      if (!due[r] || refresh_end[r]) ext_d = '0;
+      else if (ext_q[r] != '1) ext_d = ext_q[r] + 1'b1;
+      else ext_d = ext_q[r];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ext_q[r]     <= '0;
+        limit_hit[r] <= 1'b0;
+      end else begin
+        ext_q[r]     <= ext_d;
+        limit_hit[r] <= ((EXT_W + 1)'(ext_d) >= limit_at_pins) || (ext_d == '1);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,7 +487,7 @@ module bhm_timing
       ref_busy_q <= 1'b1;
       rfc_q      <= cfg_i.trfc - 1'b1;
     end else begin
-      if (ref_due && refresh_end) ref_busy_q <= 1'b0;
+      if (refresh_end[ALL_BANK]) ref_busy_q <= 1'b0;
       if (rfc_q != '0) rfc_q <= rfc_q - 1'b1;
     end
   end
@@ -479,27 +501,83 @@ module bhm_timing
         refpb_busy_q[b] <= 1'b1;
         rfcpb_q[b]      <= cfg_i.trfcpb - 1'b1;
       end else begin
-        if (refpb_due[b] && refresh_end) refpb_busy_q[b] <= 1'b0;
+        if (refresh_end[b]) refpb_busy_q[b] <= 1'b0;
         if (rfcpb_q[b] != '0) rfcpb_q[b] <= rfcpb_q[b] - 1'b1;
       end
     end
   end
 
-  // every refresh that is due ends together, and the longest extension is reported
+  // extension report, one per cycle in which refreshes end
+  typedef logic [EXT_SLOTS-1:0][EXT_W-1:0] ext_slots_t;
+  typedef logic [EXT_STAGE_SLOTS-1:0][EXT_W-1:0] ext_stage_t;
+
+  ext_slots_t             due_ext;
+  ext_slots_t             limit_ext;
+  ext_stage_t             stage_ext_d;
+  ext_stage_t             stage_ext_q;
+  logic       [EXT_W-1:0] longest_ext;
+  logic                   any_end;
+  logic                   any_timeout;
+  logic                   stage_valid_q;
+  logic                   stage_timeout_q;
+  logic                   ext_valid_q;
+  logic       [EXT_W-1:0] ext_cycles_q;
+  logic                   timeout_q;
+
+  function automatic ext_stage_t first_levels(ext_slots_t slots);
+    for (int width = EXT_SLOTS / 2; width >= EXT_STAGE_SLOTS; width /= 2) begin
+      for (int i = 0; i < width; i++) begin
+        slots[i] = (slots[2*i] > slots[2*i+1]) ? slots[2*i] : slots[2*i+1];
+      end
+    end
+    return slots[EXT_STAGE_SLOTS-1:0];
+  endfunction
+
+  // The longest of the extensions that end together is taken by a balanced tree split over
+  // two cycles to meet the clock, so the report and the timeout trail the end by two cycles.
+  // Both possible sets of ends are reduced and dev_busy_i only picks one, because it comes
+  // straight from the pin.
+  always_comb begin
+    due_ext   = '0;
+    limit_ext = '0;
+    for (int r = 0; r < NUM_REFRESH; r++) begin
+      if (due[r]) due_ext[r] = ext_q[r];
+      if (due[r] && limit_hit[r]) limit_ext[r] = ext_q[r];
+    end
+    stage_ext_d = dev_busy_i ? first_levels(limit_ext) : first_levels(due_ext);
+  end
+
+  always_comb begin
+    ext_stage_t tree;
+    tree = stage_ext_q;
+    for (int width = EXT_STAGE_SLOTS / 2; width >= 1; width /= 2) begin
+      for (int i = 0; i < width; i++) begin
+        tree[i] = (tree[2*i] > tree[2*i+1]) ? tree[2*i] : tree[2*i+1];
+      end
+    end
+    longest_ext = tree[0];
+  end
+
+  assign any_end     = refresh_end != '0;
+  assign any_timeout = (refresh_end & limit_hit) != '0 && dev_busy_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ext_q        <= '0;
-      ext_valid_q  <= 1'b0;
-      ext_cycles_q <= '0;
-      timeout_q    <= 1'b0;
+      stage_valid_q   <= 1'b0;
+      stage_timeout_q <= 1'b0;
+      stage_ext_q     <= '0;
+      ext_valid_q     <= 1'b0;
+      ext_cycles_q    <= '0;
+      timeout_q       <= 1'b0;
     end else begin
-      ext_valid_q <= refresh_end && ext_q > EXT_W'(EXT_OFFSET);
-      timeout_q   <= refresh_end && dev_busy_i && limit_hit;
-      if (refresh_end) begin
-        ext_cycles_q <= (ext_q > EXT_W'(EXT_OFFSET)) ? ext_q - EXT_W'(EXT_OFFSET) : '0;
+      stage_valid_q   <= any_end;
+      stage_timeout_q <= any_timeout;
+      stage_ext_q     <= stage_ext_d;
+      ext_valid_q     <= stage_valid_q && longest_ext > EXT_W'(EXT_OFFSET);
+      if (stage_valid_q) begin
+        ext_cycles_q <= (longest_ext > EXT_W'(EXT_OFFSET)) ? longest_ext - EXT_W'(EXT_OFFSET) : '0;
       end
-      if (!any_due || refresh_end) ext_q <= '0;
-      else if (ext_q != '1) ext_q <= ext_q + 1'b1;
+      timeout_q <= stage_timeout_q;
     end
   end
 
@@ -579,6 +657,9 @@ module bhm_timing
   `BHM_ASSERT(RefreshBankClosed, (refpb_busy_q & open_q) == '0)
   `BHM_ASSERT(AllBankRefreshClosed, ref_busy_q |-> open_q == '0)
   `BHM_ASSERT(NotBothLowPower, !(power_down_q && self_refresh_q))
+  `BHM_ASSERT(RefNotWithRefpb, ref_busy_q |-> refpb_busy_q == '0)
+  `BHM_ASSERT(TimeoutReported, any_timeout |-> ##2 busy_timeout_o)
+  `BHM_COVER(TimeoutWithLaterDue, any_timeout && (due & ~refresh_end) != '0)
   `BHM_ASSERT_KNOWN(RowOpKnown, row_cmd_i.op)
   `BHM_ASSERT_KNOWN(ColOpKnown, col_cmd_i.op)
   `BHM_ASSERT_KNOWN(DevBusyKnown, dev_busy_i)

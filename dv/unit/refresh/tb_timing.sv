@@ -102,8 +102,9 @@ module tb_timing;
   int all_due;
   bit bank_refresh[NUM_BANKS];
   int bank_due[NUM_BANKS];
-  bit episode;
-  int episode_start;
+  bit report_ext;
+  int report_ext_cycles;
+  bit report_timeout;
   bit expect_ext;
   int expect_ext_cycles;
   bit expect_timeout;
@@ -132,6 +133,7 @@ module tb_timing;
   int issued[K_COUNT];
   int ext_seen;
   int timeouts_seen;
+  int overlaps_seen;
 
   function automatic int group_of(int bank);
     return bank / BANKS_PER_GROUP;
@@ -288,7 +290,8 @@ module tb_timing;
     in_self_refresh = 1'b0;
     all_refresh = 1'b0;
     all_due = NEVER;
-    episode = 1'b0;
+    report_ext = 1'b0;
+    report_timeout = 1'b0;
     expect_ext = 1'b0;
     expect_timeout = 1'b0;
   endtask
@@ -369,35 +372,49 @@ module tb_timing;
     if (busy_timeout) timeouts_seen++;
   endtask
 
-  // refresh ends are decided with this cycle's busy input
-  task automatic model_refresh_end();
-    bit waiting;
+  // refresh ends are decided with this cycle's busy input, each refresh by its own count
+  task automatic end_one(int due, inout bit active, inout bit ended, inout int longest,
+                         inout bit timeout);
     int ext;
-    waiting = all_refresh && now >= all_due - 1;
-    for (int b = 0; b < NUM_BANKS; b++) if (bank_refresh[b] && now >= bank_due[b] - 1) waiting = 1;
-    expect_ext = 1'b0;
-    expect_timeout = 1'b0;
-    if (!waiting) begin
-      episode = 1'b0;
-      return;
-    end
-    if (!episode) begin
-      episode = 1'b1;
-      episode_start = now;
-    end
+    if (!active || now < due - 1) return;
     // busy follows the REF on the pins, PHY_PORT_LATENCY cycles after the choice, and the
     // count starts one cycle ahead of tRFC
-    ext = now - episode_start;
+    ext = now - (due - 1);
     if (!dev_busy || ext >= int'(busy_limit) + int'(PHY_PORT_LATENCY) + 1) begin
-      if (all_refresh && now >= all_due - 1) all_refresh = 1'b0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (bank_refresh[b] && now >= bank_due[b] - 1) bank_refresh[b] = 1'b0;
-      end
-      expect_ext = ext > int'(PHY_PORT_LATENCY) + 1;
-      expect_ext_cycles = ext - int'(PHY_PORT_LATENCY) - 1;
-      expect_timeout = dev_busy;
-      episode = 1'b0;
+      active  = 1'b0;
+      ended   = 1'b1;
+      longest = max2(longest, ext);
+      timeout = timeout || dev_busy;
     end
+  endtask
+
+  task automatic model_refresh_end();
+    bit ended;
+    bit timeout;
+    bit still_due;
+    int longest;
+
+    // reports trail the end by two cycles
+    expect_ext = report_ext;
+    expect_ext_cycles = report_ext_cycles;
+    expect_timeout = report_timeout;
+
+    ended = 1'b0;
+    timeout = 1'b0;
+    longest = 0;
+    end_one(all_due, all_refresh, ended, longest, timeout);
+    for (int b = 0; b < NUM_BANKS; b++)
+      end_one(bank_due[b], bank_refresh[b], ended, longest, timeout);
+
+    // a timeout that leaves a later refresh running
+    still_due = all_refresh && now >= all_due - 1;
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (bank_refresh[b] && now >= bank_due[b] - 1) still_due = 1;
+    if (timeout && still_due) overlaps_seen++;
+
+    report_ext = ended && longest > int'(PHY_PORT_LATENCY) + 1;
+    report_ext_cycles = longest - int'(PHY_PORT_LATENCY) - 1;
+    report_timeout = timeout;
   endtask
 
   task automatic note_activation(int b);
@@ -642,6 +659,7 @@ module tb_timing;
     refused = 0;
     ext_seen = 0;
     timeouts_seen = 0;
+    overlaps_seen = 0;
     busy_run = 0;
     closing = 1'b0;
     for (int k = 0; k < K_COUNT; k++) begin
@@ -704,9 +722,10 @@ module tb_timing;
     end
     $display("tb_timing: refused %0d attempts, %0d one-cycle lags, %0d extensions, %0d timeouts",
              refused, lags, ext_seen, timeouts_seen);
-    if (ext_seen == 0 || timeouts_seen == 0) begin
+    $display("tb_timing: %0d timeouts with a later refresh still running", overlaps_seen);
+    if (ext_seen == 0 || timeouts_seen == 0 || overlaps_seen == 0) begin
       errors++;
-      $error("busy extension or timeout never exercised");
+      $error("busy extension, timeout or overlapping refresh never exercised");
     end
     if (errors != 0) $error("tb_timing: FAILED with %0d errors", errors);
     else $display("tb_timing: PASSED");
