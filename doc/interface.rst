@@ -410,6 +410,8 @@ Responses
      - all W beats are consumed, the other lines are written, B is DECERR
    * - read of data that stays uncorrectable after one re-read
      - SLVERR with ``s_axi_ruser_o`` set on every beat of the line
+   * - read whose data was corrected
+     - OKAY with the corrected data
    * - exclusive access (AxLOCK set)
      - performed as a normal access and answered OKAY, so the master sees the
        exclusive access fail; EXOKAY is never returned
@@ -426,7 +428,9 @@ NOP. Registers return to their reset values.
 The device is not reset. Its contents survive, except that writes answered with
 B but not yet performed on the device are lost. After a reset a test may expect
 only data written after the reset; other lines return a response but
-undefined data.
+undefined data. A line that held such a lost write may answer SLVERR with
+poison (see Inline ECC), and so may a read-modify-write after the reset that
+merges its old bytes.
 
 AXI requests are accepted from the first cycle after reset. They wait in the
 queues until initialization has finished and then execute normally.
@@ -910,30 +914,128 @@ the invariants they imply.
 Inline ECC
 ==========
 
-The inline ECC datapath is not built in this release. Its behaviour is fixed
-here.
+Code
+----
 
-Each 64-bit word of a line carries a Hsiao (72,64) check byte in the reserved
-columns of its row. A correctable error returns corrected data and is logged.
-An uncorrectable result is read once more by the same queue entry, and if it
-stays uncorrectable the line returns SLVERR with poison. A write whose strobes
-cover whole 64-bit words writes those words and only their check bytes. A write
-with a partly strobed word becomes a read-modify-write. Because B is returned
-before that read, old words that stay uncorrectable are written with a
-poisoned check byte, the error is logged and raised, and every later read of
-those words answers SLVERR with poison.
+Each 64-bit word of a line is protected by a Hsiao (72,64) code with one check
+byte. Word *w* of a line is bytes 8\ *w* to 8\ *w* + 7, so words 0 to 3 are in
+the first burst of the line and words 4 to 7 in the second. Data bit *j* of a
+word is bit *j* mod 8 of its byte *j*/8.
+
+The parity-check matrix has one 8-bit column per code bit. Check bit *i* has
+the column with bit *i* alone. Data bits 0 to 55 have the 56 columns of weight
+three in lexicographic order of their bit sets, so bit 0 is {0,1,2}, bit 1 is
+{0,1,3}, bit 5 is {0,1,7}, bit 6 is {0,2,3} and bit 55 is {5,6,7}. Data bit
+56 + *k* (*k* = 0 to 7) has the five bits *k* to *k* + 4, taken modulo 8. Bit
+*i* of the check byte is the XOR of the data bits whose column contains bit
+*i*. A word and check byte of all zeros are therefore a code word.
+
+The syndrome is the stored check byte XOR the check byte computed from the
+data as read. A zero syndrome is clean. A syndrome equal to a data column
+names the flipped data bit, which is corrected, and one of weight one names a
+flipped check bit, so the data is correct as read. Both are correctable. Any
+other syndrome is uncorrectable. A poisoned check byte is the computed check
+byte XOR 0xFF, whose syndrome of weight eight is uncorrectable.
+
+Layout
+------
+
+The check bytes of slot *s* are in column 56 + *s*/4 of the same row, at byte
+8 · (*s* mod 4) + *w* for word *w*. Each such column holds the check bytes of
+four lines, a check group, and is called a check burst. Column 63 is unused.
+The check columns are ordinary columns for the device and are written and read
+with WR and RD.
+
+Reads
+-----
+
+A read line is decoded word by word. A clean line returns OKAY. A line whose
+words are clean or correctable returns the corrected data with OKAY, and it is
+logged as correctable. A line with an uncorrectable word is read once more by
+the same queue entry, with its clean check bytes read again from the device.
+If a word stays uncorrectable, every beat of the line returns SLVERR with
+``s_axi_ruser_o`` set and the data as read, and the line is logged as
+uncorrectable. A read that is clean or correctable on the second read is
+answered and logged by that read alone. A read forwarded from a queued
+full-line write is not decoded.
+
+Writes
+------
+
+A word with all eight strobes set is written together with its check byte. A
+word with no strobe is not written, and neither is its check byte. A write
+whose strobes cover whole words only is done without a read. A write with a
+partly strobed word is a read-modify-write of the whole line: the queue entry
+reads and decodes the line (with the same single re-read), fills every byte
+without a strobe from the corrected old data, and writes all eight words and
+their check bytes. Because B was returned when the line was queued, a word
+that is not fully strobed and whose old data stays uncorrectable is written
+with a poisoned check byte, and the line is logged as uncorrectable and
+raises ECC_UE. Every later read of that word answers SLVERR with poison until
+a write covers the whole word.
+
+Check-burst cache
+-----------------
 
 Each pseudo channel caches 16 check bursts, each with a valid and a dirty bit
 per byte. A read that misses allocates an entry and issues the fill ahead of
 its data bursts, so the in-order return brings the check burst first. A write
 deposits the check bytes of the words it writes as dirty bytes, allocating an
 entry without a fill if needed. A read that hits an entry but needs a byte that
-is not valid issues a fill on that entry. A fill never overwrites a byte that
-is dirty when it returns or was dirty when it was issued, because a write-back
-acknowledged in between has made that byte clean with its newest value. A
-dirty entry is written back as an internal queue entry whose byte enables
-follow the dirty bytes, and it stays in the cache, still matched by lookups,
-until the write-back is acknowledged.
+is not valid issues a fill on that entry. A fill writes only bytes that are
+not valid when it returns. This keeps every byte that is dirty when the fill
+returns or was dirty when it was issued, because a write-back acknowledged in
+between has made that byte clean with its newest value (MC-2). A dirty entry
+is written back as an internal queue entry, a WR of its check burst whose byte
+enables are the bytes dirty when it is chosen. It is queued once no write to
+its group is waiting in the queue, or earlier when a read or write needs an
+entry and none is free. The entry stays in the cache, still matched by
+lookups, until the write-back is acknowledged. A new entry replaces one that
+is not dirty, not being written back and not in use by a read or write in
+flight. While a read or write waits for an entry, queued write-backs are
+issued whatever the write watermarks say.
+
+The cache is cleared by reset. Check bytes still dirty in it are lost with
+the writes that are not yet performed, so a line whose data reached the device
+before a reset and whose check bytes did not can read as correctable or
+uncorrectable afterwards.
+
+Patrol scrub
+------------
+
+With SCRUB_CTRL.ENABLE set, a scrub entry is queued every SCRUB_INTERVAL
+cycles (0 acts as 1), counted from the cycle the previous one was queued. The
+walk alternates the pseudo channels and, within one, steps through slots 0 to
+27, then the banks, then the rows, and wraps at the end. A scrub entry needs a
+write-buffer slot and waits for one, and a pseudo channel holds at most one
+scrub entry at a time. It is a read-modify-write with no strobes, ordered with
+host requests to its line like any write. It reads and decodes the line with
+the same single re-read. When a word was corrected it writes the whole line
+back, corrected, with uncorrectable words poisoned. Otherwise it writes
+nothing. Its errors are logged like those of a host read. SCRUB_COUNT counts
+the scrub entries queued and SCRUB_FIXED the lines written back.
+
+Error log
+---------
+
+Every final decode of a line, by a read, a read-modify-write or a scrub entry,
+gives at most one correctable and one uncorrectable event: the uncorrectable
+event names the lowest word that stays uncorrectable, the correctable event
+the lowest word that was corrected, each with its syndrome. The log takes the
+events of both pseudo channels in arrival order, PC0 first in the same cycle.
+
+ERR_COUNT counts each class and saturates. The FIRST record of a class is
+written by its first event after reset or ERR_CLEAR, and the LAST record by
+every event. A correctable event sets ECC_CE and an uncorrectable one ECC_UE.
+
+A table of 16 leaky buckets counts correctable events per row (pseudo channel,
+bank and row). An event for a row not in the table takes an entry whose count
+is zero, or if there is none, replaces the entry with the lowest count, the
+lowest index among equals. Its count then rises by one and saturates at 255.
+Every ERR_LEAK.INTERVAL cycles (0 disables the leak) each count above zero
+falls by one. When a count reaches ERR_BUCKET.THRESHOLD, ERR_BUCKET_ROW
+records the row and ECC_BUCKET is set. A threshold of zero never raises it.
+ERR_CLEAR empties the counts, the records and the table.
 
 Retention
 =========

@@ -7,11 +7,7 @@ read-only views of the status and statistics that the pseudo channels report.
 The block decodes 4 KB (12 address bits). Every register is 32 bits wide and
 word aligned, and bits that no field names read as zero.
 
-The map covers every feature of the controller. The registers of the ECC
-datapath and the patrol scrub, which are not built in this release, are
-listed with their final fields and reset values, and each is marked "not
-implemented in this release: reads return zero, writes are ignored". The
-block answers them that way and holds no storage for them.
+The map covers every feature of the controller.
 
 Bus interface
 -------------
@@ -373,54 +369,69 @@ the offset shown plus the stride.
      - Valid weak-row table entries
    * - 0x240
      - ERR_COUNT
-     - NI
+     - RO
      - 0x00000000
      - Correctable and uncorrectable error counts
    * - 0x244
      - ERR_BUCKET
-     - NI
+     - RW
      - 0x00000008
      - Leaky-bucket threshold
    * - 0x248
      - ERR_LEAK
-     - NI
+     - RW
      - 0x17D78400
      - Leak interval
    * - 0x24C
      - ERR_CLEAR
-     - NI
+     - W1P
      - 0x00000000
      - Error log clear
    * - 0x250
      - ERR_CE_FIRST_ADDR, ERR_CE_FIRST_SYND
-     - NI
+     - RO
      - 0x00000000
      - First correctable error, syndrome at +0x4
    * - 0x258
      - ERR_CE_LAST_ADDR, ERR_CE_LAST_SYND
-     - NI
+     - RO
      - 0x00000000
      - Last correctable error, syndrome at +0x4
    * - 0x260
      - ERR_UE_FIRST_ADDR, ERR_UE_FIRST_SYND
-     - NI
+     - RO
      - 0x00000000
      - First uncorrectable error, syndrome at +0x4
    * - 0x268
      - ERR_UE_LAST_ADDR, ERR_UE_LAST_SYND
-     - NI
+     - RO
      - 0x00000000
      - Last uncorrectable error, syndrome at +0x4
+   * - 0x270
+     - ERR_BUCKET_ROW
+     - RO
+     - 0x00000000
+     - Last row whose bucket reached the threshold
    * - 0x280
      - SCRUB_CTRL
-     - NI
+     - RW
      - 0x00000000
      - Patrol scrub enable
    * - 0x284
      - SCRUB_INTERVAL
-     - NI
+     - RW
      - 0x00000400
      - Patrol scrub interval
+   * - 0x288
+     - SCRUB_COUNT
+     - RO
+     - 0x00000000
+     - Scrub entries queued
+   * - 0x28C
+     - SCRUB_FIXED
+     - RO
+     - 0x00000000
+     - Scrubbed lines written back
    * - 0x2C0
      - PWR_CTRL
      - RW
@@ -538,20 +549,18 @@ IRQ_ENABLE, so it follows a change of either register by one cycle.
      - The channel entered retention fallback.
    * - 5
      - ECC_CE
-     - A correctable error was logged. Not implemented in this release.
+     - A correctable error was logged.
    * - 6
      - ECC_UE
-     - An uncorrectable error was logged. Not implemented in this release.
+     - An uncorrectable error was logged.
    * - 7
      - ECC_BUCKET
-     - A row's leaky bucket reached ERR_BUCKET.THRESHOLD. Not implemented in
-       this release.
+     - A row's leaky bucket reached ERR_BUCKET.THRESHOLD.
    * - 8
      - UPD_OVERRUN
      - A PHY or controller update window ran past UPD_WINDOW.MAX.
 
-In all three registers bits 7:5 are not implemented in this release: they
-read zero and writes to them are ignored. Bits 31:9 are reserved.
+Bits 31:9 are reserved.
 
 Timing set
 ----------
@@ -1202,9 +1211,6 @@ then writes RET_TABLE_LEN and RET_CTRL.MODE. The table is not reset.
 ECC error log
 -------------
 
-The error log registers are not implemented in this release: reads return
-zero, writes are ignored. Their final layout is given here.
-
 .. list-table::
    :header-rows: 1
    :widths: 18 14 10 14 44
@@ -1218,31 +1224,32 @@ zero, writes are ignored. Their final layout is given here.
      - CE
      - 15:0
      - 0
-     - Correctable errors, saturating (RO)
+     - Correctable events, saturating (RO)
    * - ERR_COUNT
      - UE
      - 31:16
      - 0
-     - Uncorrectable errors, saturating (RO)
+     - Uncorrectable events, saturating (RO)
    * - ERR_BUCKET
      - THRESHOLD
      - 7:0
      - 8
-     - Bucket count that raises ECC_BUCKET
+     - Bucket count that raises ECC_BUCKET, 0 never raises it
    * - ERR_LEAK
      - INTERVAL
      - 31:0
      - 400000000
-     - Cycles per leak of one count (1 s)
+     - Cycles per leak of one count (1 s), 0 disables the leak
    * - ERR_CLEAR
      - CLEAR
      - 0
      - 0
-     - Writing 1 clears the counts and records (W1P)
+     - Writing 1 empties the counts, the records and the bucket table (W1P)
 
 Each record is a pair of read-only registers. The ADDR register holds WORD
 (bits 2:0, the 64-bit word of the line), SLOT (7:3), ROW (23:8), BANK (28:24),
 PC (29) and VALID (31). The SYND register holds the syndrome in bits 7:0.
+ERR_BUCKET_ROW has the layout of an ADDR register with WORD and SLOT zero.
 
 Power and updates
 -----------------
@@ -1312,25 +1319,38 @@ software. Each overrun also sets interrupt bit 8.
 Patrol scrub
 ------------
 
-These registers are not implemented in this release: reads return zero,
-writes are ignored. Their final layout is given here.
-
 .. list-table::
    :header-rows: 1
-   :widths: 18 14 10 14 44
+   :widths: 18 14 10 8 12 38
 
    * - Register
      - Field
      - Bits
+     - Access
      - Reset
      - Description
    * - SCRUB_CTRL
      - ENABLE
      - 0
+     - RW
      - 0
      - Patrol scrub enable
    * - SCRUB_INTERVAL
      - INTERVAL
      - 31:0
+     - RW
      - 1024
-     - Cycles between scrub entries
+     - Cycles between scrub entries, 0 acts as 1
+   * - SCRUB_COUNT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Scrub entries queued, wrapping
+   * - SCRUB_FIXED
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Scrubbed lines written back, wrapping
+
