@@ -39,6 +39,15 @@ package bhm_pkg;
   // queue entries, host pool first and the internal pool on top
   localparam int unsigned MAX_ENTRIES = MAX_QUEUE_DEPTH + INT_ENTRIES;
 
+  // inline ECC and the check-burst cache
+  localparam int unsigned CHECK_W = 8;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned WORDS_PER_BURST = 4;
+  localparam int unsigned GROUP_W = 3;
+  localparam int unsigned CBC_ENTRIES = 16;
+  localparam int unsigned CBC_IDX_W = 4;
+  localparam logic [CHECK_W-1:0] CHECK_POISON = 8'hFF;
+
   typedef enum logic [2:0] {
     ENTRY_READ     = 3'd0,
     ENTRY_WRITE    = 3'd1,
@@ -66,6 +75,8 @@ package bhm_pkg;
   typedef struct packed {
     entry_type_e           etype;
     logic                  write;
+    logic                  full;
+    logic                  retried;
     logic                  fwd;
     logic                  ready;
     logic                  row_hit;
@@ -156,6 +167,9 @@ package bhm_pkg;
   } line_req_t;
 
   // column command chosen by the scheduler, with what the PHY port needs
+  // first marks the burst that picks the entry, check a burst of the check
+  // column (a fill RD or a write-back WR), alloc a pick that takes a new cache
+  // entry, retry the second read after an uncorrectable result
   typedef struct packed {
     col_op_e               op;
     logic [MAX_BANK_W-1:0] bank;
@@ -165,15 +179,102 @@ package bhm_pkg;
     logic [WDB_IDX_W-1:0]  wdb_idx;
     logic                  half;
     logic                  last;
+    logic                  first;
+    logic                  check;
+    logic                  alloc;
+    logic                  retry;
+    entry_type_e           etype;
+    logic [CBC_IDX_W-1:0]  cidx;
+    logic [MAX_ROW_W-1:0]  row;
   } col_issue_t;
 
   // read-return tag, one per RD or FWD burst, in command order
   typedef struct packed {
-    logic                 fwd;
-    logic [QIDX_W-1:0]    qidx;
-    logic [ROB_IDX_W-1:0] rob_idx;
-    logic                 half;
+    logic                  fwd;
+    logic                  check;
+    logic                  retry;
+    entry_type_e           etype;
+    logic [QIDX_W-1:0]     qidx;
+    logic [ROB_IDX_W-1:0]  rob_idx;
+    logic [WDB_IDX_W-1:0]  wdb_idx;
+    logic [CBC_IDX_W-1:0]  cidx;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+    logic [SLOT_W-1:0]     slot;
+    logic                  half;
   } rd_tag_t;
+
+  // outcome of a line's decode, for its queue entry
+  typedef enum logic [1:0] {
+    RD_FINAL = 2'd0,
+    RD_RETRY = 2'd1,
+    RD_MERGE = 2'd2
+  } rd_result_e;
+
+  // corrected old line of a read-modify-write or scrub entry, merged into its
+  // write-buffer slot under the bytes without a strobe
+  typedef struct packed {
+    logic [QIDX_W-1:0]         qidx;
+    logic                      scrub;
+    logic [WDB_IDX_W-1:0]      wdb_idx;
+    logic [WORDS_PER_LINE-1:0] poison;
+    logic [LINE_W-1:0]         data;
+  } merge_req_t;
+
+  // internal queue entry: a check-burst write-back or a scrub line
+  typedef struct packed {
+    entry_type_e           etype;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+    logic [SLOT_W-1:0]     slot;
+    logic [WDB_IDX_W-1:0]  wdb_idx;
+  } int_req_t;
+
+  // result of one line's final decode
+  typedef struct packed {
+    logic                  ce;
+    logic                  ue;
+    logic [2:0]            ce_word;
+    logic [CHECK_W-1:0]    ce_synd;
+    logic [2:0]            ue_word;
+    logic [CHECK_W-1:0]    ue_synd;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+    logic [SLOT_W-1:0]     slot;
+  } ecc_event_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  pc;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+    logic [SLOT_W-1:0]     slot;
+    logic [2:0]            word;
+    logic [CHECK_W-1:0]    synd;
+  } err_record_t;
+
+  typedef struct packed {
+    logic [15:0] ce_count;
+    logic [15:0] ue_count;
+    err_record_t ce_first;
+    err_record_t ce_last;
+    err_record_t ue_first;
+    err_record_t ue_last;
+    err_record_t bucket_row;
+  } err_status_t;
+
+  typedef struct packed {
+    logic [7:0]  threshold;
+    logic [31:0] leak;
+  } cfg_errlog_t;
+
+  typedef struct packed {
+    logic        enable;
+    logic [31:0] interval;
+  } cfg_scrub_t;
+
+  localparam cfg_errlog_t ERRLOG_DEFAULT = '{threshold: 8'd8, leak: 32'd400000000};
+  localparam cfg_scrub_t SCRUB_DEFAULT = '{enable: 1'b0, interval: 32'd1024};
 
   // decoded line to the reorder buffer
   typedef struct packed {
