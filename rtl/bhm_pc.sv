@@ -42,14 +42,28 @@ module bhm_pc
     input  line_req_t ins_req_i,
     output logic      ins_ready_o,
 
+    // scrub lines from the walker
+    input  logic     scrub_ins_valid_i,
+    input  int_req_t scrub_ins_req_i,
+    output logic     scrub_ins_ready_o,
+
     // write data buffer
-    output logic                   wdb_rd_en_o,
-    output logic [  WDB_IDX_W-1:0] wdb_rd_idx_o,
-    output logic                   wdb_rd_half_o,
-    input  logic [    BURST_W-1:0] wdb_rd_data_i,
-    input  logic [BURST_BYTES-1:0] wdb_rd_ben_i,
-    output logic                   wdb_free_valid_o,
-    output logic [  WDB_IDX_W-1:0] wdb_free_idx_o,
+    output logic                       wdb_rd_en_o,
+    output logic [      WDB_IDX_W-1:0] wdb_rd_idx_o,
+    output logic                       wdb_rd_half_o,
+    input  logic [        BURST_W-1:0] wdb_rd_data_i,
+    input  logic [    BURST_BYTES-1:0] wdb_rd_ben_i,
+    input  logic [WORDS_PER_BURST-1:0] wdb_rd_poison_i,
+    output logic                       wdb_free_valid_o,
+    output logic [      WDB_IDX_W-1:0] wdb_free_idx_o,
+    output logic                       wdb_scrub_free_valid_o,
+    output logic [      WDB_IDX_W-1:0] wdb_scrub_free_idx_o,
+
+    // read-modify-write merges
+    output logic       merge_valid_o,
+    output merge_req_t merge_req_o,
+    input  logic       merge_ready_i,
+    output logic       scrub_fixed_o,
 
     // decoded lines to the reorder buffer
     output logic      rob_line_valid_o,
@@ -81,7 +95,9 @@ module bhm_pc
     output dlq_status_t dlq_status_o,
     output logic        dlq_missed_o,
     output logic        par_err_event_o,
-    output logic        busy_timeout_event_o
+    output logic        busy_timeout_event_o,
+    output logic        ecc_event_valid_o,
+    output ecc_event_t  ecc_event_o
 );
 
   // commands chosen this cycle, seen by the tracker ahead of the port register
@@ -105,66 +121,110 @@ module bhm_pc
   assign col_cmd   = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
 
   // tracker readiness
-  cfg_timing_t                                                            cfg_timing_active;
-  logic        [              NUM_BANKS-1:0]                              bank_open;
-  logic        [              NUM_BANKS-1:0][               ROW_BITS-1:0] open_row;
-  logic        [              NUM_BANKS-1:0]                              act_ok;
-  logic        [              NUM_BANKS-1:0]                              pre_ok;
-  logic        [              NUM_BANKS-1:0]                              rd_ok;
-  logic        [              NUM_BANKS-1:0]                              wr_ok;
-  logic        [              NUM_BANKS-1:0]                              refpb_ok;
-  logic                                                                   prea_ok;
-  logic                                                                   ref_ok;
-  logic                                                                   mrs_ok;
-  logic                                                                   pde_ok;
-  logic                                                                   pdx_ok;
-  logic                                                                   sre_ok;
-  logic                                                                   srx_ok;
-  logic                                                                   ref_busy;
-  logic        [              NUM_BANKS-1:0]                              refpb_busy;
-  logic                                                                   busy_ext_valid;
-  logic        [                       15:0]                              busy_ext_cycles;
-  logic                                                                   busy_timeout;
+  cfg_timing_t                               cfg_timing_active;
+  logic        [NUM_BANKS-1:0]               bank_open;
+  logic        [NUM_BANKS-1:0][ROW_BITS-1:0] open_row;
+  logic        [NUM_BANKS-1:0]               act_ok;
+  logic        [NUM_BANKS-1:0]               pre_ok;
+  logic        [NUM_BANKS-1:0]               rd_ok;
+  logic        [NUM_BANKS-1:0]               wr_ok;
+  logic        [NUM_BANKS-1:0]               refpb_ok;
+  logic                                      prea_ok;
+  logic                                      ref_ok;
+  logic                                      mrs_ok;
+  logic                                      pde_ok;
+  logic                                      pdx_ok;
+  logic                                      sre_ok;
+  logic                                      srx_ok;
+  logic                                      ref_busy;
+  logic        [NUM_BANKS-1:0]               refpb_busy;
+  logic                                      busy_ext_valid;
+  logic        [         15:0]               busy_ext_cycles;
+  logic                                      busy_timeout;
 
   // queue summaries for refresh steering
-  logic        [              NUM_BANKS-1:0]                              queued_hits;
-  logic        [              NUM_BANKS-1:0]                              queued_any;
+  logic        [NUM_BANKS-1:0]               queued_hits;
+  logic        [NUM_BANKS-1:0]               queued_any;
 
   // refresh requests for the row slot
-  logic                                                                   ref_req_valid;
-  row_cmd_t                                                               ref_req_cmd;
-  logic                                                                   ref_req_urgent;
-  logic                                                                   ref_req_gnt;
-  logic        [              NUM_BANKS-1:0]                              ref_hold;
+  logic                                      ref_req_valid;
+  row_cmd_t                                  ref_req_cmd;
+  logic                                      ref_req_urgent;
+  logic                                      ref_req_gnt;
+  logic        [NUM_BANKS-1:0]               ref_hold;
 
   // weak-row requests for the row slot
-  logic                                                                   wk_req_valid;
-  row_cmd_t                                                               wk_req_cmd;
-  logic                                                                   wk_req_urgent;
-  logic                                                                   wk_req_high;
-  logic                                                                   wk_req_gnt;
+  logic                                      wk_req_valid;
+  row_cmd_t                                  wk_req_cmd;
+  logic                                      wk_req_urgent;
+  logic                                      wk_req_high;
+  logic                                      wk_req_gnt;
 
   // recovery and acknowledgement from the PHY port
-  logic                                                                   port_hold;
-  row_cmd_t                                                               ack_row_cmd;
+  logic                                      port_hold;
+  row_cmd_t                                  ack_row_cmd;
 
   // read return and credits
-  logic                                                                   rd_credit_ok;
-  logic                                                                   fwd_credit_ok;
-  logic                                                                   rd_done_valid;
-  logic        [                 QIDX_W-1:0]                              rd_done_qidx;
+  logic                                      rd_credit_ok;
+  logic                                      fwd_credit_ok;
+  logic                                      rd_done_valid;
+  logic        [   QIDX_W-1:0]               rd_done_qidx;
+  rd_result_e                                rd_done_result;
+
+  // check-burst cache lookup, write-backs and the port's cache traffic
+  localparam int unsigned NUM_ENTRIES = QUEUE_DEPTH + INT_ENTRIES;
+
+  logic       [            NUM_ENTRIES-1:0]                              chk_hit;
+  logic       [            NUM_ENTRIES-1:0]                              chk_fill;
+  logic       [            NUM_ENTRIES-1:0]                              chk_block;
+  logic       [            NUM_ENTRIES-1:0][              CBC_IDX_W-1:0] chk_idx;
+  logic                                                                  cbc_stall;
+  logic                                                                  wb_valid;
+  int_req_t                                                              wb_req;
+  logic                                                                  wb_ready;
+  logic                                                                  cbc_wb_rd_en;
+  logic       [              CBC_IDX_W-1:0]                              cbc_wb_rd_idx;
+  logic       [                BURST_W-1:0]                              cbc_wb_rd_data;
+  logic       [            BURST_BYTES-1:0]                              cbc_wb_rd_ben;
+  logic                                                                  cbc_wb_ack_valid;
+  logic       [              CBC_IDX_W-1:0]                              cbc_wb_ack_idx;
+  logic                                                                  cbc_dep_valid;
+  logic       [              CBC_IDX_W-1:0]                              cbc_dep_idx;
+  logic       [                        4:0]                              cbc_dep_pos;
+  logic       [        WORDS_PER_BURST-1:0]                              cbc_dep_word;
+  logic       [        WORDS_PER_BURST-1:0][                CHECK_W-1:0] cbc_dep_check;
+  logic                                                                  cbc_dep_unpin;
+  logic                                                                  cbc_fill_valid;
+  logic       [              CBC_IDX_W-1:0]                              cbc_fill_idx;
+  logic       [                BURST_W-1:0]                              cbc_fill_data;
+  logic       [              CBC_IDX_W-1:0]                              cbc_look_idx;
+  logic       [                        4:0]                              cbc_look_pos;
+  logic       [        WORDS_PER_BURST-1:0][                CHECK_W-1:0] cbc_look_check;
+  logic                                                                  cbc_unpin_valid;
+  logic       [              CBC_IDX_W-1:0]                              cbc_unpin_idx;
+  logic                                                                  cbc_inval_valid;
+  logic       [              CBC_IDX_W-1:0]                              cbc_inval_idx;
+  logic       [                        4:0]                              cbc_inval_pos;
+  logic       [                       15:0]                              cbc_fill_count;
+  logic       [                       15:0]                              cbc_wb_count;
+
+  // internal insert port, the cache's write-backs ahead of scrub lines
+  logic                                                                  int_valid;
+  int_req_t                                                              int_req;
+  logic                                                                  int_ready;
+  logic                                                                  merge_done;
 
   // queue to scheduler, stage 1 state
-  logic        [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_valid;
-  txq_entry_t  [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_entries;
-  logic        [QUEUE_DEPTH+INT_ENTRIES-1:0][QUEUE_DEPTH+INT_ENTRIES-1:0] txq_older;
-  logic        [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_head;
-  logic        [                 QIDX_W-1:0]                              txq_wr_pending;
-  logic                                                                   txq_ins_valid;
-  logic        [             MAX_BANK_W-1:0]                              txq_ins_bank;
-  logic        [              MAX_ROW_W-1:0]                              txq_ins_row;
-  logic                                                                   txq_ins_conflict;
-  logic        [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_issue;
+  logic       [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_valid;
+  txq_entry_t [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_entries;
+  logic       [QUEUE_DEPTH+INT_ENTRIES-1:0][QUEUE_DEPTH+INT_ENTRIES-1:0] txq_older;
+  logic       [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_head;
+  logic       [                 QIDX_W-1:0]                              txq_wr_pending;
+  logic                                                                  txq_ins_valid;
+  logic       [             MAX_BANK_W-1:0]                              txq_ins_bank;
+  logic       [              MAX_ROW_W-1:0]                              txq_ins_row;
+  logic                                                                  txq_ins_conflict;
+  logic       [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_issue;
 
   bhm_txq #(
       .NUM_BANKS  (NUM_BANKS),
@@ -185,6 +245,12 @@ module bhm_pc
       .open_row_i          (open_row),
       .rd_done_valid_i     (rd_done_valid),
       .rd_done_qidx_i      (rd_done_qidx),
+      .rd_done_result_i    (rd_done_result),
+      .int_valid_i         (int_valid),
+      .int_req_i           (int_req),
+      .int_ready_o         (int_ready),
+      .merge_done_valid_i  (merge_done),
+      .merge_done_qidx_i   (merge_req_o.qidx),
       .queued_hits_o       (queued_hits),
       .queued_any_o        (queued_any),
       .valid_o             (txq_valid),
@@ -247,10 +313,69 @@ module bhm_pc
       .wk_req_gnt_o        (wk_req_gnt),
       .rd_credit_ok_i      (rd_credit_ok),
       .fwd_credit_ok_i     (fwd_credit_ok),
+      .chk_hit_i           (chk_hit),
+      .chk_fill_i          (chk_fill),
+      .chk_block_i         (chk_block),
+      .chk_idx_i           (chk_idx),
+      .cbc_stall_i         (cbc_stall),
       .row_cmd_o           (sched_row_cmd),
       .col_issue_o         (sched_col_issue),
       .issue_entry_o       (txq_issue)
   );
+
+  bhm_cbc #(
+      .NUM_BANKS  (NUM_BANKS),
+      .ROW_BITS   (ROW_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_cbc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (txq_valid),
+      .entries_i     (txq_entries),
+      .hit_o         (chk_hit),
+      .fill_o        (chk_fill),
+      .block_o       (chk_block),
+      .idx_o         (chk_idx),
+      .stall_o       (cbc_stall),
+      .pick_i        (sched_col_issue),
+      .wb_valid_o    (wb_valid),
+      .wb_req_o      (wb_req),
+      .wb_ready_i    (wb_ready),
+      .wb_rd_en_i    (cbc_wb_rd_en),
+      .wb_rd_idx_i   (cbc_wb_rd_idx),
+      .wb_rd_data_o  (cbc_wb_rd_data),
+      .wb_rd_ben_o   (cbc_wb_rd_ben),
+      .wb_ack_valid_i(cbc_wb_ack_valid),
+      .wb_ack_idx_i  (cbc_wb_ack_idx),
+      .dep_valid_i   (cbc_dep_valid),
+      .dep_idx_i     (cbc_dep_idx),
+      .dep_pos_i     (cbc_dep_pos),
+      .dep_word_i    (cbc_dep_word),
+      .dep_check_i   (cbc_dep_check),
+      .dep_unpin_i   (cbc_dep_unpin),
+      .fill_valid_i  (cbc_fill_valid),
+      .fill_idx_i    (cbc_fill_idx),
+      .fill_data_i   (cbc_fill_data),
+      .look_idx_i    (cbc_look_idx),
+      .look_pos_i    (cbc_look_pos),
+      .look_check_o  (cbc_look_check),
+      .unpin_valid_i (cbc_unpin_valid),
+      .unpin_idx_i   (cbc_unpin_idx),
+      .inval_valid_i (cbc_inval_valid),
+      .inval_idx_i   (cbc_inval_idx),
+      .inval_pos_i   (cbc_inval_pos),
+      .fill_count_o  (cbc_fill_count),
+      .wb_count_o    (cbc_wb_count)
+  );
+
+  assign int_valid         = wb_valid || scrub_ins_valid_i;
+  assign int_req           = wb_valid ? wb_req : scrub_ins_req_i;
+  assign wb_ready          = wb_valid && int_ready;
+  assign scrub_ins_ready_o = !wb_valid && int_ready;
+
+  // a merge taken by the write buffer starts the entry's write phase
+  assign merge_done        = merge_valid_o && merge_ready_i;
+  assign scrub_fixed_o     = merge_done && merge_req_o.scrub;
 
   bhm_timing #(
       .NUM_BANKS(NUM_BANKS),
@@ -354,6 +479,10 @@ module bhm_pc
       .status_o     (dlq_status_o)
   );
 
+  // cache statistics have no register yet
+  logic unused_cbc_counts;
+  assign unused_cbc_counts = ^{cbc_fill_count, cbc_wb_count};
+
   logic unused_cfg;
   assign unused_cfg = ^{cfg_ret_i.mode, cfg_ret_i.exit_sweeps, cfg_ret_i.slot_period,
                         cfg_ret_i.sweep_intervals, cfg_ret_i.table_len};
@@ -388,54 +517,86 @@ module bhm_pc
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
   ) u_phy_port (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .par_lat_i         (par_lat_i),
-      .row_cmd_i         (row_cmd),
-      .col_issue_i       (col_issue),
-      .act_ok_i          (act_ok),
-      .pre_ok_i          (pre_ok),
-      .rd_ok_i           (rd_ok),
-      .wr_ok_i           (wr_ok),
-      .refpb_ok_i        (refpb_ok),
-      .prea_ok_i         (prea_ok),
-      .ref_ok_i          (ref_ok),
-      .mrs_ok_i          (mrs_ok),
-      .pde_ok_i          (pde_ok),
-      .pdx_ok_i          (pdx_ok),
-      .sre_ok_i          (sre_ok),
-      .srx_ok_i          (srx_ok),
-      .replay_active_o   (replay_active),
-      .replay_row_cmd_o  (replay_row_cmd),
-      .replay_col_issue_o(replay_col_issue),
-      .wdb_rd_en_o       (wdb_rd_en_o),
-      .wdb_rd_idx_o      (wdb_rd_idx_o),
-      .wdb_rd_half_o     (wdb_rd_half_o),
-      .wdb_rd_data_i     (wdb_rd_data_i),
-      .wdb_rd_ben_i      (wdb_rd_ben_i),
-      .wdb_free_valid_o  (wdb_free_valid_o),
-      .wdb_free_idx_o    (wdb_free_idx_o),
-      .rd_credit_ok_o    (rd_credit_ok),
-      .fwd_credit_ok_o   (fwd_credit_ok),
-      .rd_done_valid_o   (rd_done_valid),
-      .rd_done_qidx_o    (rd_done_qidx),
-      .rob_line_valid_o  (rob_line_valid_o),
-      .rob_line_o        (rob_line_o),
-      .phy_row_cmd_o     (phy_row_cmd_o),
-      .phy_col_cmd_o     (phy_col_cmd_o),
-      .phy_wdata_o       (phy_wdata_o),
-      .phy_wben_o        (phy_wben_o),
-      .phy_rdata_i       (phy_rdata_i),
-      .phy_rvalid_i      (phy_rvalid_i),
-      .phy_par_err_i     (phy_par_err_i),
-      .par_clear_i       (init_par_clear_i),
-      .phy_par_clear_o   (phy_par_clear_o),
-      .hold_o            (port_hold),
-      .recovering_o      (recovering_o),
-      .ack_row_cmd_o     (ack_row_cmd),
-      .idle_o            (port_pipe_idle),
-      .par_err_event_o   (par_err_event_o),
-      .stats_o           (stats_o)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .par_lat_i             (par_lat_i),
+      .row_cmd_i             (row_cmd),
+      .col_issue_i           (col_issue),
+      .act_ok_i              (act_ok),
+      .pre_ok_i              (pre_ok),
+      .rd_ok_i               (rd_ok),
+      .wr_ok_i               (wr_ok),
+      .refpb_ok_i            (refpb_ok),
+      .prea_ok_i             (prea_ok),
+      .ref_ok_i              (ref_ok),
+      .mrs_ok_i              (mrs_ok),
+      .pde_ok_i              (pde_ok),
+      .pdx_ok_i              (pdx_ok),
+      .sre_ok_i              (sre_ok),
+      .srx_ok_i              (srx_ok),
+      .replay_active_o       (replay_active),
+      .replay_row_cmd_o      (replay_row_cmd),
+      .replay_col_issue_o    (replay_col_issue),
+      .wdb_rd_en_o           (wdb_rd_en_o),
+      .wdb_rd_idx_o          (wdb_rd_idx_o),
+      .wdb_rd_half_o         (wdb_rd_half_o),
+      .wdb_rd_data_i         (wdb_rd_data_i),
+      .wdb_rd_ben_i          (wdb_rd_ben_i),
+      .wdb_rd_poison_i       (wdb_rd_poison_i),
+      .wdb_free_valid_o      (wdb_free_valid_o),
+      .wdb_free_idx_o        (wdb_free_idx_o),
+      .wdb_scrub_free_valid_o(wdb_scrub_free_valid_o),
+      .wdb_scrub_free_idx_o  (wdb_scrub_free_idx_o),
+      .cbc_wb_rd_en_o        (cbc_wb_rd_en),
+      .cbc_wb_rd_idx_o       (cbc_wb_rd_idx),
+      .cbc_wb_rd_data_i      (cbc_wb_rd_data),
+      .cbc_wb_rd_ben_i       (cbc_wb_rd_ben),
+      .cbc_wb_ack_valid_o    (cbc_wb_ack_valid),
+      .cbc_wb_ack_idx_o      (cbc_wb_ack_idx),
+      .cbc_dep_valid_o       (cbc_dep_valid),
+      .cbc_dep_idx_o         (cbc_dep_idx),
+      .cbc_dep_pos_o         (cbc_dep_pos),
+      .cbc_dep_word_o        (cbc_dep_word),
+      .cbc_dep_check_o       (cbc_dep_check),
+      .cbc_dep_unpin_o       (cbc_dep_unpin),
+      .cbc_fill_valid_o      (cbc_fill_valid),
+      .cbc_fill_idx_o        (cbc_fill_idx),
+      .cbc_fill_data_o       (cbc_fill_data),
+      .cbc_look_idx_o        (cbc_look_idx),
+      .cbc_look_pos_o        (cbc_look_pos),
+      .cbc_look_check_i      (cbc_look_check),
+      .cbc_unpin_valid_o     (cbc_unpin_valid),
+      .cbc_unpin_idx_o       (cbc_unpin_idx),
+      .cbc_inval_valid_o     (cbc_inval_valid),
+      .cbc_inval_idx_o       (cbc_inval_idx),
+      .cbc_inval_pos_o       (cbc_inval_pos),
+      .merge_valid_o         (merge_valid_o),
+      .merge_req_o           (merge_req_o),
+      .merge_ready_i         (merge_ready_i),
+      .ecc_event_valid_o     (ecc_event_valid_o),
+      .ecc_event_o           (ecc_event_o),
+      .rd_credit_ok_o        (rd_credit_ok),
+      .fwd_credit_ok_o       (fwd_credit_ok),
+      .rd_done_valid_o       (rd_done_valid),
+      .rd_done_qidx_o        (rd_done_qidx),
+      .rd_done_result_o      (rd_done_result),
+      .rob_line_valid_o      (rob_line_valid_o),
+      .rob_line_o            (rob_line_o),
+      .phy_row_cmd_o         (phy_row_cmd_o),
+      .phy_col_cmd_o         (phy_col_cmd_o),
+      .phy_wdata_o           (phy_wdata_o),
+      .phy_wben_o            (phy_wben_o),
+      .phy_rdata_i           (phy_rdata_i),
+      .phy_rvalid_i          (phy_rvalid_i),
+      .phy_par_err_i         (phy_par_err_i),
+      .par_clear_i           (init_par_clear_i),
+      .phy_par_clear_o       (phy_par_clear_o),
+      .hold_o                (port_hold),
+      .recovering_o          (recovering_o),
+      .ack_row_cmd_o         (ack_row_cmd),
+      .idle_o                (port_pipe_idle),
+      .par_err_event_o       (par_err_event_o),
+      .stats_o               (stats_o)
   );
 
 endmodule

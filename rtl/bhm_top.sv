@@ -103,101 +103,125 @@ module bhm_top
   `BHM_ASSERT_INIT(QueueDepthLegal, QUEUE_DEPTH == 32 || QUEUE_DEPTH == 64)
 
   // configuration from the register block
-  cfg_timing_t                                    cfg_timing;
-  logic                                           tim_commit;
-  logic         [    NUM_PC-1:0]                  tim_commit_done;
-  cfg_map_t                                       cfg_map;
-  cfg_refresh_t                                   cfg_refresh;
-  cfg_sched_t                                     cfg_sched;
-  cfg_init_t                                      cfg_init;
-  logic         [           3:0]                  par_lat;
-  cfg_ret_t                                       cfg_ret;
-  logic                                           ret_clear;
-  cfg_power_t                                     cfg_power;
+  cfg_timing_t                                                       cfg_timing;
+  logic                                                              tim_commit;
+  logic         [    NUM_PC-1:0]                                     tim_commit_done;
+  cfg_map_t                                                          cfg_map;
+  cfg_refresh_t                                                      cfg_refresh;
+  cfg_sched_t                                                        cfg_sched;
+  cfg_init_t                                                         cfg_init;
+  logic         [           3:0]                                     par_lat;
+  cfg_ret_t                                                          cfg_ret;
+  logic                                                              ret_clear;
+  cfg_power_t                                                        cfg_power;
 
   // channel status
-  ref_status_t  [    NUM_PC-1:0]                  ref_status;
-  pc_stats_t    [    NUM_PC-1:0]                  pc_stats;
-  logic         [    NUM_PC-1:0]                  par_err_event;
-  logic         [    NUM_PC-1:0]                  busy_timeout_event;
-  logic                                           init_done;
-  logic         [           1:0]                  temp_shift;
+  ref_status_t  [    NUM_PC-1:0]                                     ref_status;
+  pc_stats_t    [    NUM_PC-1:0]                                     pc_stats;
+  logic         [    NUM_PC-1:0]                                     par_err_event;
+  logic         [    NUM_PC-1:0]                                     busy_timeout_event;
+  logic                                                              init_done;
+  logic         [           1:0]                                     temp_shift;
 
   // host port to pseudo channels
-  logic         [    NUM_PC-1:0]                  ins_valid;
-  line_req_t    [    NUM_PC-1:0]                  ins_req;
-  logic         [    NUM_PC-1:0]                  ins_ready;
-  logic         [    NUM_PC-1:0]                  wdb_rd_en;
-  logic         [    NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_rd_idx;
-  logic         [    NUM_PC-1:0]                  wdb_rd_half;
-  logic         [    NUM_PC-1:0][    BURST_W-1:0] wdb_rd_data;
-  logic         [    NUM_PC-1:0][BURST_BYTES-1:0] wdb_rd_ben;
-  logic         [    NUM_PC-1:0]                  wdb_free_valid;
-  logic         [    NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_free_idx;
+  logic         [    NUM_PC-1:0]                                     ins_valid;
+  line_req_t    [    NUM_PC-1:0]                                     ins_req;
+  logic         [    NUM_PC-1:0]                                     ins_ready;
+  logic         [    NUM_PC-1:0]                                     wdb_rd_en;
+  logic         [    NUM_PC-1:0][      WDB_IDX_W-1:0]                wdb_rd_idx;
+  logic         [    NUM_PC-1:0]                                     wdb_rd_half;
+  logic         [    NUM_PC-1:0][        BURST_W-1:0]                wdb_rd_data;
+  logic         [    NUM_PC-1:0][    BURST_BYTES-1:0]                wdb_rd_ben;
+  logic         [    NUM_PC-1:0][WORDS_PER_BURST-1:0]                wdb_rd_poison;
+  logic         [    NUM_PC-1:0][                1:0]                wdb_free_valid;
+  logic         [    NUM_PC-1:0][                1:0][WDB_IDX_W-1:0] wdb_free_idx;
+  // read-modify-write merges and scrub lines
+  logic         [    NUM_PC-1:0]                                     merge_valid;
+  merge_req_t   [    NUM_PC-1:0]                                     merge_req;
+  logic         [    NUM_PC-1:0]                                     merge_ready;
+  logic         [    NUM_PC-1:0]                                     scrub_fixed;
+  logic                                                              scrub_alloc_req;
+  logic                                                              scrub_alloc_gnt;
+  logic         [ WDB_IDX_W-1:0]                                     scrub_alloc_idx;
+  logic         [    NUM_PC-1:0]                                     scrub_ins_valid;
+  int_req_t                                                          scrub_ins_req;
+  logic         [    NUM_PC-1:0]                                     scrub_ins_ready;
+  logic         [          31:0]                                     scrub_count;
+  logic         [          31:0]                                     scrub_fixed_count;
+  cfg_scrub_t                                                        cfg_scrub;
+  // error log
+  logic         [    NUM_PC-1:0]                                     ecc_event_valid;
+  ecc_event_t   [    NUM_PC-1:0]                                     ecc_event;
+  cfg_errlog_t                                                       cfg_errlog;
+  logic                                                              err_clear;
+  err_status_t                                                       err_status;
+  logic                                                              ecc_ce_event;
+  logic                                                              ecc_ue_event;
+  logic                                                              ecc_bucket_event;
 
   // splitter to reorder buffer
-  logic                                           rob_alloc_valid;
-  logic                                           rob_alloc_ready;
-  logic         [  AXI_ID_W-1:0]                  rob_alloc_id;
-  logic         [           8:0]                  rob_alloc_beats;
-  logic                                           rob_alloc_last;
-  logic                                           rob_alloc_decerr;
-  logic         [ ROB_IDX_W-1:0]                  rob_alloc_idx;
+  logic                                                              rob_alloc_valid;
+  logic                                                              rob_alloc_ready;
+  logic         [  AXI_ID_W-1:0]                                     rob_alloc_id;
+  logic         [           8:0]                                     rob_alloc_beats;
+  logic                                                              rob_alloc_last;
+  logic                                                              rob_alloc_decerr;
+  logic         [ ROB_IDX_W-1:0]                                     rob_alloc_idx;
 
   // decoded lines into the reorder buffer
-  logic         [    NUM_PC-1:0]                  rob_line_valid;
-  rob_line_t    [    NUM_PC-1:0]                  rob_line;
+  logic         [    NUM_PC-1:0]                                     rob_line_valid;
+  rob_line_t    [    NUM_PC-1:0]                                     rob_line;
 
   // initialization
-  logic         [    NUM_PC-1:0]                  init_cmd_valid;
-  row_cmd_t     [    NUM_PC-1:0]                  init_cmd;
-  logic         [    NUM_PC-1:0]                  init_cmd_ready;
-  logic                                           init_par_clear;
+  logic         [    NUM_PC-1:0]                                     init_cmd_valid;
+  row_cmd_t     [    NUM_PC-1:0]                                     init_cmd;
+  logic         [    NUM_PC-1:0]                                     init_cmd_ready;
+  logic                                                              init_par_clear;
 
   // maintenance commands: initialization first, then power, updates and the
   // retention mode-register write
-  logic         [    NUM_PC-1:0]                  pwr_cmd_valid;
-  row_cmd_t     [    NUM_PC-1:0]                  pwr_cmd;
-  logic         [    NUM_PC-1:0]                  mnt_cmd_valid;
-  row_cmd_t     [    NUM_PC-1:0]                  mnt_cmd;
-  logic         [    NUM_PC-1:0]                  mnt_cmd_ready;
-  logic         [    NUM_PC-1:0]                  pwr_cmd_ready;
-  logic         [    NUM_PC-1:0]                  sched_enable;
-  logic         [    NUM_PC-1:0]                  host_block;
-  logic         [    NUM_PC-1:0]                  self_refresh;
-  logic                                           sb_resync;
-  pwr_state_e                                     pwr_state;
-  logic                                           upd_overrun_event;
+  logic         [    NUM_PC-1:0]                                     pwr_cmd_valid;
+  row_cmd_t     [    NUM_PC-1:0]                                     pwr_cmd;
+  logic         [    NUM_PC-1:0]                                     mnt_cmd_valid;
+  row_cmd_t     [    NUM_PC-1:0]                                     mnt_cmd;
+  logic         [    NUM_PC-1:0]                                     mnt_cmd_ready;
+  logic         [    NUM_PC-1:0]                                     pwr_cmd_ready;
+  logic         [    NUM_PC-1:0]                                     sched_enable;
+  logic         [    NUM_PC-1:0]                                     host_block;
+  logic         [    NUM_PC-1:0]                                     self_refresh;
+  logic                                                              sb_resync;
+  pwr_state_e                                                        pwr_state;
+  logic                                                              upd_overrun_event;
 
   // pseudo channel state for power management
-  logic         [    NUM_PC-1:0]                  queue_empty;
-  logic         [    NUM_PC-1:0]                  ref_due;
-  logic         [    NUM_PC-1:0]                  banks_closed;
-  logic         [    NUM_PC-1:0]                  port_idle;
-  logic         [    NUM_PC-1:0]                  recovering;
-  logic         [    NUM_PC-1:0]                  dlq_empty;
-  logic         [    NUM_PC-1:0]                  dlq_soon;
-  logic         [RET_TIME_W-1:0]                  dlq_soon_slack;
+  logic         [    NUM_PC-1:0]                                     queue_empty;
+  logic         [    NUM_PC-1:0]                                     ref_due;
+  logic         [    NUM_PC-1:0]                                     banks_closed;
+  logic         [    NUM_PC-1:0]                                     port_idle;
+  logic         [    NUM_PC-1:0]                                     recovering;
+  logic         [    NUM_PC-1:0]                                     dlq_empty;
+  logic         [    NUM_PC-1:0]                                     dlq_soon;
+  logic         [RET_TIME_W-1:0]                                     dlq_soon_slack;
 
   // retention
-  logic         [    NUM_PC-1:0]                  dlq_push_valid;
-  weak_row_t    [    NUM_PC-1:0]                  dlq_push_row;
-  logic         [    NUM_PC-1:0]                  dlq_push_ready;
-  logic         [    NUM_PC-1:0]                  dlq_missed;
-  dlq_status_t  [    NUM_PC-1:0]                  dlq_status;
-  logic                                           rate_boost;
-  logic                                           ret_mrs_valid;
-  logic         [           7:0]                  ret_mrs_value;
-  logic                                           ret_mrs_done;
-  logic         [    NUM_PC-1:0]                  sb_idle;
-  logic                                           wheel_wake;
-  ret_status_t                                    ret_status;
-  logic                                           ret_fallback_event;
-  logic                                           wrt_en;
-  logic                                           wrt_we;
-  logic         [ WRT_IDX_W-1:0]                  wrt_idx;
-  wrt_entry_t                                     wrt_wdata;
-  wrt_entry_t                                     wrt_rdata;
+  logic         [    NUM_PC-1:0]                                     dlq_push_valid;
+  weak_row_t    [    NUM_PC-1:0]                                     dlq_push_row;
+  logic         [    NUM_PC-1:0]                                     dlq_push_ready;
+  logic         [    NUM_PC-1:0]                                     dlq_missed;
+  dlq_status_t  [    NUM_PC-1:0]                                     dlq_status;
+  logic                                                              rate_boost;
+  logic                                                              ret_mrs_valid;
+  logic         [           7:0]                                     ret_mrs_value;
+  logic                                                              ret_mrs_done;
+  logic         [    NUM_PC-1:0]                                     sb_idle;
+  logic                                                              wheel_wake;
+  ret_status_t                                                       ret_status;
+  logic                                                              ret_fallback_event;
+  logic                                                              wrt_en;
+  logic                                                              wrt_we;
+  logic         [ WRT_IDX_W-1:0]                                     wrt_idx;
+  wrt_entry_t                                                        wrt_wdata;
+  wrt_entry_t                                                        wrt_rdata;
 
   bhm_host_port #(
       .NUM_BANKS(NUM_BANKS),
@@ -246,8 +270,15 @@ module bhm_top
       .wdb_rd_half_i     (wdb_rd_half),
       .wdb_rd_data_o     (wdb_rd_data),
       .wdb_rd_ben_o      (wdb_rd_ben),
+      .wdb_rd_poison_o   (wdb_rd_poison),
       .wdb_free_valid_i  (wdb_free_valid),
-      .wdb_free_idx_i    (wdb_free_idx)
+      .wdb_free_idx_i    (wdb_free_idx),
+      .merge_valid_i     (merge_valid),
+      .merge_req_i       (merge_req),
+      .merge_ready_o     (merge_ready),
+      .scrub_alloc_req_i (scrub_alloc_req),
+      .scrub_alloc_gnt_o (scrub_alloc_gnt),
+      .scrub_alloc_idx_o (scrub_alloc_idx)
   );
 
   bhm_rob u_rob (
@@ -277,63 +308,75 @@ module bhm_top
         .ROW_BITS   (ROW_BITS),
         .QUEUE_DEPTH(QUEUE_DEPTH)
     ) u_pc (
-        .clk_i               (clk_i),
-        .rst_ni              (rst_ni),
-        .cfg_timing_i        (cfg_timing),
-        .tim_commit_i        (tim_commit),
-        .tim_commit_done_o   (tim_commit_done[pc]),
-        .cfg_refresh_i       (cfg_refresh),
-        .cfg_sched_i         (cfg_sched),
-        .par_lat_i           (par_lat),
-        .temp_shift_i        (temp_shift),
-        .fallback_i          (rate_boost),
-        .sched_enable_i      (sched_enable[pc]),
-        .host_block_i        (host_block[pc]),
-        .refresh_enable_i    (init_done),
-        .self_refresh_i      (self_refresh[pc]),
-        .cfg_ret_i           (cfg_ret),
-        .dlq_soon_i          (dlq_soon_slack),
-        .dlq_push_valid_i    (dlq_push_valid[pc]),
-        .dlq_push_row_i      (dlq_push_row[pc]),
-        .dlq_push_ready_o    (dlq_push_ready[pc]),
-        .init_cmd_valid_i    (mnt_cmd_valid[pc]),
-        .init_cmd_i          (mnt_cmd[pc]),
-        .init_cmd_ready_o    (mnt_cmd_ready[pc]),
-        .init_par_clear_i    (init_par_clear),
-        .ins_valid_i         (ins_valid[pc]),
-        .ins_req_i           (ins_req[pc]),
-        .ins_ready_o         (ins_ready[pc]),
-        .wdb_rd_en_o         (wdb_rd_en[pc]),
-        .wdb_rd_idx_o        (wdb_rd_idx[pc]),
-        .wdb_rd_half_o       (wdb_rd_half[pc]),
-        .wdb_rd_data_i       (wdb_rd_data[pc]),
-        .wdb_rd_ben_i        (wdb_rd_ben[pc]),
-        .wdb_free_valid_o    (wdb_free_valid[pc]),
-        .wdb_free_idx_o      (wdb_free_idx[pc]),
-        .rob_line_valid_o    (rob_line_valid[pc]),
-        .rob_line_o          (rob_line[pc]),
-        .phy_row_cmd_o       (phy_row_cmd_o[pc]),
-        .phy_col_cmd_o       (phy_col_cmd_o[pc]),
-        .phy_wdata_o         (phy_wdata_o[pc]),
-        .phy_wben_o          (phy_wben_o[pc]),
-        .phy_rdata_i         (phy_rdata_i[pc]),
-        .phy_rvalid_i        (phy_rvalid_i[pc]),
-        .phy_par_err_i       (phy_par_err_i[pc]),
-        .phy_par_clear_o     (phy_par_clear_o[pc]),
-        .dev_busy_i          (dev_busy_i[pc]),
-        .queue_empty_o       (queue_empty[pc]),
-        .ref_due_o           (ref_due[pc]),
-        .banks_closed_o      (banks_closed[pc]),
-        .port_idle_o         (port_idle[pc]),
-        .recovering_o        (recovering[pc]),
-        .dlq_empty_o         (dlq_empty[pc]),
-        .dlq_soon_o          (dlq_soon[pc]),
-        .ref_status_o        (ref_status[pc]),
-        .stats_o             (pc_stats[pc]),
-        .dlq_status_o        (dlq_status[pc]),
-        .dlq_missed_o        (dlq_missed[pc]),
-        .par_err_event_o     (par_err_event[pc]),
-        .busy_timeout_event_o(busy_timeout_event[pc])
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .cfg_timing_i          (cfg_timing),
+        .tim_commit_i          (tim_commit),
+        .tim_commit_done_o     (tim_commit_done[pc]),
+        .cfg_refresh_i         (cfg_refresh),
+        .cfg_sched_i           (cfg_sched),
+        .par_lat_i             (par_lat),
+        .temp_shift_i          (temp_shift),
+        .fallback_i            (rate_boost),
+        .sched_enable_i        (sched_enable[pc]),
+        .host_block_i          (host_block[pc]),
+        .refresh_enable_i      (init_done),
+        .self_refresh_i        (self_refresh[pc]),
+        .cfg_ret_i             (cfg_ret),
+        .dlq_soon_i            (dlq_soon_slack),
+        .dlq_push_valid_i      (dlq_push_valid[pc]),
+        .dlq_push_row_i        (dlq_push_row[pc]),
+        .dlq_push_ready_o      (dlq_push_ready[pc]),
+        .init_cmd_valid_i      (mnt_cmd_valid[pc]),
+        .init_cmd_i            (mnt_cmd[pc]),
+        .init_cmd_ready_o      (mnt_cmd_ready[pc]),
+        .init_par_clear_i      (init_par_clear),
+        .ins_valid_i           (ins_valid[pc]),
+        .ins_req_i             (ins_req[pc]),
+        .ins_ready_o           (ins_ready[pc]),
+        .scrub_ins_valid_i     (scrub_ins_valid[pc]),
+        .scrub_ins_req_i       (scrub_ins_req),
+        .scrub_ins_ready_o     (scrub_ins_ready[pc]),
+        .wdb_rd_en_o           (wdb_rd_en[pc]),
+        .wdb_rd_idx_o          (wdb_rd_idx[pc]),
+        .wdb_rd_half_o         (wdb_rd_half[pc]),
+        .wdb_rd_data_i         (wdb_rd_data[pc]),
+        .wdb_rd_ben_i          (wdb_rd_ben[pc]),
+        .wdb_rd_poison_i       (wdb_rd_poison[pc]),
+        .wdb_free_valid_o      (wdb_free_valid[pc][0]),
+        .wdb_free_idx_o        (wdb_free_idx[pc][0]),
+        .wdb_scrub_free_valid_o(wdb_free_valid[pc][1]),
+        .wdb_scrub_free_idx_o  (wdb_free_idx[pc][1]),
+        .merge_valid_o         (merge_valid[pc]),
+        .merge_req_o           (merge_req[pc]),
+        .merge_ready_i         (merge_ready[pc]),
+        .scrub_fixed_o         (scrub_fixed[pc]),
+        .rob_line_valid_o      (rob_line_valid[pc]),
+        .rob_line_o            (rob_line[pc]),
+        .phy_row_cmd_o         (phy_row_cmd_o[pc]),
+        .phy_col_cmd_o         (phy_col_cmd_o[pc]),
+        .phy_wdata_o           (phy_wdata_o[pc]),
+        .phy_wben_o            (phy_wben_o[pc]),
+        .phy_rdata_i           (phy_rdata_i[pc]),
+        .phy_rvalid_i          (phy_rvalid_i[pc]),
+        .phy_par_err_i         (phy_par_err_i[pc]),
+        .phy_par_clear_o       (phy_par_clear_o[pc]),
+        .dev_busy_i            (dev_busy_i[pc]),
+        .queue_empty_o         (queue_empty[pc]),
+        .ref_due_o             (ref_due[pc]),
+        .banks_closed_o        (banks_closed[pc]),
+        .port_idle_o           (port_idle[pc]),
+        .recovering_o          (recovering[pc]),
+        .dlq_empty_o           (dlq_empty[pc]),
+        .dlq_soon_o            (dlq_soon[pc]),
+        .ref_status_o          (ref_status[pc]),
+        .stats_o               (pc_stats[pc]),
+        .dlq_status_o          (dlq_status[pc]),
+        .dlq_missed_o          (dlq_missed[pc]),
+        .par_err_event_o       (par_err_event[pc]),
+        .busy_timeout_event_o  (busy_timeout_event[pc]),
+        .ecc_event_valid_o     (ecc_event_valid[pc]),
+        .ecc_event_o           (ecc_event[pc])
     );
   end
 
@@ -400,6 +443,39 @@ module bhm_top
       .wheel_wake_o    (wheel_wake),
       .status_o        (ret_status),
       .fallback_event_o(ret_fallback_event)
+  );
+
+  // patrol scrub pauses while the channel is in self-refresh
+  bhm_scrub #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) u_scrub (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_scrub),
+      .run_i      (init_done && pwr_state != PWR_SR),
+      .alloc_req_o(scrub_alloc_req),
+      .alloc_gnt_i(scrub_alloc_gnt),
+      .alloc_idx_i(scrub_alloc_idx),
+      .ins_valid_o(scrub_ins_valid),
+      .ins_req_o  (scrub_ins_req),
+      .ins_ready_i(scrub_ins_ready),
+      .fixed_i    (scrub_fixed),
+      .count_o    (scrub_count),
+      .fixed_o    (scrub_fixed_count)
+  );
+
+  bhm_errlog u_errlog (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_errlog),
+      .clear_i       (err_clear),
+      .event_valid_i (ecc_event_valid),
+      .event_i       (ecc_event),
+      .status_o      (err_status),
+      .ce_event_o    (ecc_ce_event),
+      .ue_event_o    (ecc_ue_event),
+      .bucket_event_o(ecc_bucket_event)
   );
 
   bhm_power u_power (
@@ -478,6 +554,15 @@ module bhm_top
       .cfg_power_o         (cfg_power),
       .pwr_state_i         (pwr_state),
       .upd_overrun_event_i (upd_overrun_event),
+      .cfg_errlog_o        (cfg_errlog),
+      .err_clear_o         (err_clear),
+      .err_status_i        (err_status),
+      .ecc_ce_event_i      (ecc_ce_event),
+      .ecc_ue_event_i      (ecc_ue_event),
+      .ecc_bucket_event_i  (ecc_bucket_event),
+      .cfg_scrub_o         (cfg_scrub),
+      .scrub_count_i       (scrub_count),
+      .scrub_fixed_i       (scrub_fixed_count),
       .irq_o               (irq_o)
   );
 
