@@ -848,12 +848,76 @@ between the original RDA or WRA and the recovery can then keep a hit on a bank
 that the tracker has closed. Closing that gap needs an input of the queue for
 the auto-precharges of replayed bursts, which the command mux can drive.
 
-Units not built in this release
-===============================
+Check-burst cache
+=================
 
-The ECC datapath, the scrub walker and the error log are not built in this
-release. Their behaviour is fixed by the section Inline ECC of
-``interface.rst``, by its ordering table for scrub entries, and by the scrub
-and error-log registers of ``registers.rst``. In the built design the poison
-flag of the decoded lines is zero, the merge port of the write buffer is tied
-off, and the internal queue entries stay idle.
+``bhm_cbc`` sits in each pseudo channel beside the queue. It holds 16 check
+bursts in flops, each with a tag of bank, row and check group, a valid and a
+dirty bit per byte, the mask of its write-back in flight, a count of the reads
+and writes that use it (the pin count), a count of fills in flight, and flags
+for a write-back that is queued or in flight.
+
+Every cycle the cache compares every queue entry with every tag and registers,
+per entry, whether its group is cached, whether it must issue a fill, whether
+it is blocked because no entry can be taken, and the entry index it uses (the
+match, or the entry that an allocation would take). These bits are one cycle
+behind the queue, like the scheduler's stage 1. An entry pick that allocates
+is always followed by at least one continuation burst, so the next pick sees
+the allocation in the registered lookup. Only picks take entries away, so the
+registered lookup never names an entry that has gone.
+
+The cache acts on the scheduler's first burst of each pick. A read pins its
+entry and, when the pick issues a fill, counts the fill. A write pins its
+entry until its last burst has deposited. A write-back moves the dirty bytes
+into its write-back mask and marks the entry in flight until the PHY port's
+acknowledgement. A fill writes only the bytes that are not valid when its data
+arrives. Deposits come from the port's alignment stage, replays included, and
+only the original write's last burst releases the pin.
+
+A write-back is requested for the lowest dirty entry that is neither queued nor
+in flight once no write to its group waits in the queue, or at once while an
+entry is blocked. The request enters the queue's internal pool as a
+single-burst write of the check column. While an entry is blocked, the
+scheduler serves write-backs whatever the watermarks say.
+
+ECC datapath
+============
+
+The write path encodes at the PHY port's alignment stage, where the write
+buffer's data and byte enables arrive. Each fully enabled word deposits its
+check byte, XOR 0xFF when the write buffer marks the word poisoned. A
+write-back reads the cache instead of the write buffer at the launch stage and
+goes out with its write-back mask as byte enables.
+
+The read path registers the device burst together with its tag and the four
+check bytes that the cache holds for it, in the cycle the data arrives. A
+check burst is written into the cache in that cycle instead. The decode stage
+follows the read data register and produces the corrected words, the
+syndromes and the correctable and uncorrectable flags. The line is assembled
+from two decoded bursts and its result goes to the reorder buffer (reads), to
+the merge fifo (read-modify-write and scrub entries), and to the queue as
+final, retry or merge.
+
+A read-modify-write merge writes the corrected old line into the entry's
+write-buffer slot under the bytes whose strobe is clear, so every byte of the
+slot is then enabled. The write buffer keeps a flop copy of each slot's
+strobes for this mask and a poison bit per word, set by a merge for a word
+that is not fully strobed and whose old data stayed uncorrectable. The two
+pseudo channels' merges share the write port with AXI W, one per cycle in
+round-robin order, and W waits in that cycle.
+
+Patrol scrub and error log
+==========================
+
+``bhm_scrub`` walks the address space one entry per interval. It takes a
+write-buffer slot first and then offers the entry to its pseudo channel's
+internal insert port, which accepts it while two internal entries are free and
+the channel holds no other scrub entry. The cache's write-backs take that port
+first. The walker pauses in self-refresh. Because scrub entries are requests,
+they restart the power unit's idle timers, so self-refresh is entered only
+with scrub disabled.
+
+``bhm_errlog`` takes the final decode events of both pseudo channels through a
+short fifo each, one event per cycle, PC0 first. It keeps the counts, the
+first and last records of each class and the 16 leaky buckets, and it pulses
+the interrupt sources.
