@@ -1,4 +1,5 @@
 rtl/bhm_pkg.sv
+rtl/bhm_ecc_pkg.sv
 rtl/bhm_fifo.sv
 rtl/bhm_rr_arb.sv
 rtl/bhm_sync.sv
@@ -14,6 +15,7 @@ rtl/bhm_rob.sv
 rtl/bhm_txq.sv
 rtl/bhm_sched_stage1.sv
 rtl/bhm_sched.sv
+rtl/bhm_cbc.sv
 rtl/bhm_timing_timer.sv
 rtl/bhm_timing.sv
 rtl/bhm_refresh.sv

@@ -1,0 +1,555 @@
+`include "bhm_assert.svh"
+
+module bhm_cbc
+  import bhm_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS = 16,
+    parameter int unsigned ROW_BITS = 14,
+    parameter int unsigned QUEUE_DEPTH = 64,
+    localparam int unsigned NUM_ENTRIES = QUEUE_DEPTH + INT_ENTRIES,
+    localparam int unsigned POS_W = $clog2(BURST_BYTES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // queue state, as registered in the queue
+    input logic       [NUM_ENTRIES-1:0] valid_i,
+    input txq_entry_t [NUM_ENTRIES-1:0] entries_i,
+
+    // lookup, one cycle behind the queue
+    output logic [NUM_ENTRIES-1:0]                hit_o,
+    output logic [NUM_ENTRIES-1:0]                fill_o,
+    output logic [NUM_ENTRIES-1:0]                block_o,
+    output logic [NUM_ENTRIES-1:0][CBC_IDX_W-1:0] idx_o,
+    output logic                                  stall_o,
+
+    // scheduler choice
+    input col_issue_t pick_i,
+
+    // write-back requests
+    output logic     wb_valid_o,
+    output int_req_t wb_req_o,
+    input  logic     wb_ready_i,
+
+    // write-back data
+    input  logic                   wb_rd_en_i,
+    input  logic [  CBC_IDX_W-1:0] wb_rd_idx_i,
+    output logic [    BURST_W-1:0] wb_rd_data_o,
+    output logic [BURST_BYTES-1:0] wb_rd_ben_o,
+
+    input logic                 wb_ack_valid_i,
+    input logic [CBC_IDX_W-1:0] wb_ack_idx_i,
+
+    // check bytes of written words
+    input logic                                    dep_valid_i,
+    input logic [      CBC_IDX_W-1:0]              dep_idx_i,
+    input logic [          POS_W-1:0]              dep_pos_i,
+    input logic [WORDS_PER_BURST-1:0]              dep_word_i,
+    input logic [WORDS_PER_BURST-1:0][CHECK_W-1:0] dep_check_i,
+    input logic                                    dep_unpin_i,
+
+    // returned check bursts
+    input logic                 fill_valid_i,
+    input logic [CBC_IDX_W-1:0] fill_idx_i,
+    input logic [  BURST_W-1:0] fill_data_i,
+
+    // check bytes of a returned data burst
+    input  logic [      CBC_IDX_W-1:0]              look_idx_i,
+    input  logic [          POS_W-1:0]              look_pos_i,
+    output logic [WORDS_PER_BURST-1:0][CHECK_W-1:0] look_check_o,
+
+    // line ends
+    input logic                 unpin_valid_i,
+    input logic [CBC_IDX_W-1:0] unpin_idx_i,
+    input logic                 inval_valid_i,
+    input logic [CBC_IDX_W-1:0] inval_idx_i,
+    input logic [    POS_W-1:0] inval_pos_i,
+
+    output logic [15:0] fill_count_o,
+    output logic [15:0] wb_count_o
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned PIN_W = $clog2(NUM_ENTRIES + 1) + 1;
+  localparam int unsigned GROUP_LSB = 2;
+  localparam int unsigned WORD_POS_W = $clog2(WORDS_PER_BURST);
+  localparam int unsigned LINE_POS_W = $clog2(WORDS_PER_LINE);
+  localparam int unsigned LINES_PER_GROUP = BURST_BYTES / WORDS_PER_LINE;
+
+  `BHM_ASSERT_INIT(CbcBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
+  `BHM_ASSERT_INIT(CbcRowBitsLegal, ROW_BITS >= 13 && ROW_BITS <= MAX_ROW_W)
+  `BHM_ASSERT_INIT(CbcIndexFits, CBC_ENTRIES == (1 << CBC_IDX_W))
+  `BHM_ASSERT_INIT(CbcGroupBytes, BURST_BYTES == LINES_PER_GROUP * WORDS_PER_LINE)
+
+  typedef logic [BURST_BYTES-1:0] byte_mask_t;
+  typedef logic [BURST_BYTES-1:0][CHECK_W-1:0] check_burst_t;
+
+  function automatic logic [CBC_ENTRIES-1:0] entry_select(input logic valid,
+                                                          input logic [CBC_IDX_W-1:0] idx);
+    return CBC_ENTRIES'(valid) << idx;
+  endfunction
+
+  function automatic logic [CBC_IDX_W-1:0] lowest(input logic [CBC_ENTRIES-1:0] mask);
+    logic [CBC_IDX_W-1:0] idx;
+    idx = '0;
+    for (int c = CBC_ENTRIES - 1; c >= 0; c--) begin
+      if (mask[c]) idx = CBC_IDX_W'(c);
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [CBC_IDX_W-1:0] encode(input logic [CBC_ENTRIES-1:0] onehot);
+    logic [CBC_IDX_W-1:0] idx;
+    idx = '0;
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      if (onehot[c]) idx = idx | CBC_IDX_W'(c);
+    end
+    return idx;
+  endfunction
+
+  // entry state
+  logic         [CBC_ENTRIES-1:0]               tag_valid_q;
+  logic         [CBC_ENTRIES-1:0]               tag_valid_d;
+  logic         [CBC_ENTRIES-1:0][  BANK_W-1:0] tag_bank_q;
+  logic         [CBC_ENTRIES-1:0][  BANK_W-1:0] tag_bank_d;
+  logic         [CBC_ENTRIES-1:0][ROW_BITS-1:0] tag_row_q;
+  logic         [CBC_ENTRIES-1:0][ROW_BITS-1:0] tag_row_d;
+  logic         [CBC_ENTRIES-1:0][ GROUP_W-1:0] tag_group_q;
+  logic         [CBC_ENTRIES-1:0][ GROUP_W-1:0] tag_group_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]               byte_valid_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]               byte_valid_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]               dirty_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]               dirty_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]               wb_mask_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]               wb_mask_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]               fill_skip_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]               fill_skip_d;
+  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] pin_q;
+  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] pin_d;
+  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] fill_pend_q;
+  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] fill_pend_d;
+  logic         [CBC_ENTRIES-1:0]               queued_q;
+  logic         [CBC_ENTRIES-1:0]               queued_d;
+  logic         [CBC_ENTRIES-1:0]               in_flight_q;
+  logic         [CBC_ENTRIES-1:0]               in_flight_d;
+  logic         [  CBC_IDX_W-1:0]               rr_q;
+  logic         [  CBC_IDX_W-1:0]               rr_d;
+  check_burst_t [CBC_ENTRIES-1:0]               data_q;
+
+  // scheduler choice
+  logic                                         pick_first;
+  logic                                         pick_read;
+  logic                                         pick_write;
+  logic                                         pick_use;
+  logic                                         pick_fill;
+  logic                                         pick_wb;
+  logic                                         pick_alloc;
+  logic         [    GROUP_W-1:0]               pick_group;
+  logic         [CBC_ENTRIES-1:0]               pick_sel;
+
+  assign pick_first = pick_i.first && pick_i.op != COL_NOP;
+  assign pick_read  = pick_first && (pick_i.op == COL_RD || pick_i.op == COL_RDA);
+  assign pick_write = pick_first && (pick_i.op == COL_WR || pick_i.op == COL_WRA);
+  assign pick_use   = pick_read || (pick_write && !pick_i.check);
+  assign pick_fill  = pick_read && pick_i.check;
+  assign pick_wb    = pick_write && pick_i.check;
+  assign pick_alloc = pick_use && pick_i.alloc;
+  assign pick_group = pick_i.check ? pick_i.col[GROUP_W-1:0] : pick_i.col[COL_W-1-:GROUP_W];
+  assign pick_sel   = entry_select(1'b1, pick_i.cidx);
+
+  // events by entry
+  logic [CBC_ENTRIES-1:0] alloc_sel;
+  logic [CBC_ENTRIES-1:0] use_sel;
+  logic [CBC_ENTRIES-1:0] fill_pick_sel;
+  logic [CBC_ENTRIES-1:0] wb_pick_sel;
+  logic [CBC_ENTRIES-1:0] wb_take_sel;
+  logic [CBC_ENTRIES-1:0] ack_sel;
+  logic [CBC_ENTRIES-1:0] dep_sel;
+  logic [CBC_ENTRIES-1:0] dep_unpin_sel;
+  logic [CBC_ENTRIES-1:0] fill_sel;
+  logic [CBC_ENTRIES-1:0] unpin_sel;
+  logic [CBC_ENTRIES-1:0] inval_sel;
+  logic                   wb_valid_q;
+  logic [  CBC_IDX_W-1:0] wb_idx_q;
+
+  assign alloc_sel     = pick_alloc ? pick_sel : '0;
+  assign use_sel       = pick_use ? pick_sel : '0;
+  assign fill_pick_sel = pick_fill ? pick_sel : '0;
+  assign wb_pick_sel   = pick_wb ? pick_sel : '0;
+  assign wb_take_sel   = entry_select(wb_valid_q && wb_ready_i, wb_idx_q);
+  assign ack_sel       = entry_select(wb_ack_valid_i, wb_ack_idx_i);
+  assign dep_sel       = entry_select(dep_valid_i, dep_idx_i);
+  assign dep_unpin_sel = entry_select(dep_valid_i && dep_unpin_i, dep_idx_i);
+  assign fill_sel      = entry_select(fill_valid_i, fill_idx_i);
+  assign unpin_sel     = entry_select(unpin_valid_i, unpin_idx_i);
+  assign inval_sel     = entry_select(inval_valid_i, inval_idx_i);
+
+  // byte masks of the deposit and the invalidation
+  byte_mask_t   dep_mask;
+  byte_mask_t   inval_mask;
+  check_burst_t dep_bytes;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BURST_BYTES; b++) begin
+      dep_mask[b] = dep_pos_i[POS_W-1:WORD_POS_W] == b[POS_W-1:WORD_POS_W] &&
+          dep_word_i[b[WORD_POS_W-1:0]];
+      dep_bytes[b] = dep_check_i[b[WORD_POS_W-1:0]];
+      inval_mask[b] = inval_pos_i[POS_W-1:LINE_POS_W] == b[POS_W-1:LINE_POS_W];
+    end
+  end
+
+  // A fill skips every byte that was dirty at any time since the oldest
+  // pending fill was chosen, not only the bytes valid when it returns. An
+  // invalidation can clear a byte that a write-back made clean after the fill
+  // read the device, and the fill must not bring the old value back.
+  byte_mask_t [CBC_ENTRIES-1:0] fill_write;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      fill_write[c] = fill_sel[c] ? ~(byte_valid_q[c] | fill_skip_q[c]) : '0;
+      if (dep_sel[c]) fill_write[c] = fill_write[c] & ~dep_mask;
+    end
+  end
+
+  // entry updates
+  always_comb begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      tag_valid_d[c] = tag_valid_q[c] || alloc_sel[c];
+      tag_bank_d[c] = tag_bank_q[c];
+      tag_row_d[c] = tag_row_q[c];
+      tag_group_d[c] = tag_group_q[c];
+
+      byte_valid_d[c] = byte_valid_q[c];
+      dirty_d[c] = dirty_q[c];
+      wb_mask_d[c] = wb_mask_q[c];
+
+      // a returned fill leaves the whole burst valid, and an invalidation
+      // that meets it in the same cycle is applied after it
+      if (fill_sel[c]) byte_valid_d[c] = '1;
+      if (inval_sel[c]) byte_valid_d[c] = byte_valid_d[c] & (~inval_mask | dirty_q[c]);
+      if (wb_pick_sel[c]) begin
+        wb_mask_d[c] = dirty_q[c];
+        dirty_d[c]   = '0;
+      end
+      if (dep_sel[c]) begin
+        byte_valid_d[c] = byte_valid_d[c] | dep_mask;
+        dirty_d[c] = dirty_d[c] | dep_mask;
+      end
+      if (alloc_sel[c]) begin
+        tag_bank_d[c] = pick_i.bank[BANK_W-1:0];
+        tag_row_d[c] = pick_i.row[ROW_BITS-1:0];
+        tag_group_d[c] = pick_group;
+        byte_valid_d[c] = '0;
+        dirty_d[c] = '0;
+        wb_mask_d[c] = '0;
+      end
+
+      pin_d[c] = pin_q[c] + PIN_W'(use_sel[c]) - PIN_W'(unpin_sel[c]) - PIN_W'(dep_unpin_sel[c]);
+      fill_pend_d[c] = fill_pend_q[c] + PIN_W'(fill_pick_sel[c]) - PIN_W'(fill_sel[c]);
+      fill_skip_d[c] = fill_pend_d[c] == '0 ? '0 :
+          fill_skip_q[c] | dirty_q[c] | (dep_sel[c] ? dep_mask : '0);
+
+      queued_d[c] = (queued_q[c] || wb_take_sel[c]) && !wb_pick_sel[c];
+      in_flight_d[c] = wb_pick_sel[c] || (in_flight_q[c] && !ack_sel[c]);
+    end
+  end
+
+  assign rr_d = pick_alloc ? pick_i.cidx + 1'b1 : rr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_valid_q  <= '0;
+      tag_bank_q   <= '0;
+      tag_row_q    <= '0;
+      tag_group_q  <= '0;
+      byte_valid_q <= '0;
+      dirty_q      <= '0;
+      wb_mask_q    <= '0;
+      fill_skip_q  <= '0;
+      pin_q        <= '0;
+      fill_pend_q  <= '0;
+      queued_q     <= '0;
+      in_flight_q  <= '0;
+      rr_q         <= '0;
+    end else begin
+      tag_valid_q  <= tag_valid_d;
+      tag_bank_q   <= tag_bank_d;
+      tag_row_q    <= tag_row_d;
+      tag_group_q  <= tag_group_d;
+      byte_valid_q <= byte_valid_d;
+      dirty_q      <= dirty_d;
+      wb_mask_q    <= wb_mask_d;
+      fill_skip_q  <= fill_skip_d;
+      pin_q        <= pin_d;
+      fill_pend_q  <= fill_pend_d;
+      queued_q     <= queued_d;
+      in_flight_q  <= in_flight_d;
+      rr_q         <= rr_d;
+    end
+  end
+
+  // check bytes are only read where valid, so they need no reset
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      for (int unsigned b = 0; b < BURST_BYTES; b++) begin
+        if (dep_sel[c] && dep_mask[b]) begin
+          data_q[c][b] <= dep_bytes[b];
+        end else if (fill_write[c][b]) begin
+          data_q[c][b] <= fill_data_i[b*CHECK_W+:CHECK_W];
+        end
+      end
+    end
+  end
+
+  // check bytes of a returned data burst
+  check_burst_t look_burst;
+
+  assign look_burst = data_q[look_idx_i];
+
+  always_comb begin
+    for (int unsigned w = 0; w < WORDS_PER_BURST; w++) begin
+      look_check_o[w] = look_burst[{look_pos_i[POS_W-1:WORD_POS_W], WORD_POS_W'(w)}];
+    end
+  end
+
+  // write-back data, one cycle after the request
+  logic         [    BURST_W-1:0] wb_rd_data_q;
+  logic         [BURST_BYTES-1:0] wb_rd_ben_q;
+  check_burst_t                   wb_burst;
+  byte_mask_t                     wb_ben;
+
+  assign wb_burst = data_q[wb_rd_idx_i];
+  assign wb_ben   = wb_mask_q[wb_rd_idx_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_rd_data_q <= '0;
+      wb_rd_ben_q  <= '0;
+    end else if (wb_rd_en_i) begin
+      for (int unsigned b = 0; b < BURST_BYTES; b++) begin
+        wb_rd_data_q[b*CHECK_W+:CHECK_W] <= wb_ben[b] ? wb_burst[b] : '0;
+      end
+      wb_rd_ben_q <= wb_ben;
+    end
+  end
+
+  assign wb_rd_data_o = wb_rd_data_q;
+  assign wb_rd_ben_o  = wb_rd_ben_q;
+
+  // tag compare of every queue entry with every cache entry
+  logic [NUM_ENTRIES-1:0][CBC_ENTRIES-1:0] match;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+        match[i][c] = tag_valid_q[c] &&
+            tag_bank_q[c] == entries_i[i].bank[BANK_W-1:0] &&
+            tag_row_q[c] == entries_i[i].row[ROW_BITS-1:0] &&
+            tag_group_q[c] == entries_i[i].slot[SLOT_W-1:GROUP_LSB];
+      end
+    end
+  end
+
+  // replacement: a spare entry first, else round-robin among idle clean ones
+  logic [CBC_ENTRIES-1:0] spare;
+  logic [CBC_ENTRIES-1:0] idle;
+  logic [CBC_ENTRIES-1:0] idle_from_rr;
+  logic                   alloc_any;
+  logic [  CBC_IDX_W-1:0] alloc_idx;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      spare[c] = !tag_valid_q[c];
+      idle[c] = tag_valid_q[c] && dirty_q[c] == '0 && !queued_q[c] && !in_flight_q[c] &&
+          pin_q[c] == '0 && fill_pend_q[c] == '0;
+      idle_from_rr[c] = idle[c] && CBC_IDX_W'(c) >= rr_q;
+    end
+    alloc_any = (spare | idle) != '0;
+    if (spare != '0) alloc_idx = lowest(spare);
+    else if (idle_from_rr != '0) alloc_idx = lowest(idle_from_rr);
+    else alloc_idx = lowest(idle);
+  end
+
+  // lookup per queue entry
+  logic [CBC_ENTRIES-1:0][LINES_PER_GROUP-1:0] covered;
+  logic [NUM_ENTRIES-1:0]                      hit;
+  logic [NUM_ENTRIES-1:0]                      fill;
+  logic [NUM_ENTRIES-1:0]                      block;
+  logic [NUM_ENTRIES-1:0][      CBC_IDX_W-1:0] idx;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      for (int unsigned l = 0; l < LINES_PER_GROUP; l++) begin
+        covered[c][l] = fill_pend_q[c] != '0 ||
+            byte_valid_q[c][l*WORDS_PER_LINE+:WORDS_PER_LINE] == '1;
+      end
+    end
+  end
+
+  logic [NUM_ENTRIES-1:0] line_ok;
+  logic [NUM_ENTRIES-1:0] read_dir;
+  logic [NUM_ENTRIES-1:0] live;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      line_ok[i] = 1'b0;
+      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+        if (match[i][c] && covered[c][entries_i[i].slot[GROUP_LSB-1:0]]) line_ok[i] = 1'b1;
+      end
+      read_dir[i] = !entries_i[i].write && !entries_i[i].fwd &&
+          entries_i[i].etype != ENTRY_CHECK_WB;
+      live[i] = valid_i[i] && !entries_i[i].fwd && entries_i[i].phase != BURST_DONE &&
+          entries_i[i].rmw != RMW_MERGE;
+      hit[i] = valid_i[i] && match[i] != '0;
+      fill[i] = valid_i[i] && read_dir[i] && !line_ok[i];
+      block[i] = live[i] && match[i] == '0 && !alloc_any;
+      idx[i] = match[i] != '0 ? encode(match[i]) : alloc_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_o   <= '0;
+      fill_o  <= '0;
+      block_o <= '0;
+      idx_o   <= '0;
+      stall_o <= 1'b0;
+    end else begin
+      hit_o   <= hit;
+      fill_o  <= fill;
+      block_o <= block;
+      idx_o   <= idx;
+      stall_o <= block != '0;
+    end
+  end
+
+  // write-back choice: a dirty entry whose group has no write waiting
+  logic     [NUM_ENTRIES-1:0] write_wait;
+  logic     [CBC_ENTRIES-1:0] group_wait;
+  logic     [CBC_ENTRIES-1:0] wb_ready_entry;
+  logic     [  CBC_IDX_W-1:0] wb_pick_idx;
+  logic                       wb_valid_d;
+  logic     [  CBC_IDX_W-1:0] wb_idx_d;
+  int_req_t                   wb_req_q;
+  int_req_t                   wb_req_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      write_wait[i] = valid_i[i] && !(entries_i[i].write && entries_i[i].phase == BURST_DONE) &&
+          (entries_i[i].etype == ENTRY_WRITE || entries_i[i].etype == ENTRY_RMW ||
+           entries_i[i].etype == ENTRY_SCRUB);
+    end
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      group_wait[c] = 1'b0;
+      for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+        if (match[i][c] && write_wait[i]) group_wait[c] = 1'b1;
+      end
+      wb_ready_entry[c] = tag_valid_q[c] && dirty_q[c] != '0 && !queued_q[c] &&
+          !in_flight_q[c] && (!group_wait[c] || stall_o);
+    end
+    wb_pick_idx = lowest(wb_ready_entry);
+  end
+
+  // A request is loaded only while none is offered, so the entry just taken
+  // is marked queued before the next choice and never offered twice.
+  always_comb begin
+    wb_valid_d = wb_valid_q;
+    wb_idx_d   = wb_idx_q;
+    wb_req_d   = wb_req_q;
+    if (wb_valid_q && wb_ready_i) begin
+      wb_valid_d = 1'b0;
+    end else if (!wb_valid_q && wb_ready_entry != '0) begin
+      wb_valid_d = 1'b1;
+      wb_idx_d = wb_pick_idx;
+      wb_req_d = '{
+          etype: ENTRY_CHECK_WB,
+          bank: MAX_BANK_W'(tag_bank_q[wb_pick_idx]),
+          row: MAX_ROW_W'(tag_row_q[wb_pick_idx]),
+          slot: {tag_group_q[wb_pick_idx], GROUP_LSB'(0)},
+          wdb_idx: '0
+      };
+    end
+  end
+
+  // statistics
+  logic [15:0] fill_count_q;
+  logic [15:0] wb_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q   <= 1'b0;
+      wb_idx_q     <= '0;
+      wb_req_q     <= '0;
+      fill_count_q <= '0;
+      wb_count_q   <= '0;
+    end else begin
+      wb_valid_q   <= wb_valid_d;
+      wb_idx_q     <= wb_idx_d;
+      wb_req_q     <= wb_req_d;
+      fill_count_q <= fill_count_q + 16'(pick_fill);
+      wb_count_q   <= wb_count_q + 16'(pick_wb);
+    end
+  end
+
+  assign wb_valid_o   = wb_valid_q;
+  assign wb_req_o     = wb_req_q;
+  assign fill_count_o = fill_count_q;
+  assign wb_count_o   = wb_count_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{dep_pos_i[WORD_POS_W-1:0], inval_pos_i[LINE_POS_W-1:0],
+                           look_pos_i[WORD_POS_W-1:0], pick_i.qidx, pick_i.rob_idx,
+                           pick_i.wdb_idx, pick_i.half, pick_i.last, pick_i.retry, pick_i.etype,
+                           entries_i};
+
+  // assertions
+  `BHM_ASSERT(PickIdxKnown, pick_first |-> !$isunknown(pick_i.cidx))
+  `BHM_ASSERT(WbPickNoAlloc, pick_wb |-> !pick_i.alloc)
+  `BHM_ASSERT(AllocIdle, pick_alloc |-> spare[pick_i.cidx] || idle[pick_i.cidx])
+  `BHM_ASSERT(
+      UseHitsTag,
+      pick_use && !pick_i.alloc |-> tag_valid_q[pick_i.cidx] && tag_bank_q[pick_i.cidx] == pick_i.bank[BANK_W-1:0] && tag_row_q[pick_i.cidx] == pick_i.row[ROW_BITS-1:0] && tag_group_q[pick_i.cidx] == pick_group)
+  `BHM_ASSERT(WbPickQueued, pick_wb |-> queued_q[pick_i.cidx] && !in_flight_q[pick_i.cidx])
+  `BHM_ASSERT(WbAckInFlight, wb_ack_valid_i |-> in_flight_q[wb_ack_idx_i])
+  `BHM_ASSERT(WbOfferIdle, wb_valid_q |-> !queued_q[wb_idx_q] && !in_flight_q[wb_idx_q])
+  `BHM_ASSERT(WbOfferDirty, wb_valid_q |-> tag_valid_q[wb_idx_q] && dirty_q[wb_idx_q] != '0)
+  `BHM_ASSERT(WbValidHeld, wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(wb_req_o))
+  `BHM_ASSERT(WbQueuedOrInFlight, (queued_q & in_flight_q) == '0)
+  `BHM_ASSERT(DepositToValid, dep_valid_i |-> tag_valid_q[dep_idx_i])
+  `BHM_ASSERT(DepositAligned, dep_valid_i |-> dep_pos_i[WORD_POS_W-1:0] == '0)
+  `BHM_ASSERT(FillToValid, fill_valid_i |-> tag_valid_q[fill_idx_i])
+  `BHM_ASSERT(FillPending, fill_valid_i |-> fill_pend_q[fill_idx_i] != '0)
+  `BHM_ASSERT(UnpinToValid, unpin_valid_i |-> tag_valid_q[unpin_idx_i])
+  `BHM_ASSERT(InvalToValid, inval_valid_i |-> tag_valid_q[inval_idx_i])
+  `BHM_ASSERT(InvalAligned, inval_valid_i |-> inval_pos_i[LINE_POS_W-1:0] == '0)
+  `BHM_ASSERT(LookAligned, look_pos_i[WORD_POS_W-1:0] == '0)
+  `BHM_ASSERT_KNOWN(WbValidKnown, wb_valid_o)
+  `BHM_ASSERT_KNOWN(StallKnown, stall_o)
+
+  for (genvar c = 0; c < CBC_ENTRIES; c++) begin : g_entry_checks
+    logic [PIN_W:0] pin_up;
+    logic [PIN_W:0] pin_down;
+    assign pin_up   = {1'b0, pin_q[c]} + (PIN_W + 1)'(use_sel[c]);
+    assign pin_down = (PIN_W + 1)'(unpin_sel[c]) + (PIN_W + 1)'(dep_unpin_sel[c]);
+
+    `BHM_ASSERT(PinNoUnderflow, pin_up >= pin_down)
+    `BHM_ASSERT(PinNoOverflow, pin_up - pin_down < (PIN_W + 1)'(1 << PIN_W))
+    `BHM_ASSERT(FillPendNoUnderflow, !(fill_sel[c] && !fill_pick_sel[c] && fill_pend_q[c] == '0))
+    `BHM_ASSERT(FillPendWithinPins, fill_pend_q[c] <= pin_q[c])
+    `BHM_ASSERT(InFlightValid, in_flight_q[c] || queued_q[c] |-> tag_valid_q[c])
+    `BHM_ASSERT(DirtyIsValid, (dirty_q[c] & ~byte_valid_q[c]) == '0)
+
+    for (genvar d = c + 1; d < CBC_ENTRIES; d++) begin : g_unique
+      `BHM_ASSERT(TagUnique,
+                  !(tag_valid_q[c] && tag_valid_q[d] && tag_bank_q[c] == tag_bank_q[d] &&
+                    tag_row_q[c] == tag_row_q[d] && tag_group_q[c] == tag_group_q[d]))
+    end
+  end
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_queue_checks
+    `BHM_ASSERT(CheckWbHits,
+                valid_i[i] && entries_i[i].etype == ENTRY_CHECK_WB &&
+                entries_i[i].phase != BURST_DONE |-> match[i] != '0)
+  end
+
+endmodule
