@@ -423,9 +423,13 @@ module bhm_cbc
     end
   end
 
-  // write-back choice: a dirty entry whose group has no write waiting
+  // Write-back choice: a dirty entry whose group has no write waiting. The
+  // group compare is registered to keep the tag compare off the request
+  // path, so a write inserted now holds back a write-back from the next
+  // cycle on. Queueing a write-back early is harmless.
   logic     [NUM_ENTRIES-1:0] write_wait;
   logic     [CBC_ENTRIES-1:0] group_wait;
+  logic     [CBC_ENTRIES-1:0] group_wait_q;
   logic     [CBC_ENTRIES-1:0] wb_ready_entry;
   logic     [  CBC_IDX_W-1:0] wb_pick_idx;
   logic                       wb_valid_d;
@@ -445,7 +449,7 @@ module bhm_cbc
         if (match[i][c] && write_wait[i]) group_wait[c] = 1'b1;
       end
       wb_ready_entry[c] = tag_valid_q[c] && dirty_q[c] != '0 && !queued_q[c] &&
-          !in_flight_q[c] && (!group_wait[c] || stall_o);
+          !in_flight_q[c] && (!group_wait_q[c] || stall_o);
     end
     wb_pick_idx = lowest(wb_ready_entry);
   end
@@ -477,12 +481,14 @@ module bhm_cbc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      group_wait_q <= '0;
       wb_valid_q   <= 1'b0;
       wb_idx_q     <= '0;
       wb_req_q     <= '0;
       fill_count_q <= '0;
       wb_count_q   <= '0;
     end else begin
+      group_wait_q <= group_wait;
       wb_valid_q   <= wb_valid_d;
       wb_idx_q     <= wb_idx_d;
       wb_req_q     <= wb_req_d;
