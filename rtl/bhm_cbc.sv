@@ -539,7 +539,7 @@ module bhm_cbc
     assign pin_down = (PIN_W + 1)'(unpin_sel[c]) + (PIN_W + 1)'(dep_unpin_sel[c]);
 
     `BHM_ASSERT(PinNoUnderflow, pin_up >= pin_down)
-    `BHM_ASSERT(PinNoOverflow, pin_up - pin_down < (PIN_W + 1)'(1 << PIN_W))
+    `BHM_ASSERT(PinNoOverflow, pin_up < pin_down + (PIN_W + 1)'(1 << PIN_W))
     `BHM_ASSERT(FillPendNoUnderflow, !(fill_sel[c] && !fill_pick_sel[c] && fill_pend_q[c] == '0))
     `BHM_ASSERT(FillPendWithinPins, fill_pend_q[c] <= pin_q[c])
     `BHM_ASSERT(InFlightValid, in_flight_q[c] || queued_q[c] |-> tag_valid_q[c])
