@@ -70,6 +70,8 @@ module bhm_cbc
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  // A write's queue entry retires at its last burst but holds its pin until
+  // the deposit, so the pins of one entry can briefly exceed the queue depth.
   localparam int unsigned PIN_W = $clog2(NUM_ENTRIES + 1) + 1;
   localparam int unsigned GROUP_LSB = 2;
   localparam int unsigned WORD_POS_W = $clog2(WORDS_PER_BURST);
@@ -136,7 +138,8 @@ module bhm_cbc
   logic         [  CBC_IDX_W-1:0]               rr_d;
   check_burst_t [CBC_ENTRIES-1:0]               data_q;
 
-  // scheduler choice
+  // The pick carries the entry index and the alloc bit from the registered
+  // lookup, so the pick cycle only decodes which entry to update.
   logic                                         pick_first;
   logic                                         pick_read;
   logic                                         pick_write;
@@ -386,6 +389,7 @@ module bhm_cbc
     end
   end
 
+  // an entry waiting for its merge is not pickable and never blocks
   logic [NUM_ENTRIES-1:0] line_ok;
   logic [NUM_ENTRIES-1:0] read_dir;
   logic [NUM_ENTRIES-1:0] live;
@@ -407,6 +411,8 @@ module bhm_cbc
     end
   end
 
+  // Every pick that allocates issues at least two bursts, so the next pick
+  // comes two cycles later and sees the allocation in these registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hit_o   <= '0;
@@ -522,6 +528,8 @@ module bhm_cbc
   `BHM_ASSERT(WbValidHeld, wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(wb_req_o))
   `BHM_ASSERT(WbQueuedOrInFlight, (queued_q & in_flight_q) == '0)
   `BHM_ASSERT(DepositToValid, dep_valid_i |-> tag_valid_q[dep_idx_i])
+  `BHM_ASSERT(DepositNotReplaced, dep_valid_i && pick_alloc |-> dep_idx_i != pick_i.cidx)
+  `BHM_ASSERT(FillNotReplaced, fill_valid_i && pick_alloc |-> fill_idx_i != pick_i.cidx)
   `BHM_ASSERT(DepositAligned, dep_valid_i |-> dep_pos_i[WORD_POS_W-1:0] == '0)
   `BHM_ASSERT(FillToValid, fill_valid_i |-> tag_valid_q[fill_idx_i])
   `BHM_ASSERT(FillPending, fill_valid_i |-> fill_pend_q[fill_idx_i] != '0)
