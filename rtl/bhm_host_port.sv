@@ -58,14 +58,26 @@ module bhm_host_port
     output line_req_t [NUM_PC-1:0] ins_req_o,
     input  logic      [NUM_PC-1:0] ins_ready_i,
 
-    // write data reads and slot release
-    input  logic [NUM_PC-1:0]                  wdb_rd_en_i,
-    input  logic [NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_rd_idx_i,
-    input  logic [NUM_PC-1:0]                  wdb_rd_half_i,
-    output logic [NUM_PC-1:0][    BURST_W-1:0] wdb_rd_data_o,
-    output logic [NUM_PC-1:0][BURST_BYTES-1:0] wdb_rd_ben_o,
-    input  logic [NUM_PC-1:0]                  wdb_free_valid_i,
-    input  logic [NUM_PC-1:0][  WDB_IDX_W-1:0] wdb_free_idx_i
+    // write data reads and slot release, [pc][0] acknowledged writes and
+    // [pc][1] scrub entries that wrote nothing
+    input  logic [NUM_PC-1:0]                                     wdb_rd_en_i,
+    input  logic [NUM_PC-1:0][      WDB_IDX_W-1:0]                wdb_rd_idx_i,
+    input  logic [NUM_PC-1:0]                                     wdb_rd_half_i,
+    output logic [NUM_PC-1:0][        BURST_W-1:0]                wdb_rd_data_o,
+    output logic [NUM_PC-1:0][    BURST_BYTES-1:0]                wdb_rd_ben_o,
+    output logic [NUM_PC-1:0][WORDS_PER_BURST-1:0]                wdb_rd_poison_o,
+    input  logic [NUM_PC-1:0][                1:0]                wdb_free_valid_i,
+    input  logic [NUM_PC-1:0][                1:0][WDB_IDX_W-1:0] wdb_free_idx_i,
+
+    // merges of corrected old lines into write-buffer slots
+    input  logic       [NUM_PC-1:0] merge_valid_i,
+    input  merge_req_t [NUM_PC-1:0] merge_req_i,
+    output logic       [NUM_PC-1:0] merge_ready_o,
+
+    // write-buffer slot for a scrub entry
+    input  logic                 scrub_alloc_req_i,
+    output logic                 scrub_alloc_gnt_o,
+    output logic [WDB_IDX_W-1:0] scrub_alloc_idx_o
 );
 
   localparam int unsigned BEATS_W = 9;
@@ -244,39 +256,41 @@ module bhm_host_port
 
   assign done_room = !done_full;
 
-  // read-modify-write merges are not connected yet
   bhm_wdb u_wdb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .line_valid_i (!wline_empty),
-      .line_pop_o   (wline_pop),
-      .line_req_i   (wline.req),
-      .line_pc_i    (wline.pc),
-      .line_drop_i  (wline.drop),
-      .line_beats_i (wline.beats),
-      .line_last_i  (wline.last),
-      .w_data_i     (s_axi_wdata_i),
-      .w_strb_i     (s_axi_wstrb_i),
-      .w_last_i     (s_axi_wlast_i),
-      .w_valid_i    (s_axi_wvalid_i),
-      .w_ready_o    (s_axi_wready_o),
-      .done_ready_i (done_room),
-      .done_valid_o (done_valid),
-      .done_req_o   (done_entry.req),
-      .done_pc_o    (done_entry.pc),
-      .done_drop_o  (done_entry.drop),
-      .done_last_o  (done_entry.last),
-      .merge_valid_i(1'b0),
-      .merge_idx_i  ('0),
-      .merge_data_i ('0),
-      .merge_ben_i  ('0),
-      .rd_en_i      (wdb_rd_en_i),
-      .rd_idx_i     (wdb_rd_idx_i),
-      .rd_half_i    (wdb_rd_half_i),
-      .rd_data_o    (wdb_rd_data_o),
-      .rd_ben_o     (wdb_rd_ben_o),
-      .free_valid_i (wdb_free_valid_i),
-      .free_idx_i   (wdb_free_idx_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .line_valid_i     (!wline_empty),
+      .line_pop_o       (wline_pop),
+      .line_req_i       (wline.req),
+      .line_pc_i        (wline.pc),
+      .line_drop_i      (wline.drop),
+      .line_beats_i     (wline.beats),
+      .line_last_i      (wline.last),
+      .w_data_i         (s_axi_wdata_i),
+      .w_strb_i         (s_axi_wstrb_i),
+      .w_last_i         (s_axi_wlast_i),
+      .w_valid_i        (s_axi_wvalid_i),
+      .w_ready_o        (s_axi_wready_o),
+      .done_ready_i     (done_room),
+      .done_valid_o     (done_valid),
+      .done_req_o       (done_entry.req),
+      .done_pc_o        (done_entry.pc),
+      .done_drop_o      (done_entry.drop),
+      .done_last_o      (done_entry.last),
+      .merge_valid_i    (merge_valid_i),
+      .merge_req_i      (merge_req_i),
+      .merge_ready_o    (merge_ready_o),
+      .scrub_alloc_req_i(scrub_alloc_req_i),
+      .scrub_alloc_gnt_o(scrub_alloc_gnt_o),
+      .scrub_alloc_idx_o(scrub_alloc_idx_o),
+      .rd_en_i          (wdb_rd_en_i),
+      .rd_idx_i         (wdb_rd_idx_i),
+      .rd_half_i        (wdb_rd_half_i),
+      .rd_data_o        (wdb_rd_data_o),
+      .rd_ben_o         (wdb_rd_ben_o),
+      .rd_poison_o      (wdb_rd_poison_o),
+      .free_valid_i     (wdb_free_valid_i),
+      .free_idx_i       (wdb_free_idx_i)
   );
 
   bhm_fifo #(

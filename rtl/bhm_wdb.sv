@@ -30,27 +30,34 @@ module bhm_wdb
     output logic      done_drop_o,
     output logic      done_last_o,
 
-    // read-modify-write merge, takes the write port and holds W
-    input logic                  merge_valid_i,
-    input logic [ WDB_IDX_W-1:0] merge_idx_i,
-    input logic [AXI_DATA_W-1:0] merge_data_i,
-    input logic [AXI_STRB_W-1:0] merge_ben_i,
+    // corrected old lines of read-modify-write and scrub entries, one per
+    // cycle in turn, ahead of W
+    input  logic       [NUM_PC-1:0] merge_valid_i,
+    input  merge_req_t [NUM_PC-1:0] merge_req_i,
+    output logic       [NUM_PC-1:0] merge_ready_o,
+
+    // slot for a scrub entry
+    input  logic                 scrub_alloc_req_i,
+    output logic                 scrub_alloc_gnt_o,
+    output logic [WDB_IDX_W-1:0] scrub_alloc_idx_o,
 
     // burst reads, one copy per pseudo channel
-    input  logic [NUM_PC-1:0]                  rd_en_i,
-    input  logic [NUM_PC-1:0][  WDB_IDX_W-1:0] rd_idx_i,
-    input  logic [NUM_PC-1:0]                  rd_half_i,
-    output logic [NUM_PC-1:0][    BURST_W-1:0] rd_data_o,
-    output logic [NUM_PC-1:0][BURST_BYTES-1:0] rd_ben_o,
+    input  logic [NUM_PC-1:0]                      rd_en_i,
+    input  logic [NUM_PC-1:0][      WDB_IDX_W-1:0] rd_idx_i,
+    input  logic [NUM_PC-1:0]                      rd_half_i,
+    output logic [NUM_PC-1:0][        BURST_W-1:0] rd_data_o,
+    output logic [NUM_PC-1:0][    BURST_BYTES-1:0] rd_ben_o,
+    output logic [NUM_PC-1:0][WORDS_PER_BURST-1:0] rd_poison_o,
 
-    // slot release
-    input logic [NUM_PC-1:0]                free_valid_i,
-    input logic [NUM_PC-1:0][WDB_IDX_W-1:0] free_idx_i
+    // slot release, acknowledged writes and scrub entries that wrote nothing
+    input logic [NUM_PC-1:0][1:0]                free_valid_i,
+    input logic [NUM_PC-1:0][1:0][WDB_IDX_W-1:0] free_idx_i
 );
 
   localparam int unsigned BEATS_W = 9;
   localparam int unsigned ENTRY_W = AXI_DATA_W + AXI_STRB_W;
   localparam int unsigned WORD_BYTES = 8;
+  localparam int unsigned FREE_PORTS = 2 * NUM_PC;
 
   typedef struct packed {
     logic [AXI_STRB_W-1:0] strb;
@@ -59,11 +66,18 @@ module bhm_wdb
 
   `BHM_ASSERT_INIT(EntryWidth, $bits(entry_t) == ENTRY_W)
   `BHM_ASSERT_INIT(TwoHalves, 2 * BURST_W == AXI_DATA_W)
+  `BHM_ASSERT_INIT(WordsPerHalf, 2 * WORDS_PER_BURST == WORDS_PER_LINE)
 
   function automatic logic [AXI_DATA_W-1:0] byte_mask(logic [AXI_STRB_W-1:0] strb);
     logic [AXI_DATA_W-1:0] mask;
     for (int unsigned b = 0; b < AXI_STRB_W; b++) mask[8*b+:8] = {8{strb[b]}};
     return mask;
+  endfunction
+
+  function automatic logic [WORDS_PER_LINE-1:0] full_words(logic [AXI_STRB_W-1:0] strb);
+    logic [WORDS_PER_LINE-1:0] full;
+    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) full[w] = &strb[WORD_BYTES*w+:WORD_BYTES];
+    return full;
   endfunction
 
   // free slot map
@@ -72,6 +86,7 @@ module bhm_wdb
   logic [WDB_IDX_W-1:0] alloc_idx;
   logic slot_avail;
   logic alloc;
+  logic scrub_alloc;
 
   always_comb begin
     alloc_idx = '0;
@@ -81,6 +96,31 @@ module bhm_wdb
   end
 
   assign slot_avail = |free_q;
+
+  // merge arbitration
+  logic [NUM_PC-1:0] merge_gnt;
+  logic [$clog2(NUM_PC)-1:0] merge_pc;
+  logic merge_any;
+  merge_req_t merge;
+
+  bhm_rr_arb #(
+      .N(NUM_PC)
+  ) u_merge_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (merge_valid_i),
+      .advance_i(1'b1),
+      .gnt_o    (merge_gnt),
+      .gnt_idx_o(merge_pc),
+      .valid_o  (merge_any)
+  );
+
+  assign merge_ready_o = merge_gnt;
+  assign merge = merge_req_i[merge_pc];
+
+  // the queue index and scrub flag are for the pseudo channel
+  logic unused_merge;
+  assign unused_merge = ^{merge.qidx, merge.scrub};
 
   // beat tracking within the current line
   logic [BEATS_W-1:0] beat_count_q;
@@ -97,13 +137,18 @@ module bhm_wdb
 
   assign first_beat = (beat_count_q == '0);
   assign line_end = (beat_count_q + 1'b1 == line_beats_i);
-  assign w_ready_o  = rst_ni && line_valid_i && done_ready_i && !merge_valid_i &&
+  assign w_ready_o  = rst_ni && line_valid_i && done_ready_i && !merge_any &&
                       (!first_beat || line_drop_i || slot_avail);
   assign w_fire = w_valid_i && w_ready_o;
   assign alloc = w_fire && first_beat && !line_drop_i;
   assign line_slot = first_beat ? alloc_idx : cur_slot_q;
   assign line_strb = first_beat ? w_strb_i : (strb_acc_q | w_strb_i);
   assign line_pop_o = w_fire && line_end;
+
+  // a scrub slot is taken in a cycle without a W allocation
+  assign scrub_alloc = scrub_alloc_req_i && slot_avail && !alloc;
+  assign scrub_alloc_gnt_o = scrub_alloc;
+  assign scrub_alloc_idx_o = alloc_idx;
 
   always_comb begin
     beat_count_d = beat_count_q;
@@ -118,9 +163,11 @@ module bhm_wdb
 
   always_comb begin
     free_d = free_q;
-    if (alloc) free_d[alloc_idx] = 1'b0;
+    if (alloc || scrub_alloc) free_d[alloc_idx] = 1'b0;
     for (int unsigned p = 0; p < NUM_PC; p++) begin
-      if (free_valid_i[p]) free_d[free_idx_i[p]] = 1'b1;
+      for (int unsigned f = 0; f < 2; f++) begin
+        if (free_valid_i[p][f]) free_d[free_idx_i[p][f]] = 1'b1;
+      end
     end
   end
 
@@ -135,6 +182,31 @@ module bhm_wdb
       beat_count_q <= beat_count_d;
       cur_slot_q   <= cur_slot_d;
       strb_acc_q   <= strb_acc_d;
+    end
+  end
+
+  // strobes and poisoned words of every slot
+  logic [ WDB_DEPTH-1:0][    AXI_STRB_W-1:0] slot_strb_q;
+  logic [ WDB_DEPTH-1:0][WORDS_PER_LINE-1:0] slot_poison_q;
+  logic [AXI_STRB_W-1:0]                     merge_strb;
+
+  assign merge_strb = slot_strb_q[merge.wdb_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_strb_q   <= '0;
+      slot_poison_q <= '0;
+    end else begin
+      if (w_fire && !line_drop_i) slot_strb_q[line_slot] <= line_strb;
+      if (alloc) slot_poison_q[alloc_idx] <= '0;
+      if (scrub_alloc) begin
+        slot_strb_q[alloc_idx]   <= '0;
+        slot_poison_q[alloc_idx] <= '0;
+      end
+      if (merge_any) begin
+        slot_poison_q[merge.wdb_idx] <= slot_poison_q[merge.wdb_idx] |
+            (merge.poison & ~full_words(merge_strb));
+      end
     end
   end
 
@@ -155,7 +227,8 @@ module bhm_wdb
   assign done_drop_o  = line_drop_i;
   assign done_last_o  = line_last_i;
 
-  // shared write port, the merge wins and W waits
+  // Shared write port, the merge wins and W waits. A merge fills the bytes
+  // without a strobe and leaves every byte of the slot enabled.
   logic ram_wr_en;
   logic [WDB_IDX_W-1:0] ram_wr_addr;
   entry_t ram_wr_data;
@@ -168,13 +241,13 @@ module bhm_wdb
     ram_wr_data.strb = w_strb_i;
     ram_wr_mask.data = byte_mask(w_strb_i);
     ram_wr_mask.strb = first_beat ? '1 : w_strb_i;
-    if (merge_valid_i) begin
+    if (merge_any) begin
       ram_wr_en        = 1'b1;
-      ram_wr_addr      = merge_idx_i;
-      ram_wr_data.data = merge_data_i;
-      ram_wr_data.strb = merge_ben_i;
-      ram_wr_mask.data = byte_mask(merge_ben_i);
-      ram_wr_mask.strb = merge_ben_i;
+      ram_wr_addr      = merge.wdb_idx;
+      ram_wr_data.data = merge.data;
+      ram_wr_data.strb = '1;
+      ram_wr_mask.data = byte_mask(~merge_strb);
+      ram_wr_mask.strb = '1;
     end
   end
 
@@ -199,8 +272,13 @@ module bhm_wdb
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) half_q[p] <= 1'b0;
-      else if (rd_en_i[p]) half_q[p] <= rd_half_i[p];
+      if (!rst_ni) begin
+        half_q[p]      <= 1'b0;
+        rd_poison_o[p] <= '0;
+      end else if (rd_en_i[p]) begin
+        half_q[p] <= rd_half_i[p];
+        rd_poison_o[p] <= slot_poison_q[rd_idx_i[p]][WORDS_PER_BURST*rd_half_i[p]+:WORDS_PER_BURST];
+      end
     end
 
     assign rd_data_o[p] = half_q[p] ? rd_entry.data[BURST_W+:BURST_W] : rd_entry.data[0+:BURST_W];
@@ -209,7 +287,23 @@ module bhm_wdb
 
     `BHM_ASSERT(ReadAllocatedSlot, rd_en_i[p] |-> !free_q[rd_idx_i[p]])
     `BHM_ASSERT(NoReadDuringWrite, !(rd_en_i[p] && ram_wr_en && rd_idx_i[p] == ram_wr_addr))
-    `BHM_ASSERT(NoDoubleFree, free_valid_i[p] |-> !free_q[free_idx_i[p]])
+    `BHM_ASSERT(MergeValidHeld, merge_valid_i[p] && !merge_ready_o[p] |=> merge_valid_i[p])
+    `BHM_ASSERT(MergeReqStable, merge_valid_i[p] && !merge_ready_o[p] |=> $stable(merge_req_i[p]))
+  end
+
+  // every release names an allocated slot, and no slot is released twice in a cycle
+  logic [FREE_PORTS-1:0] free_valid_flat;
+  logic [FREE_PORTS-1:0][WDB_IDX_W-1:0] free_idx_flat;
+
+  assign free_valid_flat = free_valid_i;
+  assign free_idx_flat   = free_idx_i;
+
+  for (genvar f = 0; f < FREE_PORTS; f++) begin : g_free
+    `BHM_ASSERT(NoDoubleFree, free_valid_flat[f] |-> !free_q[free_idx_flat[f]])
+    for (genvar g = f + 1; g < FREE_PORTS; g++) begin : g_pair
+      `BHM_ASSERT(FreesDistinct,
+                  free_valid_flat[f] && free_valid_flat[g] |-> free_idx_flat[f] != free_idx_flat[g])
+    end
   end
 
   // W channel
@@ -218,11 +312,19 @@ module bhm_wdb
   `BHM_ASSERT(WLastMatchesBurst, w_fire |-> w_last_i == (line_end && line_last_i))
   `BHM_ASSERT_KNOWN(WReadyKnown, w_ready_o)
 
+  // merges and scrub slots
+  `BHM_ASSERT(MergeToAllocatedSlot, merge_any |-> !free_q[merge.wdb_idx])
+  `BHM_ASSERT(MergeNotIntoOpenLine, merge_any && !first_beat |-> merge.wdb_idx != cur_slot_q)
+  `BHM_ASSERT(NoWriteWithMerge, merge_any |-> !w_fire)
+  `BHM_ASSERT(ScrubHeldUntilGrant, scrub_alloc_req_i && !scrub_alloc_gnt_o |=> scrub_alloc_req_i)
+  `BHM_ASSERT(OneAllocPerCycle, !(alloc && scrub_alloc))
+
   // slot map invariants
-  `BHM_ASSERT(AllocFromFree, alloc |-> free_q[alloc_idx])
-  `BHM_ASSERT(FreesDistinct, &free_valid_i |-> free_idx_i[0] != free_idx_i[1])
+  `BHM_ASSERT(AllocFromFree, (alloc || scrub_alloc) |-> free_q[alloc_idx])
   `BHM_ASSERT(BeatsInLine, line_valid_i |-> beat_count_q < line_beats_i)
   `BHM_ASSERT(DoneHasRoom, done_valid_o |-> done_ready_i)
   `BHM_COVER(BufferFull, free_q == '0)
+  `BHM_COVER(MergesBothChannels, &merge_valid_i)
+  `BHM_COVER(ScrubWaitsForW, scrub_alloc_req_i && alloc)
 
 endmodule
