@@ -2,6 +2,7 @@
 
 module bhm_phy_port
   import bhm_pkg::*;
+  import bhm_ecc_pkg::*;
 #(
     parameter int unsigned NUM_BANKS = 16,
     parameter int unsigned ROW_BITS  = 14
@@ -35,21 +36,57 @@ module bhm_phy_port
     output col_issue_t replay_col_issue_o,
 
     // write data buffer
-    output logic                   wdb_rd_en_o,
-    output logic [  WDB_IDX_W-1:0] wdb_rd_idx_o,
-    output logic                   wdb_rd_half_o,
-    input  logic [    BURST_W-1:0] wdb_rd_data_i,
-    input  logic [BURST_BYTES-1:0] wdb_rd_ben_i,
-    output logic                   wdb_free_valid_o,
-    output logic [  WDB_IDX_W-1:0] wdb_free_idx_o,
+    output logic                       wdb_rd_en_o,
+    output logic [      WDB_IDX_W-1:0] wdb_rd_idx_o,
+    output logic                       wdb_rd_half_o,
+    input  logic [        BURST_W-1:0] wdb_rd_data_i,
+    input  logic [    BURST_BYTES-1:0] wdb_rd_ben_i,
+    input  logic [WORDS_PER_BURST-1:0] wdb_rd_poison_i,
+    output logic                       wdb_free_valid_o,
+    output logic [      WDB_IDX_W-1:0] wdb_free_idx_o,
+    output logic                       wdb_scrub_free_valid_o,
+    output logic [      WDB_IDX_W-1:0] wdb_scrub_free_idx_o,
+
+    // check-burst cache
+    output logic                                    cbc_wb_rd_en_o,
+    output logic [      CBC_IDX_W-1:0]              cbc_wb_rd_idx_o,
+    input  logic [        BURST_W-1:0]              cbc_wb_rd_data_i,
+    input  logic [    BURST_BYTES-1:0]              cbc_wb_rd_ben_i,
+    output logic                                    cbc_wb_ack_valid_o,
+    output logic [      CBC_IDX_W-1:0]              cbc_wb_ack_idx_o,
+    output logic                                    cbc_dep_valid_o,
+    output logic [      CBC_IDX_W-1:0]              cbc_dep_idx_o,
+    output logic [                4:0]              cbc_dep_pos_o,
+    output logic [WORDS_PER_BURST-1:0]              cbc_dep_word_o,
+    output logic [WORDS_PER_BURST-1:0][CHECK_W-1:0] cbc_dep_check_o,
+    output logic                                    cbc_dep_unpin_o,
+    output logic                                    cbc_fill_valid_o,
+    output logic [      CBC_IDX_W-1:0]              cbc_fill_idx_o,
+    output logic [        BURST_W-1:0]              cbc_fill_data_o,
+    output logic [      CBC_IDX_W-1:0]              cbc_look_idx_o,
+    output logic [                4:0]              cbc_look_pos_o,
+    input  logic [WORDS_PER_BURST-1:0][CHECK_W-1:0] cbc_look_check_i,
+    output logic                                    cbc_unpin_valid_o,
+    output logic [      CBC_IDX_W-1:0]              cbc_unpin_idx_o,
+    output logic                                    cbc_inval_valid_o,
+    output logic [      CBC_IDX_W-1:0]              cbc_inval_idx_o,
+    output logic [                4:0]              cbc_inval_pos_o,
 
     // read return
-    output logic                   rd_credit_ok_o,
-    output logic                   fwd_credit_ok_o,
-    output logic                   rd_done_valid_o,
-    output logic      [QIDX_W-1:0] rd_done_qidx_o,
-    output logic                   rob_line_valid_o,
-    output rob_line_t              rob_line_o,
+    output logic                    rd_credit_ok_o,
+    output logic                    fwd_credit_ok_o,
+    output logic                    rd_done_valid_o,
+    output logic       [QIDX_W-1:0] rd_done_qidx_o,
+    output rd_result_e              rd_done_result_o,
+    output logic                    rob_line_valid_o,
+    output rob_line_t               rob_line_o,
+
+    // merges towards the write buffer, and decode events
+    output logic       merge_valid_o,
+    output merge_req_t merge_req_o,
+    input  logic       merge_ready_i,
+    output logic       ecc_event_valid_o,
+    output ecc_event_t ecc_event_o,
 
     // PHY
     output row_cmd_t                   phy_row_cmd_o,
@@ -76,6 +113,8 @@ module bhm_phy_port
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned PAR_COUNT_W = 16;
   localparam int unsigned SKIP_W = 5;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
+  localparam int unsigned MERGE_DEPTH = 2;
 
   function automatic logic is_write(col_op_e op);
     return (op == COL_WR) || (op == COL_WRA);
@@ -83,6 +122,16 @@ module bhm_phy_port
 
   function automatic logic is_device_read(col_op_e op);
     return (op == COL_RD) || (op == COL_RDA);
+  endfunction
+
+  // every word of a data write burst has all of its byte enables or none
+  function automatic logic whole_words(logic [BURST_BYTES-1:0] ben);
+    logic whole;
+    whole = 1'b1;
+    for (int unsigned w = 0; w < WORDS_PER_BURST; w++) begin
+      whole &= (ben[WORD_BYTES*w+:WORD_BYTES] == '0) || (&ben[WORD_BYTES*w+:WORD_BYTES]);
+    end
+    return whole;
   endfunction
 
   function automatic logic is_row_cmd(row_op_e op);
@@ -125,11 +174,16 @@ module bhm_phy_port
   assign launch_fwd         = (col_launch_q.op == COL_FWD);
   assign launch_device_read = is_device_read(col_launch_q.op);
 
-  // write buffer read, for replayed writes too: a slot is held until its last burst
-  // is acknowledged
-  assign wdb_rd_en_o        = is_write(col_launch_q.op) || launch_fwd;
-  assign wdb_rd_idx_o       = col_launch_q.wdb_idx;
-  assign wdb_rd_half_o      = col_launch_q.half;
+  // Write-buffer read, for replayed writes too: a slot is held until its last
+  // burst is acknowledged. A write-back reads its check burst from the cache.
+  logic launch_writeback;
+
+  assign launch_writeback = is_write(col_launch_q.op) && col_launch_q.check;
+  assign wdb_rd_en_o      = (is_write(col_launch_q.op) && !col_launch_q.check) || launch_fwd;
+  assign wdb_rd_idx_o     = col_launch_q.wdb_idx;
+  assign wdb_rd_half_o    = col_launch_q.half;
+  assign cbc_wb_rd_en_o   = launch_writeback;
+  assign cbc_wb_rd_idx_o  = col_launch_q.cidx;
 
   // alignment stage, level with the write buffer data
   row_cmd_t   row_align_q;
@@ -159,11 +213,34 @@ module bhm_phy_port
   assign align_device_read = is_device_read(col_align_q.op);
   assign align_fwd         = (col_align_q.op == COL_FWD);
 
-  // bytes without an enable were never written into the buffer, so they go out as zero
-  logic [BURST_W-1:0] align_byte_mask;
+  // Bytes without an enable were never written into the buffer, so they go
+  // out as zero.
+  logic                   align_writeback;
+  logic                   align_data_write;
+  logic [    BURST_W-1:0] align_data;
+  logic [BURST_BYTES-1:0] align_ben;
+  logic [    BURST_W-1:0] align_byte_mask;
+
+  assign align_writeback  = align_write && col_align_q.check;
+  assign align_data_write = align_write && !col_align_q.check;
+  assign align_data       = align_writeback ? cbc_wb_rd_data_i : wdb_rd_data_i;
+  assign align_ben        = align_writeback ? cbc_wb_rd_ben_i : wdb_rd_ben_i;
 
   always_comb begin
-    for (int i = 0; i < BURST_BYTES; i++) align_byte_mask[i*8+:8] = {8{wdb_rd_ben_i[i]}};
+    for (int i = 0; i < BURST_BYTES; i++) align_byte_mask[i*8+:8] = {8{align_ben[i]}};
+  end
+
+  // check bytes of the words a data write carries, poisoned where the merge
+  // found the old word uncorrectable
+  logic [WORDS_PER_BURST-1:0]              align_word;
+  logic [WORDS_PER_BURST-1:0][CHECK_W-1:0] align_check;
+
+  always_comb begin
+    for (int unsigned w = 0; w < WORDS_PER_BURST; w++) begin
+      align_word[w] = &wdb_rd_ben_i[WORD_BYTES*w+:WORD_BYTES];
+      align_check[w] = ecc_check(wdb_rd_data_i[WORD_W*w+:WORD_W]) ^
+          (wdb_rd_poison_i[w] ? CHECK_POISON : '0);
+    end
   end
 
   // output records
@@ -210,12 +287,34 @@ module bhm_phy_port
     end else begin
       phy_row_cmd_o  <= row_out_d;
       phy_col_cmd_o  <= col_out_d;
-      phy_wdata_o    <= align_write ? (wdb_rd_data_i & align_byte_mask) : '0;
-      phy_wben_o     <= align_write ? wdb_rd_ben_i : '0;
+      phy_wdata_o    <= align_write ? (align_data & align_byte_mask) : '0;
+      phy_wben_o     <= align_write ? align_ben : '0;
       col_pin_q      <= col_align_q;
       pin_entry_q    <= align_any && !align_replay_q && !align_recovery_q;
       pin_replay_q   <= align_replay_q;
       pin_recovery_q <= align_recovery_q;
+    end
+  end
+
+  // The check bytes are deposited in the cycle the write is on the pins, which
+  // keeps the encoder off the cache's write path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cbc_dep_valid_o <= 1'b0;
+      cbc_dep_idx_o   <= '0;
+      cbc_dep_pos_o   <= '0;
+      cbc_dep_word_o  <= '0;
+      cbc_dep_check_o <= '0;
+      cbc_dep_unpin_o <= 1'b0;
+    end else begin
+      cbc_dep_valid_o <= align_data_write;
+      cbc_dep_unpin_o <= align_data_write && col_align_q.last && !align_replay_q;
+      if (align_data_write) begin
+        cbc_dep_idx_o   <= col_align_q.cidx;
+        cbc_dep_pos_o   <= {col_align_q.col[2:1], col_align_q.half, 2'b00};
+        cbc_dep_word_o  <= align_word;
+        cbc_dep_check_o <= align_check;
+      end
     end
   end
 
@@ -293,9 +392,12 @@ module bhm_phy_port
       .replay_count_o (replay_count)
   );
 
-  // slot free once the last burst of the write is acknowledged
-  assign wdb_free_valid_o = ack_valid && is_write(ack_col.op) && ack_col.last;
-  assign wdb_free_idx_o   = ack_col.wdb_idx;
+  // slot free once the last burst of the write is acknowledged, and the end of
+  // a write-back
+  assign wdb_free_valid_o   = ack_valid && is_write(ack_col.op) && ack_col.last && !ack_col.check;
+  assign wdb_free_idx_o     = ack_col.wdb_idx;
+  assign cbc_wb_ack_valid_o = ack_valid && is_write(ack_col.op) && ack_col.check;
+  assign cbc_wb_ack_idx_o   = ack_col.cidx;
 
   always_comb begin
     ack_row_cmd_o = '0;
@@ -306,46 +408,109 @@ module bhm_phy_port
   end
 
   logic unused_ack;
-  assign unused_ack = ^{ack_col.bank, ack_col.col, ack_col.qidx, ack_col.rob_idx, ack_col.half};
+  assign unused_ack = ^{
+          ack_col.bank,
+          ack_col.col,
+          ack_col.qidx,
+          ack_col.rob_idx,
+          ack_col.half,
+          ack_col.first,
+          ack_col.alloc,
+          ack_col.retry,
+          ack_col.etype,
+          ack_col.row
+      };
 
   // read return
-  rd_tag_t align_tag;
-  logic    rd_stray;
-  logic    rd_empty;
+  rd_tag_t                                align_tag;
+  logic                                   rd_stray;
+  logic                                   rd_empty;
+  logic                                   merge_push;
+  merge_req_t                             merge_in;
+  logic                                   merge_full;
+  logic                                   merge_empty;
+
+  logic       [$clog2(MERGE_DEPTH+1)-1:0] unused_merge_count;
 
   assign align_tag = '{
           fwd: align_fwd,
+          check: col_align_q.check,
+          retry: col_align_q.retry,
+          etype: col_align_q.etype,
           qidx: col_align_q.qidx,
           rob_idx: col_align_q.rob_idx,
+          wdb_idx: col_align_q.wdb_idx,
+          cidx: col_align_q.cidx,
+          bank: col_align_q.bank,
+          row: col_align_q.row,
+          slot: col_align_q.col[5:1],
           half: col_align_q.half
       };
 
   bhm_rd_return #(
       .SKIP_W(SKIP_W)
   ) u_rd_return (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .tag_launch_i    (launch_device_read || launch_fwd),
-      .fwd_launch_i    (launch_fwd),
-      .tag_push_i      (align_device_read || align_fwd),
-      .tag_i           (align_tag),
-      .fwd_push_i      (align_fwd),
-      .fwd_data_i      (wdb_rd_data_i),
-      .ack_read_i      (ack_valid && is_device_read(ack_col.op)),
-      .ack_fwd_i       (ack_valid && (ack_col.op == COL_FWD)),
-      .drop_i          (replay_drop),
-      .skip_o          (skip),
-      .phy_rdata_i     (phy_rdata_i),
-      .phy_rvalid_i    (phy_rvalid_i),
-      .rd_credit_ok_o  (rd_credit_ok_o),
-      .fwd_credit_ok_o (fwd_credit_ok_o),
-      .rd_done_valid_o (rd_done_valid_o),
-      .rd_done_qidx_o  (rd_done_qidx_o),
-      .rob_line_valid_o(rob_line_valid_o),
-      .rob_line_o      (rob_line_o),
-      .stray_o         (rd_stray),
-      .empty_o         (rd_empty)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tag_launch_i      (launch_device_read || launch_fwd),
+      .fwd_launch_i      (launch_fwd),
+      .tag_push_i        (align_device_read || align_fwd),
+      .tag_i             (align_tag),
+      .fwd_push_i        (align_fwd),
+      .fwd_data_i        (wdb_rd_data_i),
+      .ack_read_i        (ack_valid && is_device_read(ack_col.op)),
+      .ack_fwd_i         (ack_valid && (ack_col.op == COL_FWD)),
+      .drop_i            (replay_drop),
+      .skip_o            (skip),
+      .phy_rdata_i       (phy_rdata_i),
+      .phy_rvalid_i      (phy_rvalid_i),
+      .fill_valid_o      (cbc_fill_valid_o),
+      .fill_idx_o        (cbc_fill_idx_o),
+      .fill_data_o       (cbc_fill_data_o),
+      .look_idx_o        (cbc_look_idx_o),
+      .look_pos_o        (cbc_look_pos_o),
+      .look_check_i      (cbc_look_check_i),
+      .unpin_valid_o     (cbc_unpin_valid_o),
+      .unpin_idx_o       (cbc_unpin_idx_o),
+      .inval_valid_o     (cbc_inval_valid_o),
+      .inval_idx_o       (cbc_inval_idx_o),
+      .inval_pos_o       (cbc_inval_pos_o),
+      .rd_credit_ok_o    (rd_credit_ok_o),
+      .fwd_credit_ok_o   (fwd_credit_ok_o),
+      .rd_done_valid_o   (rd_done_valid_o),
+      .rd_done_qidx_o    (rd_done_qidx_o),
+      .rd_done_result_o  (rd_done_result_o),
+      .rob_line_valid_o  (rob_line_valid_o),
+      .rob_line_o        (rob_line_o),
+      .merge_valid_o     (merge_push),
+      .merge_req_o       (merge_in),
+      .scrub_free_valid_o(wdb_scrub_free_valid_o),
+      .scrub_free_idx_o  (wdb_scrub_free_idx_o),
+      .ecc_event_valid_o (ecc_event_valid_o),
+      .ecc_event_o       (ecc_event_o),
+      .stray_o           (rd_stray),
+      .empty_o           (rd_empty)
   );
+
+  // A line ends at most every second cycle and the write buffer serves each
+  // pseudo channel at least every second cycle, so two entries never overflow.
+  bhm_fifo #(
+      .WIDTH($bits(merge_req_t)),
+      .DEPTH(MERGE_DEPTH)
+  ) u_merge_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (merge_push),
+      .data_i (merge_in),
+      .pop_i  (merge_valid_o && merge_ready_i),
+      .data_o (merge_req_o),
+      .full_o (merge_full),
+      .empty_o(merge_empty),
+      .count_o(unused_merge_count)
+  );
+
+  assign merge_valid_o = !merge_empty;
 
   // wrapping event counters
   logic [    COUNT_W-1:0] act_count_q;
@@ -382,14 +547,15 @@ module bhm_phy_port
   assign hold_o = replay_active_o;
   assign recovering_o = replay_active_o || launch_replay_q || launch_recovery_q ||
       align_replay_q || align_recovery_q || pin_replay_q || pin_recovery_q;
-  assign idle_o = rd_empty && pipe_empty && !unacked && !replay_active_o;
+  assign idle_o = rd_empty && pipe_empty && !unacked && !replay_active_o && merge_empty;
 
   // scheduler contract
   `BHM_ASSERT(RowOpLegal, row_cmd_i.op <= ROW_SRX)
   `BHM_ASSERT(ColOpLegal, col_issue_i.op <= COL_FWD)
   `BHM_ASSERT(ReadWithCredit, is_device_read(col_issue_i.op) |-> rd_credit_ok_o)
-  `BHM_ASSERT(WriteDataKnown, align_write |-> !$isunknown({wdb_rd_data_i & align_byte_mask,
-                                                           wdb_rd_ben_i}))
+  `BHM_ASSERT(WriteDataKnown, align_write |-> !$isunknown({align_data & align_byte_mask, align_ben}
+                                                             ))
+  `BHM_ASSERT(PoisonKnown, align_data_write |-> !$isunknown(wdb_rd_poison_i))
   `BHM_ASSERT_KNOWN(ParErrKnown, phy_par_err_i)
   `BHM_ASSERT(ParLatInRange, par_lat_i <= 4'(PAR_LAT_MAX))
 
@@ -409,6 +575,16 @@ module bhm_phy_port
   `BHM_ASSERT(
       NoCommandWithClear,
       phy_par_clear_o && replay_active_o |-> phy_row_cmd_o.op == ROW_NOP && phy_col_cmd_o.op == COL_NOP)
+
+  // write data and the cache
+  `BHM_ASSERT(WholeWordsOnly, align_data_write |-> whole_words(wdb_rd_ben_i))
+  `BHM_ASSERT(MergeNoOverflow, !(merge_push && merge_full))
+  `BHM_ASSERT(MergeValidHeld, merge_valid_o && !merge_ready_i |=> merge_valid_o)
+  `BHM_ASSERT(WritebackOneBurst, align_writeback |-> col_align_q.first && col_align_q.last)
+  `BHM_ASSERT(WritebackNeverAuto, align_writeback |-> col_align_q.op == COL_WR)
+  `BHM_ASSERT(
+      CheckColumnRange,
+      (align_writeback || (align_device_read && col_align_q.check)) |-> col_align_q.col >= COL_W'(CHECK_COL_BASE))
 
   `BHM_COVER(ActAndReadSameCycle, (phy_row_cmd_o.op == ROW_ACT) && is_device_read(phy_col_cmd_o.op))
   `BHM_COVER(BackToBackWrites, is_write(phy_col_cmd_o.op) && is_write(col_out_d.op))
