@@ -32,47 +32,54 @@ module tb_host_port
   end
 
   // dut ports
-  cfg_map_t                                    cfg_map;
-  logic      [  AXI_ID_W-1:0]                  awid;
-  logic      [AXI_ADDR_W-1:0]                  awaddr;
-  logic      [           7:0]                  awlen;
-  logic      [           2:0]                  awsize;
-  logic      [           1:0]                  awburst;
-  logic                                        awvalid;
-  logic                                        awready;
-  logic      [AXI_DATA_W-1:0]                  wdata;
-  logic      [AXI_STRB_W-1:0]                  wstrb;
-  logic                                        wlast;
-  logic                                        wvalid;
-  logic                                        wready;
-  logic      [  AXI_ID_W-1:0]                  bid;
-  logic      [           1:0]                  bresp;
-  logic                                        bvalid;
-  logic                                        bready;
-  logic      [  AXI_ID_W-1:0]                  arid;
-  logic      [AXI_ADDR_W-1:0]                  araddr;
-  logic      [           7:0]                  arlen;
-  logic      [           2:0]                  arsize;
-  logic      [           1:0]                  arburst;
-  logic                                        arvalid;
-  logic                                        arready;
-  logic                                        rob_valid;
-  logic                                        rob_ready;
-  logic      [  AXI_ID_W-1:0]                  rob_id;
-  logic      [           8:0]                  rob_beats;
-  logic                                        rob_last;
-  logic                                        rob_decerr;
-  logic      [ ROB_IDX_W-1:0]                  rob_idx;
-  logic      [    NUM_PC-1:0]                  ins_valid;
-  line_req_t [    NUM_PC-1:0]                  ins_req;
-  logic      [    NUM_PC-1:0]                  ins_ready;
-  logic      [    NUM_PC-1:0]                  rd_en;
-  logic      [    NUM_PC-1:0][  WDB_IDX_W-1:0] rd_idx;
-  logic      [    NUM_PC-1:0]                  rd_half;
-  logic      [    NUM_PC-1:0][    BURST_W-1:0] rd_data;
-  logic      [    NUM_PC-1:0][BURST_BYTES-1:0] rd_ben;
-  logic      [    NUM_PC-1:0]                  free_valid;
-  logic      [    NUM_PC-1:0][  WDB_IDX_W-1:0] free_idx;
+  cfg_map_t                                                        cfg_map;
+  logic       [  AXI_ID_W-1:0]                                     awid;
+  logic       [AXI_ADDR_W-1:0]                                     awaddr;
+  logic       [           7:0]                                     awlen;
+  logic       [           2:0]                                     awsize;
+  logic       [           1:0]                                     awburst;
+  logic                                                            awvalid;
+  logic                                                            awready;
+  logic       [AXI_DATA_W-1:0]                                     wdata;
+  logic       [AXI_STRB_W-1:0]                                     wstrb;
+  logic                                                            wlast;
+  logic                                                            wvalid;
+  logic                                                            wready;
+  logic       [  AXI_ID_W-1:0]                                     bid;
+  logic       [           1:0]                                     bresp;
+  logic                                                            bvalid;
+  logic                                                            bready;
+  logic       [  AXI_ID_W-1:0]                                     arid;
+  logic       [AXI_ADDR_W-1:0]                                     araddr;
+  logic       [           7:0]                                     arlen;
+  logic       [           2:0]                                     arsize;
+  logic       [           1:0]                                     arburst;
+  logic                                                            arvalid;
+  logic                                                            arready;
+  logic                                                            rob_valid;
+  logic                                                            rob_ready;
+  logic       [  AXI_ID_W-1:0]                                     rob_id;
+  logic       [           8:0]                                     rob_beats;
+  logic                                                            rob_last;
+  logic                                                            rob_decerr;
+  logic       [ ROB_IDX_W-1:0]                                     rob_idx;
+  logic       [    NUM_PC-1:0]                                     ins_valid;
+  line_req_t  [    NUM_PC-1:0]                                     ins_req;
+  logic       [    NUM_PC-1:0]                                     ins_ready;
+  logic       [    NUM_PC-1:0]                                     rd_en;
+  logic       [    NUM_PC-1:0][      WDB_IDX_W-1:0]                rd_idx;
+  logic       [    NUM_PC-1:0]                                     rd_half;
+  logic       [    NUM_PC-1:0][        BURST_W-1:0]                rd_data;
+  logic       [    NUM_PC-1:0][    BURST_BYTES-1:0]                rd_ben;
+  logic       [    NUM_PC-1:0][WORDS_PER_BURST-1:0]                rd_poison;
+  logic       [    NUM_PC-1:0][                1:0]                free_valid;
+  logic       [    NUM_PC-1:0][                1:0][WDB_IDX_W-1:0] free_idx;
+  logic       [    NUM_PC-1:0]                                     merge_valid;
+  merge_req_t [    NUM_PC-1:0]                                     merge_req;
+  logic       [    NUM_PC-1:0]                                     merge_ready;
+  logic                                                            scrub_req;
+  logic                                                            scrub_gnt;
+  logic       [ WDB_IDX_W-1:0]                                     scrub_idx;
 
   bhm_host_port #(
       .NUM_BANKS(NUM_BANKS),
@@ -121,8 +128,15 @@ module tb_host_port
       .wdb_rd_half_i     (rd_half),
       .wdb_rd_data_o     (rd_data),
       .wdb_rd_ben_o      (rd_ben),
+      .wdb_rd_poison_o   (rd_poison),
       .wdb_free_valid_i  (free_valid),
-      .wdb_free_idx_i    (free_idx)
+      .wdb_free_idx_i    (free_idx),
+      .merge_valid_i     (merge_valid),
+      .merge_req_i       (merge_req),
+      .merge_ready_o     (merge_ready),
+      .scrub_alloc_req_i (scrub_req),
+      .scrub_alloc_gnt_o (scrub_gnt),
+      .scrub_alloc_idx_o (scrub_idx)
   );
 
   // model records
@@ -172,10 +186,17 @@ module tb_host_port
   } beat_t;
 
   typedef struct {
-    logic [WDB_IDX_W-1:0]  slot;
-    logic [LINE_W-1:0]     data;
-    logic [LINE_BYTES-1:0] strb;
+    logic [WDB_IDX_W-1:0]      slot;
+    logic [LINE_W-1:0]         data;
+    logic [LINE_BYTES-1:0]     strb;
+    logic [WORDS_PER_LINE-1:0] poison;
   } readback_t;
+
+  // a merge waiting for its turn, and what the slot holds once it is taken
+  typedef struct {
+    merge_req_t req;
+    readback_t  after;
+  } merge_item_t;
 
   typedef struct {
     logic      valid;
@@ -194,19 +215,22 @@ module tb_host_port
   } free_t;
 
   // stimulus and expectation queues
-  ax_t                         ar_q           [     $];
-  ax_t                         aw_q           [     $];
-  beat_t                       w_q            [     $];
-  rd_line_t                    exp_rob        [     $];
-  rd_line_t                    exp_rd_ins     [     $];
-  wr_line_t                    exp_wr         [     $];
-  b_exp_t                      exp_b          [     $];
-  readback_t                   readback_q     [NUM_PC] [$];
-  free_t                       free_q         [NUM_PC] [$];
-  free_t                       held_free      [     $];
-  release_t                    rob_release    [     $];
-  logic        [ROB_IDX_W-1:0] rob_pool       [     $];
-  int                          ar_snapshot    [int];
+  ax_t                         ar_q            [        $];
+  ax_t                         aw_q            [        $];
+  beat_t                       w_q             [        $];
+  rd_line_t                    exp_rob         [        $];
+  rd_line_t                    exp_rd_ins      [        $];
+  wr_line_t                    exp_wr          [        $];
+  b_exp_t                      exp_b           [        $];
+  readback_t                   readback_q      [   NUM_PC] [$];
+  free_t                       free_q          [   NUM_PC] [$];
+  free_t                       held_free       [        $];
+  free_t                       scrub_free_q    [   NUM_PC] [$];
+  merge_item_t                 merge_q         [   NUM_PC] [$];
+  bit                          slot_owned      [WDB_DEPTH];
+  release_t                    rob_release     [        $];
+  logic        [ROB_IDX_W-1:0] rob_pool        [        $];
+  int                          ar_snapshot     [int];
 
   // knobs
   int unsigned                 ax_gap_pct;
@@ -219,6 +243,8 @@ module tb_host_port
   bit                          w_hold;
   bit                          hold_frees;
   bit                          narrow_strobes;
+  int unsigned                 merge_pct;
+  int unsigned                 scrub_pct;
 
   // progress counters
   int unsigned                 seq_next;
@@ -233,6 +259,13 @@ module tb_host_port
   int unsigned                 first_rd_ins;
   int unsigned                 first_w_beat;
   int unsigned                 last_w_beat;
+  int unsigned                 merges_done;
+  int unsigned                 scrub_merges;
+  int unsigned                 scrub_allocs;
+  int unsigned                 poisoned_words;
+  int unsigned                 dual_frees;
+  int unsigned                 merge_contended;
+  int unsigned                 w_held_by_merge;
 
   function automatic int unsigned urand(int unsigned n);
     return (n == 0) ? 0 : $urandom % n;
@@ -446,6 +479,27 @@ module tb_host_port
     return r.bank == e.bank && r.row == e.row && r.slot == e.slot;
   endfunction
 
+  // The merge fills every byte without a strobe, and a word that is not fully
+  // strobed takes the poison of the merge.
+  function automatic merge_item_t make_merge(logic [WDB_IDX_W-1:0] slot, logic [LINE_W-1:0] data,
+                                             logic [LINE_BYTES-1:0] strb, bit scrub);
+    merge_item_t m;
+    m.req.qidx    = QIDX_W'($urandom);
+    m.req.scrub   = scrub;
+    m.req.wdb_idx = slot;
+    m.req.poison  = chance(50) ? WORDS_PER_LINE'($urandom) : '0;
+    m.req.data    = rand_line();
+    m.after.slot  = slot;
+    m.after.strb  = '1;
+    for (int k = 0; k < LINE_BYTES; k++) begin
+      m.after.data[8*k+:8] = strb[k] ? data[8*k+:8] : m.req.data[8*k+:8];
+    end
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      m.after.poison[w] = m.req.poison[w] && !(&strb[8*w+:8]);
+    end
+    return m;
+  endfunction
+
   // AR, AW and W masters
   always @(posedge clk) begin
     if (rst_n) begin
@@ -614,7 +668,15 @@ module tb_host_port
                            ));
                 end
               end
-              readback_q[p].push_back('{ins_req[p].wdb_idx, e.data, e.strb});
+              if (slot_owned[ins_req[p].wdb_idx]) begin
+                tb_error($sformatf("write line in slot %0d, which is in use", ins_req[p].wdb_idx));
+              end
+              slot_owned[ins_req[p].wdb_idx] = 1'b1;
+              if (chance(merge_pct)) begin
+                merge_q[p].push_back(make_merge(ins_req[p].wdb_idx, e.data, e.strb, 1'b0));
+              end else begin
+                readback_q[p].push_back('{ins_req[p].wdb_idx, e.data, e.strb, '0});
+              end
               wr_ins_count++;
             end
           end else begin
@@ -655,6 +717,66 @@ module tb_host_port
     end
   end
 
+  // merge masters, one per pseudo channel, and the arbitration they see
+  logic last_merge_pc;
+  bit   merge_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_valid   <= '0;
+      last_merge_pc <= 1'b1;
+    end else begin
+      if ((merge_ready & ~merge_valid) != '0) tb_error("merge ready without a merge");
+      if (!$onehot0(merge_ready)) tb_error("two merges taken in one cycle");
+      if (merge_valid != '0 && merge_ready == '0) tb_error("no merge taken while one waits");
+      if (merge_valid != '0 && wready) tb_error("W ready in a merge cycle");
+      if (merge_valid != '0 && wvalid) w_held_by_merge++;
+      if (&merge_valid) begin
+        merge_contended++;
+        if (!merge_ready[!last_merge_pc]) tb_error("merges not taken in turn");
+      end
+      for (int p = 0; p < NUM_PC; p++) begin
+        if (merge_valid[p] && merge_ready[p]) begin
+          merge_item_t m;
+          m = merge_q[p].pop_front();
+          readback_q[p].push_back(m.after);
+          last_merge_pc <= 1'(p);
+          merges_done++;
+          if (m.req.scrub) scrub_merges++;
+          foreach (m.after.poison[w]) if (m.after.poison[w]) poisoned_words++;
+        end
+      end
+      for (int p = 0; p < NUM_PC; p++) begin
+        if (!merge_valid[p] || merge_ready[p]) begin
+          merge_valid[p] <= 1'b0;
+          if (merge_q[p].size() > 0 && !merge_hold && !chance(w_gap_pct)) begin
+            merge_valid[p] <= 1'b1;
+            merge_req[p]   <= merge_q[p][0].req;
+          end
+        end
+      end
+    end
+  end
+
+  // scrub slot requests, held until granted; a scrub slot is merged or freed unwritten
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_req <= 1'b0;
+    end else begin
+      if (scrub_gnt && !scrub_req) tb_error("scrub slot granted without a request");
+      if (scrub_req && scrub_gnt) begin
+        int p;
+        p = urand(NUM_PC);
+        if (slot_owned[scrub_idx]) tb_error($sformatf("scrub slot %0d is in use", scrub_idx));
+        slot_owned[scrub_idx] = 1'b1;
+        scrub_allocs++;
+        if (chance(50)) scrub_free_q[p].push_back('{cycle + urand(free_hold_max + 1), scrub_idx});
+        else merge_q[p].push_back(make_merge(scrub_idx, '0, '0, 1'b1));
+      end
+      scrub_req <= (scrub_req && !scrub_gnt) || chance(scrub_pct);
+    end
+  end
+
   // write buffer reads, checked one cycle after the read
   rd_pipe_t rd_pipe_a[NUM_PC];
   rd_pipe_t rd_pipe_b[NUM_PC];
@@ -668,6 +790,8 @@ module tb_host_port
         rd_pipe_b[p].valid = 1'b0;
       end
     end else begin
+      int frees_now;
+      frees_now = 0;
       for (int p = 0; p < NUM_PC; p++) begin
         rd_pipe_t issue;
         if (rd_pipe_b[p].valid) begin
@@ -677,6 +801,16 @@ module tb_host_port
           h = int'(rd_pipe_b[p].half);
           exp_data = rd_pipe_b[p].item.data[BURST_W*h+:BURST_W];
           exp_ben = rd_pipe_b[p].item.strb[BURST_BYTES*h+:BURST_BYTES];
+          if (rd_poison[p] !== rd_pipe_b[p].item.poison[WORDS_PER_BURST*h+:WORDS_PER_BURST]) begin
+            tb_error($sformatf(
+                     "pc %0d slot %0d half %0d poison %b, expected %b",
+                     p,
+                     rd_pipe_b[p].item.slot,
+                     h,
+                     rd_poison[p],
+                     rd_pipe_b[p].item.poison[WORDS_PER_BURST*h+:WORDS_PER_BURST]
+                     ));
+          end
           if (rd_ben[p] !== exp_ben) begin
             tb_error($sformatf(
                      "pc %0d slot %0d half %0d ben %h, expected %h",
@@ -723,13 +857,23 @@ module tb_host_port
         rd_idx[p] <= issue.item.slot;
         rd_half[p] <= issue.half;
 
-        free_valid[p] <= 1'b0;
+        free_valid[p] <= '0;
         if (free_q[p].size() > 0 && free_q[p][0].due <= cycle) begin
-          free_valid[p] <= 1'b1;
-          free_idx[p]   <= free_q[p][0].slot;
+          free_valid[p][0] <= 1'b1;
+          free_idx[p][0]   <= free_q[p][0].slot;
+          slot_owned[free_q[p][0].slot] = 1'b0;
           void'(free_q[p].pop_front());
+          frees_now++;
+        end
+        if (scrub_free_q[p].size() > 0 && scrub_free_q[p][0].due <= cycle) begin
+          free_valid[p][1] <= 1'b1;
+          free_idx[p][1]   <= scrub_free_q[p][0].slot;
+          slot_owned[scrub_free_q[p][0].slot] = 1'b0;
+          void'(scrub_free_q[p].pop_front());
+          frees_now++;
         end
       end
+      if (frees_now >= 2) dual_frees++;
     end
   end
 
@@ -748,7 +892,10 @@ module tb_host_port
     for (int p = 0; p < NUM_PC; p++) begin
       readback_q[p].delete();
       free_q[p].delete();
+      scrub_free_q[p].delete();
+      merge_q[p].delete();
     end
+    foreach (slot_owned[i]) slot_owned[i] = 1'b0;
     rob_pool.delete();
     for (int i = 0; i < ROB_ENTRIES; i++) rob_pool.push_back(ROB_IDX_W'(i));
     wr_lines_total = 0;
@@ -771,12 +918,17 @@ module tb_host_port
         exp_rd_ins.size() == 0 && exp_wr.size() == 0 && exp_b.size() == 0 &&
         readback_q[0].size() == 0 && readback_q[1].size() == 0 && !rd_pipe_a[0].valid &&
         !rd_pipe_a[1].valid && !rd_pipe_b[0].valid && !rd_pipe_b[1].valid &&
-        free_q[0].size() == 0 && free_q[1].size() == 0 && !arvalid && !awvalid && !wvalid;
+        free_q[0].size() == 0 && free_q[1].size() == 0 && !arvalid && !awvalid && !wvalid &&
+        merge_q[0].size() == 0 && merge_q[1].size() == 0 && scrub_free_q[0].size() == 0 &&
+        scrub_free_q[1].size() == 0 && merge_valid == '0 && !scrub_req;
   endfunction
 
   task automatic drain(input string name);
     int unsigned waited;
+    int unsigned scrub_pct_before;
     waited = 0;
+    scrub_pct_before = scrub_pct;
+    scrub_pct = 0;
     while (!idle() && waited < DRAIN_LIMIT) begin
       @(posedge clk);
       waited++;
@@ -796,6 +948,9 @@ module tb_host_port
     end
     repeat (20) @(posedge clk);
     if (ins_valid != '0 || rob_valid || bvalid) tb_error($sformatf("%s left traffic behind", name));
+    foreach (slot_owned[i])
+      if (slot_owned[i]) tb_error($sformatf("%s left slot %0d in use", name, i));
+    scrub_pct = scrub_pct_before;
     $display("%s done at cycle %0d: %0d read lines, %0d write lines", name, cycle, rd_ins_count,
              wr_ins_count);
   endtask
@@ -851,6 +1006,8 @@ module tb_host_port
     int unsigned hs;
     set_knobs(0, 100);
     narrow_strobes = 0;
+    merge_pct = 0;
+    scrub_pct = 0;
     queue_read(make_ax(16'h1, 40'h0000_0000, 0, 6, AXI_BURST_INCR));
     drain("latency");
     hs = last_ar_hs;
@@ -882,6 +1039,8 @@ module tb_host_port
   task automatic phase_directed();
     set_knobs(20, 70);
     narrow_strobes = 1;
+    merge_pct = 50;
+    scrub_pct = 5;
     for (int size = 0; size <= 6; size++) begin
       for (int len = 0; len < 16; len++) begin
         logic [AXI_ADDR_W-1:0] base;
@@ -902,6 +1061,8 @@ module tb_host_port
     queue_write(make_ax(16'h7, 40'h0000_1000, 255, 4, AXI_BURST_INCR));
     queue_read(make_ax(16'h8, 40'h0000_3000, 255, 3, AXI_BURST_INCR));
     drain("directed bursts");
+    merge_pct = 0;
+    scrub_pct = 0;
   endtask
 
   task automatic phase_errors();
@@ -949,6 +1110,8 @@ module tb_host_port
         rob_hold_max   = chance(20) ? 200 : 20;
         free_hold_max  = urand(40);
         narrow_strobes = chance(70);
+        merge_pct      = urand(80);
+        scrub_pct      = urand(10);
       end
       if (chance(50)) queue_read(rand_burst(5));
       else queue_write(rand_burst(5));
@@ -956,6 +1119,8 @@ module tb_host_port
     drain(name);
     rob_hold_max  = 20;
     free_hold_max = 10;
+    merge_pct     = 0;
+    scrub_pct     = 0;
   endtask
 
   task automatic phase_full_buffer();
@@ -996,6 +1161,32 @@ module tb_host_port
     foreach (held_free[i]) free_q[i%NUM_PC].push_back('{cycle + urand(20), held_free[i].slot});
     held_free.delete();
     drain("full write buffer");
+  endtask
+
+  // Merges of both pseudo channels pile up and are then let go together, so
+  // they meet in the arbitration while W waits behind them.
+  task automatic phase_merges();
+    int unsigned taken_before;
+    set_knobs(0, 100);
+    narrow_strobes = 1;
+    merge_pct = 100;
+    scrub_pct = 20;
+    for (int round = 0; round < 4; round++) begin
+      merge_hold = 1;
+      for (int i = 0; i < 24; i++)
+      queue_write(make_ax(16'h60, 40'(urand(1 << 20)) << 6, 0, 6, AXI_BURST_INCR));
+      repeat (80) @(posedge clk);
+      taken_before = merges_done;
+      if (merge_q[0].size() == 0 || merge_q[1].size() == 0)
+        tb_error("no merges waiting on a channel");
+      for (int i = 0; i < 8; i++)
+      queue_write(make_ax(16'h61, 40'(urand(1 << 20)) << 6, 0, 6, AXI_BURST_INCR));
+      merge_hold = 0;
+      drain("merges");
+      if (merges_done == taken_before) tb_error("held merges never taken");
+    end
+    merge_pct = 0;
+    scrub_pct = 0;
   endtask
 
   task automatic phase_copy_engine();
@@ -1060,6 +1251,16 @@ module tb_host_port
     rob_hold_max = 20;
     free_hold_max = 10;
     narrow_strobes = 0;
+    merge_pct = 0;
+    scrub_pct = 0;
+    merge_hold = 0;
+    merges_done = 0;
+    scrub_merges = 0;
+    scrub_allocs = 0;
+    poisoned_words = 0;
+    dual_frees = 0;
+    merge_contended = 0;
+    w_held_by_merge = 0;
     set_knobs(0, 100);
     reset_models();
     cfg_map = map_default(BANK_W, ROW_BITS);
@@ -1074,6 +1275,7 @@ module tb_host_port
     phase_errors();
     phase_random("random traffic", RANDOM_BURSTS);
     phase_full_buffer();
+    phase_merges();
     phase_copy_engine();
     phase_reset();
 
@@ -1082,6 +1284,14 @@ module tb_host_port
     phase_errors();
     phase_random("random map", MAP_BURSTS);
 
+    $display("FIGURE merges %0d scrub_merges %0d scrub_slots %0d poisoned_words %0d", merges_done,
+             scrub_merges, scrub_allocs, poisoned_words);
+    $display("FIGURE dual_frees %0d contended_merges %0d w_held_by_merge %0d", dual_frees,
+             merge_contended, w_held_by_merge);
+    if (merges_done < 100 || scrub_merges < 5 || scrub_allocs < 20 || poisoned_words < 20 ||
+        dual_frees == 0 || merge_contended < 20 || w_held_by_merge == 0) begin
+      tb_error("merge, scrub or free cases not reached");
+    end
     if (errors == 0) $display("PASS tb_host_port");
     else $error("FAIL tb_host_port with %0d errors", errors);
     $finish;
