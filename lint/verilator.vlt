@@ -21,3 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'phy_upd_req_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'ctl_upd_ack_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*bhm_pc.sv" -match "*'pde_ok'*"
 lint_off -rule UNUSEDSIGNAL -file "*bhm_pc.sv" -match "*'sre_ok'*"
+
+// a record's address register leaves out its syndrome, which has a register of its own
+lint_off -rule UNUSEDSIGNAL -file "*bhm_regs_ecc.sv" -match "*'record'*"

@@ -30,6 +30,9 @@ rtl/bhm_wrt.sv
 rtl/bhm_sweep_timer.sv
 rtl/bhm_ret_ctrl.sv
 rtl/bhm_retention.sv
+rtl/bhm_scrub.sv
+rtl/bhm_errlog.sv
 rtl/bhm_power.sv
+rtl/bhm_regs_ecc.sv
 rtl/bhm_regs.sv
 rtl/bhm_top.sv

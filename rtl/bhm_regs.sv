@@ -57,6 +57,17 @@ module bhm_regs
     input  pwr_state_e pwr_state_i,
     input  logic       upd_overrun_event_i,
 
+    // error log and patrol scrub
+    output cfg_errlog_t        cfg_errlog_o,
+    output logic               err_clear_o,
+    input  err_status_t        err_status_i,
+    input  logic               ecc_ce_event_i,
+    input  logic               ecc_ue_event_i,
+    input  logic               ecc_bucket_event_i,
+    output cfg_scrub_t         cfg_scrub_o,
+    input  logic        [31:0] scrub_count_i,
+    input  logic        [31:0] scrub_fixed_i,
+
     output logic irq_o
 );
 
@@ -144,23 +155,7 @@ module bhm_regs
   localparam addr_t RegWrData1 = 12'h238;
   localparam addr_t RegRetTableLen = 12'h23C;
 
-  // ecc and error log
-  localparam addr_t RegErrCount = 12'h240;
-  localparam addr_t RegErrBucket = 12'h244;
-  localparam addr_t RegErrLeak = 12'h248;
-  localparam addr_t RegErrClear = 12'h24C;
-  localparam addr_t RegErrCeFirstAddr = 12'h250;
-  localparam addr_t RegErrCeFirstSynd = 12'h254;
-  localparam addr_t RegErrCeLastAddr = 12'h258;
-  localparam addr_t RegErrCeLastSynd = 12'h25C;
-  localparam addr_t RegErrUeFirstAddr = 12'h260;
-  localparam addr_t RegErrUeFirstSynd = 12'h264;
-  localparam addr_t RegErrUeLastAddr = 12'h268;
-  localparam addr_t RegErrUeLastSynd = 12'h26C;
-
-  // scrub, power and updates
-  localparam addr_t RegScrubCtrl = 12'h280;
-  localparam addr_t RegScrubInterval = 12'h284;
+  // power and updates, the error log and scrub registers are decoded in bhm_regs_ecc
   localparam addr_t RegPwrCtrl = 12'h2C0;
   localparam addr_t RegPwrPdIdle = 12'h2C4;
   localparam addr_t RegPwrSrIdle = 12'h2C8;
@@ -181,14 +176,16 @@ module bhm_regs
   localparam addr_t StepBlockBytes = addr_t'(INIT_STEPS * STRB_W);
 
   localparam word_t IdValue = 32'h4842_4D43;
-  localparam word_t VersionValue = 32'h0000_0200;
+  localparam word_t VersionValue = 32'h0000_0300;
 
-  // interrupt sources, bits 7:5 belong to the ecc datapath, not built yet
+  // interrupt sources
   localparam int unsigned IrqParErr = 0;
   localparam int unsigned IrqBusyTimeout = 2;
   localparam int unsigned IrqRetFallback = 4;
+  localparam int unsigned IrqEccCe = 5;
+  localparam int unsigned IrqEccUe = 6;
+  localparam int unsigned IrqEccBucket = 7;
   localparam int unsigned IrqUpdOverrun = 8;
-  localparam logic [IRQ_W-1:0] IrqBuilt = IRQ_W'(9'h11F);
 
   // fields that the instance uses, the rest of the map reads zero
   function automatic cfg_map_t map_used_mask();
@@ -271,6 +268,8 @@ module bhm_regs
   assign unused_prot = ^apb_pprot_i;
 
   // address decode and read mux
+  logic  ecc_hit;
+  word_t ecc_rdata;
   addr_t reg_addr;
   logic  aligned;
   logic  mapped;
@@ -443,15 +442,10 @@ module bhm_regs
       RegUpdInterval: read_word = power_q.upd_interval;
       RegUpdOverrun: read_word[COUNT_W-1:0] = overrun_q;
 
-      // not implemented in this release
-      RegErrCount, RegErrBucket, RegErrLeak, RegErrClear,
-      RegErrCeFirstAddr, RegErrCeFirstSynd, RegErrCeLastAddr, RegErrCeLastSynd,
-      RegErrUeFirstAddr, RegErrUeFirstSynd, RegErrUeLastAddr, RegErrUeLastSynd,
-      RegScrubCtrl, RegScrubInterval:
-      read_word = '0;
-
       default: begin
-        if (in_block(reg_addr, RegRefStatBase, PcBlockBytes)) begin
+        if (ecc_hit) begin
+          read_word = ecc_rdata;
+        end else if (in_block(reg_addr, RegRefStatBase, PcBlockBytes)) begin
           unique case (word)
             0: begin
               read_word[4:0]   = ref_status_i[pc].owed;
@@ -567,6 +561,24 @@ module bhm_regs
   assign apb_pready_o = ready_q;
   assign apb_prdata_o = rdata_q;
   assign apb_pslverr_o = error_q;
+
+  // error log and scrub registers
+  bhm_regs_ecc u_ecc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .addr_i       (reg_addr),
+      .write_i      (write_en),
+      .wdata_i      (wdata_q),
+      .clear_bit_i  (apb_pwdata_i[0] && apb_pstrb_i[0]),
+      .hit_o        (ecc_hit),
+      .rdata_o      (ecc_rdata),
+      .cfg_errlog_o (cfg_errlog_o),
+      .err_clear_o  (err_clear_o),
+      .err_status_i (err_status_i),
+      .cfg_scrub_o  (cfg_scrub_o),
+      .scrub_count_i(scrub_count_i),
+      .scrub_fixed_i(scrub_fixed_i)
+  );
 
   // register writes
   logic [IRQ_W-1:0] irq_clear;
@@ -701,10 +713,12 @@ module bhm_regs
   assign irq_events[IrqParErr+:NUM_PC] = par_err_event_i;
   assign irq_events[IrqBusyTimeout+:NUM_PC] = busy_timeout_event_i;
   assign irq_events[IrqRetFallback] = ret_fallback_event_i;
-  assign irq_events[IrqUpdOverrun-1:IrqRetFallback+1] = '0;
+  assign irq_events[IrqEccCe] = ecc_ce_event_i;
+  assign irq_events[IrqEccUe] = ecc_ue_event_i;
+  assign irq_events[IrqEccBucket] = ecc_bucket_event_i;
   assign irq_events[IrqUpdOverrun] = upd_overrun_event_i;
 
-  assign irq_status_d = ((irq_status_q & ~irq_clear) | irq_events | irq_set) & IrqBuilt;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_events | irq_set;
 
   // commit pending, a new commit wins over a done in the same cycle
   assign pending_d = commit_d ? '1 : (pending_q & ~tim_commit_done_i);
@@ -738,7 +752,7 @@ module bhm_regs
       init_q <= init_d;
       par_lat_q <= par_lat_d;
       irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d & IrqBuilt;
+      irq_enable_q <= irq_enable_d;
       irq_q <= |(irq_status_q & irq_enable_q);
       commit_q <= commit_d;
       pending_q <= pending_d;

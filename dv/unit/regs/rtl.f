@@ -1,3 +1,4 @@
 +incdir+include
 rtl/bhm_pkg.sv
+rtl/bhm_regs_ecc.sv
 rtl/bhm_regs.sv

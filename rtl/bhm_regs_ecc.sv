@@ -1,0 +1,143 @@
+`include "bhm_assert.svh"
+
+module bhm_regs_ecc
+  import bhm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // decoded access from the register block
+    input  logic [APB_ADDR_W-1:0] addr_i,
+    input  logic                  write_i,
+    input  logic [          31:0] wdata_i,
+    input  logic                  clear_bit_i,
+    output logic                  hit_o,
+    output logic [          31:0] rdata_o,
+
+    // error log
+    output cfg_errlog_t cfg_errlog_o,
+    output logic        err_clear_o,
+    input  err_status_t err_status_i,
+
+    // patrol scrub
+    output cfg_scrub_t        cfg_scrub_o,
+    input  logic       [31:0] scrub_count_i,
+    input  logic       [31:0] scrub_fixed_i
+);
+
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+  typedef logic [31:0] word_t;
+
+  localparam addr_t RegErrCount = 12'h240;
+  localparam addr_t RegErrBucket = 12'h244;
+  localparam addr_t RegErrLeak = 12'h248;
+  localparam addr_t RegErrClear = 12'h24C;
+  localparam addr_t RegErrCeFirstAddr = 12'h250;
+  localparam addr_t RegErrCeFirstSynd = 12'h254;
+  localparam addr_t RegErrCeLastAddr = 12'h258;
+  localparam addr_t RegErrCeLastSynd = 12'h25C;
+  localparam addr_t RegErrUeFirstAddr = 12'h260;
+  localparam addr_t RegErrUeFirstSynd = 12'h264;
+  localparam addr_t RegErrUeLastAddr = 12'h268;
+  localparam addr_t RegErrUeLastSynd = 12'h26C;
+  localparam addr_t RegErrBucketRow = 12'h270;
+  localparam addr_t RegScrubCtrl = 12'h280;
+  localparam addr_t RegScrubInterval = 12'h284;
+  localparam addr_t RegScrubCount = 12'h288;
+  localparam addr_t RegScrubFixed = 12'h28C;
+
+  localparam int unsigned ThresholdW = $bits(cfg_errlog_o.threshold);
+
+  // ADDR register of a record
+  function automatic word_t record_addr(err_record_t record);
+    word_t value;
+    value = '0;
+    value[2:0] = record.word;
+    value[7:3] = record.slot;
+    value[23:8] = record.row;
+    value[28:24] = record.bank;
+    value[29] = record.pc;
+    value[31] = record.valid;
+    return value;
+  endfunction
+
+  cfg_errlog_t errlog_q;
+  cfg_errlog_t errlog_d;
+  cfg_scrub_t scrub_q;
+  cfg_scrub_t scrub_d;
+  logic clear_q;
+  logic clear_d;
+
+  // read mux
+  always_comb begin
+    err_record_t bucket_row;
+
+    bucket_row = err_status_i.bucket_row;
+    bucket_row.slot = '0;
+    bucket_row.word = '0;
+    bucket_row.synd = '0;
+    rdata_o = '0;
+    hit_o = 1'b1;
+
+    unique case (addr_i)
+      RegErrCount: rdata_o = {err_status_i.ue_count, err_status_i.ce_count};
+      RegErrBucket: rdata_o[ThresholdW-1:0] = errlog_q.threshold;
+      RegErrLeak: rdata_o = errlog_q.leak;
+      RegErrClear: rdata_o = '0;
+      RegErrCeFirstAddr: rdata_o = record_addr(err_status_i.ce_first);
+      RegErrCeFirstSynd: rdata_o[CHECK_W-1:0] = err_status_i.ce_first.synd;
+      RegErrCeLastAddr: rdata_o = record_addr(err_status_i.ce_last);
+      RegErrCeLastSynd: rdata_o[CHECK_W-1:0] = err_status_i.ce_last.synd;
+      RegErrUeFirstAddr: rdata_o = record_addr(err_status_i.ue_first);
+      RegErrUeFirstSynd: rdata_o[CHECK_W-1:0] = err_status_i.ue_first.synd;
+      RegErrUeLastAddr: rdata_o = record_addr(err_status_i.ue_last);
+      RegErrUeLastSynd: rdata_o[CHECK_W-1:0] = err_status_i.ue_last.synd;
+      RegErrBucketRow: rdata_o = record_addr(bucket_row);
+      RegScrubCtrl: rdata_o[0] = scrub_q.enable;
+      RegScrubInterval: rdata_o = scrub_q.interval;
+      RegScrubCount: rdata_o = scrub_count_i;
+      RegScrubFixed: rdata_o = scrub_fixed_i;
+      default: hit_o = 1'b0;
+    endcase
+  end
+
+  // register writes
+  always_comb begin
+    errlog_d = errlog_q;
+    scrub_d  = scrub_q;
+    clear_d  = 1'b0;
+    if (write_i) begin
+      unique case (addr_i)
+        RegErrBucket: errlog_d.threshold = wdata_i[ThresholdW-1:0];
+        RegErrLeak: errlog_d.leak = wdata_i;
+        RegErrClear: clear_d = clear_bit_i;
+        RegScrubCtrl: scrub_d.enable = wdata_i[0];
+        RegScrubInterval: scrub_d.interval = wdata_i;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      errlog_q <= ERRLOG_DEFAULT;
+      scrub_q  <= SCRUB_DEFAULT;
+      clear_q  <= 1'b0;
+    end else begin
+      errlog_q <= errlog_d;
+      scrub_q  <= scrub_d;
+      clear_q  <= clear_d;
+    end
+  end
+
+  assign cfg_errlog_o = errlog_q;
+  assign cfg_scrub_o  = scrub_q;
+  assign err_clear_o  = clear_q;
+
+  `BHM_ASSERT_KNOWN(WriteKnown, write_i)
+  `BHM_ASSERT(ErrClearIsPulse, err_clear_o |=> !err_clear_o)
+  `BHM_ASSERT(WriteOnlyHere, write_i && !hit_o |=> $stable(errlog_q) && $stable(scrub_q))
+
+  `BHM_COVER(ErrClear, err_clear_o)
+
+endmodule
