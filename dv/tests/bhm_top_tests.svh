@@ -759,7 +759,7 @@ task automatic test_regs();
 
   // reset values
   reg_expect(REG_ID, 32'h4842_4d43, "ID");
-  reg_expect(REG_VERSION, 32'h0000_0200, "VERSION");
+  reg_expect(REG_VERSION, 32'h0000_0300, "VERSION");
   reg_expect(REG_PARAMS, params, "PARAMS");
   reg_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
   reg_expect(REG_TIM0, 32'h1811_080c, "TIM0");

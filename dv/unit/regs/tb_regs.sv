@@ -18,7 +18,7 @@ module tb_regs;
     KIND_COMMIT,
     KIND_WINDOW,
     KIND_COUNT,
-    KIND_ABSENT
+    KIND_PULSE
   } kind_e;
 
   typedef struct {
@@ -77,6 +77,15 @@ module tb_regs;
   cfg_power_t cfg_power;
   pwr_state_e pwr_state;
   logic upd_overrun_event;
+  cfg_errlog_t cfg_errlog;
+  logic err_clear;
+  err_status_t err_status;
+  logic ecc_ce_event;
+  logic ecc_ue_event;
+  logic ecc_bucket_event;
+  cfg_scrub_t cfg_scrub;
+  logic [31:0] scrub_count;
+  logic [31:0] scrub_fixed;
   logic irq;
 
   int errors = 0;
@@ -126,6 +135,15 @@ module tb_regs;
       .cfg_power_o         (cfg_power),
       .pwr_state_i         (pwr_state),
       .upd_overrun_event_i (upd_overrun_event),
+      .cfg_errlog_o        (cfg_errlog),
+      .err_clear_o         (err_clear),
+      .err_status_i        (err_status),
+      .ecc_ce_event_i      (ecc_ce_event),
+      .ecc_ue_event_i      (ecc_ue_event),
+      .ecc_bucket_event_i  (ecc_bucket_event),
+      .cfg_scrub_o         (cfg_scrub),
+      .scrub_count_i       (scrub_count),
+      .scrub_fixed_i       (scrub_fixed),
       .irq_o               (irq)
   );
 
@@ -167,14 +185,14 @@ module tb_regs;
     logic [31:0] writable;
 
     add("ID", 'h000, KIND_RO, 32'h4842_4D43, '0);
-    add("VERSION", 'h004, KIND_RO, 32'h0000_0200, '0);
+    add("VERSION", 'h004, KIND_RO, 32'h0000_0300, '0);
     add("PARAMS", 'h008, KIND_RO, {
         4'd0, 4'(NUM_PC), 1'b0, 7'(QUEUE_DEPTH), 3'd0, 5'(ROW_BITS), 2'd0, 6'(NUM_BANKS)}, '0,
         1'b1);
     add("STATUS", 'h00C, KIND_LIVE, '0, '0);
-    add("IRQ_STATUS", 'h010, KIND_W1C, '0, 32'h0000_011F);
-    add("IRQ_ENABLE", 'h014, KIND_RW, '0, 32'h0000_011F);
-    add("IRQ_SET", 'h018, KIND_W1S, '0, 32'h0000_011F);
+    add("IRQ_STATUS", 'h010, KIND_W1C, '0, 32'h0000_01FF);
+    add("IRQ_ENABLE", 'h014, KIND_RW, '0, 32'h0000_01FF);
+    add("IRQ_SET", 'h018, KIND_W1S, '0, 32'h0000_01FF);
 
     add("TIM0", 'h040, KIND_RW, 32'h1811_080C, '1);
     add("TIM1", 'h044, KIND_RW, 32'h0414_0404, '1);
@@ -278,21 +296,23 @@ module tb_regs;
     add("WR_DATA1", 'h238, KIND_WINDOW, '0, 32'h0000_007F);
     add("RET_TABLE_LEN", 'h23C, KIND_RW, '0, 32'h0000_3FFF);
 
-    // ecc datapath, present in the map and absent in the logic
-    add("ERR_COUNT", 'h240, KIND_ABSENT, '0, '0);
-    add("ERR_BUCKET", 'h244, KIND_ABSENT, '0, '0);
-    add("ERR_LEAK", 'h248, KIND_ABSENT, '0, '0);
-    add("ERR_CLEAR", 'h24C, KIND_ABSENT, '0, '0);
-    add("ERR_CE_FIRST_ADDR", 'h250, KIND_ABSENT, '0, '0);
-    add("ERR_CE_FIRST_SYND", 'h254, KIND_ABSENT, '0, '0);
-    add("ERR_CE_LAST_ADDR", 'h258, KIND_ABSENT, '0, '0);
-    add("ERR_CE_LAST_SYND", 'h25C, KIND_ABSENT, '0, '0);
-    add("ERR_UE_FIRST_ADDR", 'h260, KIND_ABSENT, '0, '0);
-    add("ERR_UE_FIRST_SYND", 'h264, KIND_ABSENT, '0, '0);
-    add("ERR_UE_LAST_ADDR", 'h268, KIND_ABSENT, '0, '0);
-    add("ERR_UE_LAST_SYND", 'h26C, KIND_ABSENT, '0, '0);
-    add("SCRUB_CTRL", 'h280, KIND_ABSENT, '0, '0);
-    add("SCRUB_INTERVAL", 'h284, KIND_ABSENT, '0, '0);
+    add("ERR_COUNT", 'h240, KIND_LIVE, '0, '0);
+    add("ERR_BUCKET", 'h244, KIND_RW, 32'h0000_0008, 32'h0000_00FF);
+    add("ERR_LEAK", 'h248, KIND_RW, 32'd400000000, 32'hFFFF_FFFF);
+    add("ERR_CLEAR", 'h24C, KIND_PULSE, '0, '0);
+    add("ERR_CE_FIRST_ADDR", 'h250, KIND_LIVE, '0, '0);
+    add("ERR_CE_FIRST_SYND", 'h254, KIND_LIVE, '0, '0);
+    add("ERR_CE_LAST_ADDR", 'h258, KIND_LIVE, '0, '0);
+    add("ERR_CE_LAST_SYND", 'h25C, KIND_LIVE, '0, '0);
+    add("ERR_UE_FIRST_ADDR", 'h260, KIND_LIVE, '0, '0);
+    add("ERR_UE_FIRST_SYND", 'h264, KIND_LIVE, '0, '0);
+    add("ERR_UE_LAST_ADDR", 'h268, KIND_LIVE, '0, '0);
+    add("ERR_UE_LAST_SYND", 'h26C, KIND_LIVE, '0, '0);
+    add("ERR_BUCKET_ROW", 'h270, KIND_LIVE, '0, '0);
+    add("SCRUB_CTRL", 'h280, KIND_RW, '0, 32'h0000_0001);
+    add("SCRUB_INTERVAL", 'h284, KIND_RW, 32'd1024, 32'hFFFF_FFFF);
+    add("SCRUB_COUNT", 'h288, KIND_LIVE, '0, '0);
+    add("SCRUB_FIXED", 'h28C, KIND_LIVE, '0, '0);
     add("PWR_CTRL", 'h2C0, KIND_RW, '0, 32'h0000_0003);
     add("PWR_PD_IDLE", 'h2C4, KIND_RW, 32'd64, 32'h0000_FFFF);
     add("PWR_SR_IDLE", 'h2C8, KIND_RW, 32'd400000, 32'hFFFF_FFFF);
@@ -302,25 +322,14 @@ module tb_regs;
     add("UPD_OVERRUN", 'h308, KIND_COUNT, '0, '0);
   endfunction
 
-  // final reset values of the registers that read zero in this release
-  function automatic logic [31:0] documented_reset(string name);
-    case (name)
-      "ERR_BUCKET": return 32'h0000_0008;
-      "ERR_LEAK": return 32'h17D7_8400;
-      "SCRUB_INTERVAL": return 32'h0000_0400;
-      default: return regs[by_name[name]].reset;
-    endcase
-  endfunction
-
   // reference models of the irq, commit, clear and overrun logic, cycle by cycle
-  localparam logic [8:0] IRQ_BUILT = 9'h11F;
-
   logic [8:0] exp_status;
   logic [8:0] exp_enable;
   logic exp_irq;
   logic exp_commit;
   logic [NUM_PC-1:0] exp_pending;
   logic exp_clear;
+  logic exp_err_clear;
   logic [15:0] exp_overrun;
   bit bus_error_expected;
 
@@ -338,6 +347,7 @@ module tb_regs;
       exp_commit <= 1'b0;
       exp_pending <= '0;
       exp_clear <= 1'b0;
+      exp_err_clear <= 1'b0;
       exp_overrun <= '0;
     end else begin
       logic [8:0] set;
@@ -347,14 +357,22 @@ module tb_regs;
 
       access = psel && penable && pwrite && !bus_error_expected;
       lanes = lane_mask(pstrb) [8:0];
-      set = {upd_overrun_event, 3'b000, ret_fallback_event, busy_timeout_event, par_err_event};
+      set = {
+        upd_overrun_event,
+        ecc_bucket_event,
+        ecc_ue_event,
+        ecc_ce_event,
+        ret_fallback_event,
+        busy_timeout_event,
+        par_err_event
+      };
       clear = '0;
       if (access && paddr == 12'h018) set |= pwdata[8:0] & lanes;
       if (access && paddr == 12'h010) clear = pwdata[8:0] & lanes;
       if (access && paddr == 12'h014) begin
-        exp_enable <= ((exp_enable & ~lanes) | (pwdata[8:0] & lanes)) & IRQ_BUILT;
+        exp_enable <= (exp_enable & ~lanes) | (pwdata[8:0] & lanes);
       end
-      exp_status <= ((exp_status & ~clear) | set) & IRQ_BUILT;
+      exp_status <= (exp_status & ~clear) | set;
       exp_irq <= |(exp_status & exp_enable);
 
       exp_commit <= access && paddr == 12'h070 && pwdata[0] && pstrb[0];
@@ -362,6 +380,7 @@ module tb_regs;
       else exp_pending <= exp_pending & ~tim_commit_done;
 
       exp_clear <= access && paddr == 12'h214 && pwdata[31] && pstrb[3];
+      exp_err_clear <= access && paddr == 12'h24C && pwdata[0] && pstrb[0];
       if (upd_overrun_event && exp_overrun != 16'hFFFF) exp_overrun <= exp_overrun + 1'b1;
     end
   end
@@ -374,10 +393,13 @@ module tb_regs;
             "tim_commit_o %b, expected %b", tim_commit, exp_commit));
       check(ret_clear === exp_clear, $sformatf("ret_clear_o %b, expected %b", ret_clear, exp_clear
             ));
+      check(err_clear === exp_err_clear, $sformatf(
+            "err_clear_o %b, expected %b", err_clear, exp_err_clear));
       check(!$isunknown({wrt_en, wrt_we}), "table port enable unknown");
     end else begin
       check(pready === 1'b0, "pready_o high in reset");
-      check(wrt_en === 1'b0 && ret_clear === 1'b0, "table port or clear active in reset");
+      check(wrt_en === 1'b0 && ret_clear === 1'b0 && err_clear === 1'b0,
+            "table port or clear active in reset");
     end
   end
 
@@ -567,6 +589,37 @@ module tb_regs;
           "%s at 0x%03h: read 0x%08h, expected 0x%08h", what, addr, data, expected));
   endtask
 
+  // record registers: WORD 2:0, SLOT 7:3, ROW 23:8, BANK 28:24, PC 29, VALID 31
+  function automatic logic [31:0] record_value(string name);
+    err_record_t record;
+    logic [31:0] value;
+    case (name.substr(
+        4, 10
+    ))
+      "CE_FIRS": record = err_status.ce_first;
+      "CE_LAST": record = err_status.ce_last;
+      "UE_FIRS": record = err_status.ue_first;
+      "UE_LAST": record = err_status.ue_last;
+      default: begin
+        record = err_status.bucket_row;
+        record.slot = '0;
+        record.word = '0;
+      end
+    endcase
+    value = '0;
+    if (name.substr(name.len() - 4, name.len() - 1) == "SYND") begin
+      value[7:0] = record.synd;
+    end else begin
+      value[2:0] = record.word;
+      value[7:3] = record.slot;
+      value[23:8] = record.row;
+      value[28:24] = record.bank;
+      value[29] = record.pc;
+      value[31] = record.valid;
+    end
+    return value;
+  endfunction
+
   // value a register should read, from the model and the tb's own inputs
   function automatic logic [31:0] live_value(string name);
     logic [31:0] value;
@@ -614,6 +667,14 @@ module tb_regs;
       value[14:8] = dlq_status[pc].peak;
     end else if (name == "PWR_STATE") begin
       value[1:0] = pwr_state;
+    end else if (name == "ERR_COUNT") begin
+      value = {err_status.ue_count, err_status.ce_count};
+    end else if (name.substr(0, 2) == "ERR") begin
+      value = record_value(name);
+    end else if (name == "SCRUB_COUNT") begin
+      value = scrub_count;
+    end else if (name == "SCRUB_FIXED") begin
+      value = scrub_fixed;
     end else begin
       $fatal(1, "no live value for %s", name);
     end
@@ -667,6 +728,8 @@ module tb_regs;
     cfg_ret_t ret;
     cfg_power_t power;
     logic [31:0] power_ctrl;
+    cfg_errlog_t errlog;
+    cfg_scrub_t scrub;
 
     @(negedge clk);
     for (int i = 0; i < 8; i++) tim[i] = word($sformatf("TIM%0d", i));
@@ -753,6 +816,15 @@ module tb_regs;
     power.upd_interval = word("UPD_INTERVAL");
     check(cfg_power === power, $sformatf(
           "%s: cfg_power_o 0x%h, expected 0x%h", when, cfg_power, power));
+
+    errlog.threshold = 8'(word("ERR_BUCKET"));
+    errlog.leak = word("ERR_LEAK");
+    check(cfg_errlog === errlog, $sformatf(
+          "%s: cfg_errlog_o 0x%h, expected 0x%h", when, cfg_errlog, errlog));
+    scrub.enable   = word("SCRUB_CTRL") & 32'h1;
+    scrub.interval = word("SCRUB_INTERVAL");
+    check(cfg_scrub === scrub, $sformatf(
+          "%s: cfg_scrub_o 0x%h, expected 0x%h", when, cfg_scrub, scrub));
   endtask
 
   task automatic read_all(string when);
@@ -772,6 +844,7 @@ module tb_regs;
   endtask
 
   function automatic void drive_status_random();
+    logic [255:0] noise;
     init_done  = 1'($urandom());
     temp_shift = 2'($urandom());
     for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -782,6 +855,10 @@ module tb_regs;
     end
     ret_status = $bits(ret_status_t)'({$urandom(), $urandom(), $urandom(), $urandom()});
     pwr_state  = pwr_state_e'($urandom_range(2));
+    for (int i = 0; i < 8; i++) noise[32*i+:32] = $urandom();
+    err_status  = noise[$bits(err_status_t)-1:0];
+    scrub_count = $urandom();
+    scrub_fixed = $urandom();
   endfunction
 
   // merged result of a write, and whether the write is refused
@@ -804,11 +881,6 @@ module tb_regs;
   task automatic test_reset_values();
     logic [31:0] data;
     read_all("reset");
-    foreach (regs[i]) begin
-      if (regs[i].kind == KIND_ABSENT) continue;
-      if (regs[i].instance_reset && !DEFAULT_INSTANCE) continue;
-      check(regs[i].reset === documented_reset(regs[i].name), {"reset table ", regs[i].name});
-    end
     apb_read(12'h000, data);
     check(data === 32'h4842_4D43, "identification constant");
   endtask
@@ -841,8 +913,8 @@ module tb_regs;
       check(32'(regs[by_name[name]].addr) == offset, $sformatf(
             "header offset of %s 0x%03h, chapter 0x%03h", name, offset, regs[by_name[name]].addr));
       if (!regs[by_name[name]].instance_reset || DEFAULT_INSTANCE) begin
-        check(reset == documented_reset(name), $sformatf(
-              "header reset of %s 0x%08h, chapter 0x%08h", name, reset, documented_reset(name)));
+        check(reset == regs[by_name[name]].reset, $sformatf(
+              "header reset of %s 0x%08h, chapter 0x%08h", name, reset, regs[by_name[name]].reset));
       end
       access (1'b0, by_addr[int'(offset)], '0, 4'h0, "at the header offset: ");
     end
@@ -926,17 +998,20 @@ module tb_regs;
   endtask
 
   task automatic pulse_events(logic [NUM_PC-1:0] par, logic [NUM_PC-1:0] busy,
-                              logic fallback = 1'b0, logic overrun = 1'b0);
+                              logic fallback = 1'b0, logic overrun = 1'b0,
+                              logic [2:0] ecc = 3'b000);
     @(negedge clk);
     par_err_event = par;
     busy_timeout_event = busy;
     ret_fallback_event = fallback;
     upd_overrun_event = overrun;
+    {ecc_bucket_event, ecc_ue_event, ecc_ce_event} = ecc;
     @(negedge clk);
     par_err_event = '0;
     busy_timeout_event = '0;
     ret_fallback_event = 1'b0;
     upd_overrun_event = 1'b0;
+    {ecc_bucket_event, ecc_ue_event, ecc_ce_event} = 3'b000;
   endtask
 
   task automatic test_irq();
@@ -962,14 +1037,44 @@ module tb_regs;
     repeat (2) @(negedge clk);
     check(irq === 1'b0, "irq_o after its source is cleared");
 
-    // set register, and the ecc bits that are not built
-    write_reg(12'h018, 32'h0000_01F4);
-    expect_read(12'h010, 32'h11E, "set of bits 2, 4 to 8");
+    // set register, and the reserved bits above 8
+    write_reg(12'h018, 32'hFFFF_FFF4);
+    expect_read(12'h010, 32'h1FE, "set of bits 2, 4 to 8");
     expect_read(12'h018, 32'h0, "set register reads zero");
     write_reg(12'h014, 32'hFFFF_FFFF);
-    expect_read(12'h014, 32'h11F, "enable of every bit");
+    expect_read(12'h014, 32'h1FF, "enable of every bit");
     write_reg(12'h010, 32'h0000_0110);
-    expect_read(12'h010, 32'hE, "clear of bits 4 and 8");
+    expect_read(12'h010, 32'hEE, "clear of bits 4 and 8");
+    write_reg(12'h010, 32'hFFFF_FEE0);
+    expect_read(12'h010, 32'hE, "clear of bits 5 to 7");
+
+    // error log events, each alone behind its enable
+    for (int bit_index = 5; bit_index < 8; bit_index++) begin
+      write_reg(12'h014, 32'h0000_0001 << bit_index);
+      repeat (2) @(negedge clk);
+      check(irq === 1'b0, $sformatf("irq_o with only bit %0d enabled and clear", bit_index));
+      pulse_events(2'b00, 2'b00, 1'b0, 1'b0, 3'(32'h1 << (bit_index - 5)));
+      expect_read(12'h010, 32'hE | (32'h1 << bit_index), $sformatf("error log event %0d", bit_index
+                  ));
+      check(irq === 1'b1, $sformatf("irq_o from bit %0d", bit_index));
+      write_reg(12'h014, 32'h0000_01FF & ~(32'h1 << bit_index) & ~32'hF);
+      repeat (2) @(negedge clk);
+      check(irq === 1'b0, $sformatf("irq_o with bit %0d disabled", bit_index));
+      write_reg(12'h010, 32'h0000_0001 << bit_index);
+      expect_read(12'h010, 32'hE, $sformatf("clear of bit %0d", bit_index));
+    end
+    fork
+      write_reg(12'h010, 32'h0000_00E0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        {ecc_bucket_event, ecc_ue_event, ecc_ce_event} = 3'b101;
+        @(negedge clk);
+        {ecc_bucket_event, ecc_ue_event, ecc_ce_event} = 3'b000;
+      end
+    join
+    expect_read(12'h010, 32'hAE, "error log events beat clear");
+    write_reg(12'h010, 32'h0000_00A0);
 
     // retention fallback and update overrun, each alone behind its enable
     write_reg(12'h014, 32'h0000_0010);
@@ -1028,11 +1133,13 @@ module tb_regs;
       busy_timeout_event = 2'($urandom());
       ret_fallback_event = 1'($urandom());
       upd_overrun_event = 1'($urandom());
+      {ecc_bucket_event, ecc_ue_event, ecc_ce_event} = 3'($urandom());
       if (cycle % 37 == 0) begin
         par_err_event = '0;
         busy_timeout_event = '0;
         ret_fallback_event = 1'b0;
         upd_overrun_event = 1'b0;
+        {ecc_bucket_event, ecc_ue_event, ecc_ce_event} = 3'b000;
         write_reg(12'h010, $urandom(), 4'($urandom()));
       end
       if (cycle % 53 == 0) write_reg(12'h014, $urandom());
@@ -1041,6 +1148,7 @@ module tb_regs;
     busy_timeout_event = '0;
     ret_fallback_event = 1'b0;
     upd_overrun_event = 1'b0;
+    {ecc_bucket_event, ecc_ue_event, ecc_ce_event} = 3'b000;
     apb_read(12'h010, data);
     check(data === 32'(exp_status), "status after random events");
     write_reg(12'h010, 32'hFFFF_FFFF);
@@ -1296,6 +1404,59 @@ module tb_regs;
     write_reg(12'h010, 32'h0000_0100);
   endtask
 
+  // error log and scrub registers: clear pulse strobes, field widths and live views
+  task automatic test_ecc();
+    logic [255:0] noise;
+
+    // the clear is a pulse from bit 0 in lane 0 only, checked by the cycle model
+    write_reg(12'h24C, 32'h0000_0001);
+    write_reg(12'h24C, 32'h0000_0001, 4'b1110);
+    write_reg(12'h24C, 32'hFFFF_FFFE);
+    write_reg(12'h24C, 32'hFFFF_FFFF, 4'b0001);
+    write_reg(12'h24C, 32'h0000_0001);
+    read_reg(12'h24C, "clear reads zero: ");
+    check(cfg_errlog.threshold === 8'(word("ERR_BUCKET")), "threshold kept by a clear");
+
+    // threshold and enable widths, one lane at a time
+    write_reg(12'h244, 32'hFFFF_FF00);
+    read_reg(12'h244, "threshold with high bits: ");
+    write_reg(12'h244, 32'h0000_00A5, 4'b0010);
+    read_reg(12'h244, "threshold without lane 0: ");
+    write_reg(12'h244, 32'h0000_00A5, 4'b0001);
+    read_reg(12'h244, "threshold through lane 0: ");
+    write_reg(12'h248, 32'h1234_5678, 4'b1010);
+    read_reg(12'h248, "leak through lanes 1 and 3: ");
+    write_reg(12'h280, 32'hFFFF_FFFE);
+    read_reg(12'h280, "scrub enable with bit 0 clear: ");
+    write_reg(12'h280, 32'h0000_0001, 4'b1110);
+    read_reg(12'h280, "scrub enable without lane 0: ");
+    write_reg(12'h280, 32'h0000_0001, 4'b0001);
+    read_reg(12'h280, "scrub enable through lane 0: ");
+    write_reg(12'h284, 32'h0000_0000);
+    read_reg(12'h284, "scrub interval zero: ");
+    write_reg(12'h284, 32'hCAFE_0000, 4'b1100);
+    read_reg(12'h284, "scrub interval through lanes 2 and 3: ");
+    check_outputs("error log and scrub fields");
+
+    // read-only views ignore writes and follow their sources
+    for (int round = 0; round < 20; round++) begin
+      @(negedge clk);
+      for (int i = 0; i < 8; i++) noise[32*i+:32] = $urandom();
+      err_status  = noise[$bits(err_status_t)-1:0];
+      scrub_count = $urandom();
+      scrub_fixed = $urandom();
+      for (int addr = 'h240; addr <= 'h28C; addr += 4) begin
+        if (!by_addr.exists(addr)) continue;
+        if (regs[by_addr[addr]].kind == KIND_LIVE) write_reg(12'(addr), $urandom());
+        read_reg(12'(addr), $sformatf("live round %0d: ", round));
+      end
+    end
+    err_status  = '0;
+    scrub_count = '0;
+    scrub_fixed = '0;
+    read_all("after the error log test");
+  endtask
+
   string header_path;
 
   initial begin
@@ -1320,6 +1481,12 @@ module tb_regs;
     ret_fallback_event = 1'b0;
     pwr_state = PWR_ACTIVE;
     upd_overrun_event = 1'b0;
+    err_status = '0;
+    ecc_ce_event = 1'b0;
+    ecc_ue_event = 1'b0;
+    ecc_bucket_event = 1'b0;
+    scrub_count = '0;
+    scrub_fixed = '0;
     in_transfer = 1'b0;
     table_reads = 0;
     table_writes = 0;
@@ -1338,16 +1505,20 @@ module tb_regs;
     test_header(header_path);
     test_random_writes(RANDOM_WRITES);
     test_live_status();
-    init_done  = 1'b0;
+    init_done = 1'b0;
     temp_shift = '0;
     ref_status = '0;
-    pc_stats   = '0;
+    pc_stats = '0;
     ret_status = '0;
     dlq_status = '0;
-    pwr_state  = PWR_ACTIVE;
+    pwr_state = PWR_ACTIVE;
+    err_status = '0;
+    scrub_count = '0;
+    scrub_fixed = '0;
     test_decode();
     test_window();
     test_retention();
+    test_ecc();
     test_irq();
     test_commit();
     test_reset_in_traffic();
