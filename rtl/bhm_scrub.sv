@@ -30,7 +30,7 @@ module bhm_scrub
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned PC_W = $clog2(NUM_PC);
-  localparam int unsigned WAIT_W = 32;
+  localparam int unsigned TIME_W = 32;
   localparam logic [SLOT_W-1:0] LastSlot = SLOT_W'(DATA_SLOTS - 1);
   localparam logic [BANK_W-1:0] LastBank = BANK_W'(NUM_BANKS - 1);
 
@@ -55,8 +55,8 @@ module bhm_scrub
 
   logic [WDB_IDX_W-1:0] wdb_idx_q;
   logic [WDB_IDX_W-1:0] wdb_idx_d;
-  logic [WAIT_W-1:0] wait_q;
-  logic [WAIT_W-1:0] wait_d;
+  logic [TIME_W-1:0] elapsed_q;
+  logic [TIME_W-1:0] elapsed_d;
   logic [NUM_PC-1:0] valid_q;
   logic [NUM_PC-1:0] valid_d;
   logic [31:0] count_q;
@@ -65,12 +65,18 @@ module bhm_scrub
   logic [31:0] fixed_d;
 
   logic taken;
-  logic [WAIT_W-1:0] wait_load;
+  logic start;
+  logic short_interval;
+  logic [TIME_W-1:0] gap;
 
-  // The slot is asked for in the cycle before the offer, so an entry can be taken exactly one
-  // interval after the previous one. Intervals below 2 therefore act as 2.
-  assign wait_load = (cfg_i.interval == '0) ? '0 : cfg_i.interval - 1'b1;
+  // The request flop rises two cycles before the offer, so an entry can be taken exactly one
+  // interval after the previous one, and intervals below 2 act as 2. The elapsed count
+  // saturates and starts saturated, so the first entry is asked for at once.
+  assign short_interval = (cfg_i.interval[TIME_W-1:2] == '0) && (cfg_i.interval[1:0] != 2'd3);
+  assign gap = (cfg_i.interval[TIME_W-1:2] == '0) ? '0 : cfg_i.interval - TIME_W'(3);
   assign taken = |(valid_q & ins_ready_i);
+  assign start = cfg_i.enable && run_i;
+  assign elapsed_d = taken ? '0 : ((elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1);
 
   always_comb begin
     state_d = state_q;
@@ -80,10 +86,11 @@ module bhm_scrub
     row_d = row_q;
     wdb_idx_d = wdb_idx_q;
     valid_d = valid_q;
-    wait_d = (wait_q == '0) ? '0 : wait_q - 1'b1;
 
     unique case (state_q)
-      SCRUB_IDLE: ;
+      SCRUB_IDLE: begin
+        if (start && (elapsed_q >= gap)) state_d = SCRUB_ALLOC;
+      end
       SCRUB_ALLOC: begin
         if (alloc_gnt_i) begin
           state_d   = SCRUB_OFFER;
@@ -93,9 +100,8 @@ module bhm_scrub
       end
       SCRUB_OFFER: begin
         if (taken) begin
-          state_d = SCRUB_IDLE;
+          state_d = (start && short_interval) ? SCRUB_ALLOC : SCRUB_IDLE;
           valid_d = '0;
-          wait_d = wait_load;
 
           // next position: channel, then slot, bank and row
           pc_d = pc_q + 1'b1;
@@ -110,11 +116,6 @@ module bhm_scrub
       end
       default: state_d = SCRUB_IDLE;
     endcase
-
-    // the request flop rises one cycle before the interval allows the offer
-    if (state_d == SCRUB_IDLE && cfg_i.enable && run_i && (wait_d[WAIT_W-1:1] == '0)) begin
-      state_d = SCRUB_ALLOC;
-    end
   end
 
   // statistics
@@ -132,7 +133,7 @@ module bhm_scrub
       bank_q <= '0;
       row_q <= '0;
       wdb_idx_q <= '0;
-      wait_q <= '0;
+      elapsed_q <= '1;
       valid_q <= '0;
       count_q <= '0;
       fixed_q <= '0;
@@ -143,7 +144,7 @@ module bhm_scrub
       bank_q <= bank_d;
       row_q <= row_d;
       wdb_idx_q <= wdb_idx_d;
-      wait_q <= wait_d;
+      elapsed_q <= elapsed_d;
       valid_q <= valid_d;
       count_q <= count_d;
       fixed_q <= fixed_d;
