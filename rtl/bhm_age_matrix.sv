@@ -1,14 +1,13 @@
 `include "bhm_assert.svh"
 
 module bhm_age_matrix #(
-    parameter int unsigned N = 8,
-    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic             alloc_i,
-    input logic [IDX_W-1:0] alloc_idx_i,
+    // entries allocated this cycle; of two allocated together the higher index counts as older
+    input logic [N-1:0] alloc_i,
 
     input  logic [N-1:0] req_i,
     output logic [N-1:0] oldest_o,
@@ -26,8 +25,8 @@ module bhm_age_matrix #(
         logic older_q;
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) older_q <= 1'b0;
-          else if (alloc_i && 32'(alloc_idx_i) == j) older_q <= 1'b1;
-          else if (alloc_i && 32'(alloc_idx_i) == i) older_q <= 1'b0;
+          else if (alloc_i[i]) older_q <= 1'b0;
+          else if (alloc_i[j]) older_q <= 1'b1;
         end
         assign older_o[i][j] = older_q;
       end else if (i > j) begin : g_lower
@@ -49,6 +48,6 @@ module bhm_age_matrix #(
 
   `BHM_ASSERT(OldestOneHot, $onehot0(oldest_o))
   `BHM_ASSERT(OldestWhenRequested, (req_i != '0) == (oldest_o != '0))
-  `BHM_ASSERT(AllocInRange, alloc_i |-> 32'(alloc_idx_i) < N)
+  `BHM_ASSERT(AllocNotRequesting, (alloc_i & req_i) == '0)
 
 endmodule

@@ -27,6 +27,13 @@ module bhm_sched
     input logic       [  MAX_ROW_W-1:0]                  ins_event_row_i,
     input logic                                          ins_event_conflict_i,
 
+    // check-burst cache lookup, registered in step with stage 1
+    input logic [NUM_ENTRIES-1:0]                chk_hit_i,
+    input logic [NUM_ENTRIES-1:0]                chk_fill_i,
+    input logic [NUM_ENTRIES-1:0]                chk_block_i,
+    input logic [NUM_ENTRIES-1:0][CBC_IDX_W-1:0] chk_idx_i,
+    input logic                                  cbc_stall_i,
+
     // tracker readiness
     input logic [NUM_BANKS-1:0]               bank_open_i,
     input logic [NUM_BANKS-1:0][ROW_BITS-1:0] open_row_i,
@@ -89,11 +96,13 @@ module bhm_sched
   logic    [NUM_ENTRIES-1:0] row_starving_q;
   col_op_e [NUM_ENTRIES-1:0] first_op_q;
   col_op_e [NUM_ENTRIES-1:0] second_op_q;
+  logic    [NUM_ENTRIES-1:0] single_q;
   logic    [  NUM_BANKS-1:0] pre_want_q;
   logic    [  NUM_BANKS-1:0] bank_hits_q;
   logic    [  NUM_BANKS-1:0] bank_req_q;
   logic                      rd_ready_any_q;
   logic                      wr_ready_any_q;
+  logic                      wb_ready_any_q;
   logic                      rd_hit_any_q;
   logic                      wr_hit_any_q;
   logic                      rd_head_starving_q;
@@ -124,11 +133,13 @@ module bhm_sched
       .row_starving_o    (row_starving_q),
       .first_op_o        (first_op_q),
       .second_op_o       (second_op_q),
+      .single_o          (single_q),
       .pre_want_o        (pre_want_q),
       .bank_hits_o       (bank_hits_q),
       .bank_req_o        (bank_req_q),
       .rd_ready_any_o    (rd_ready_any_q),
       .wr_ready_any_o    (wr_ready_any_q),
+      .wb_ready_any_o    (wb_ready_any_q),
       .rd_hit_any_o      (rd_hit_any_q),
       .wr_hit_any_o      (wr_hit_any_q),
       .rd_head_starving_o(rd_head_starving_q),
@@ -144,11 +155,15 @@ module bhm_sched
     end
   end
 
-  // second burst of the line in flight
+  // later bursts of the picked entry, issued in order
   col_issue_t                   cont_q;
   col_issue_t                   cont_d;
+  col_issue_t                   cont_next_q;
+  col_issue_t                   cont_next_d;
   logic                         cont_valid_q;
   logic                         cont_valid_d;
+  logic                         cont_more_q;
+  logic                         cont_more_d;
   logic       [  NUM_BANKS-1:0] cont_bank;
   logic                         cont_ready;
   logic       [NUM_ENTRIES-1:0] prev_pick_q;
@@ -275,6 +290,26 @@ module bhm_sched
     bank_wr_ready = wr_ok_i & ~col_block;
   end
 
+  // burst sequence of each entry, from registers only: a read that needs its
+  // check burst starts with it, a write-back is the check burst alone
+  logic [NUM_ENTRIES-1:0] fill;
+  logic [NUM_ENTRIES-1:0] blocked;
+  logic [NUM_ENTRIES-1:0][COL_W-1:0] lead_col;
+  logic [NUM_ENTRIES-1:0][COL_W-1:0] next_col;
+  col_op_e [NUM_ENTRIES-1:0] next_op;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      fill[i] = chk_fill_i[i] && first_op_q[i] == COL_RD;
+      blocked[i] = chk_block_i[i] && first_op_q[i] != COL_FWD;
+      lead_col[i] = fill[i] || single_q[i] ?
+          COL_W'(CHECK_COL_BASE) | COL_W'(entries_i[i].slot[SLOT_W-1:2]) :
+          {entries_i[i].slot, 1'b0};
+      next_col[i] = {entries_i[i].slot, !fill[i]};
+      next_op[i] = fill[i] ? first_op_q[i] : second_op_q[i];
+    end
+  end
+
   // column pick
   logic [NUM_ENTRIES-1:0] col_req;
   logic [NUM_ENTRIES-1:0] col_pick;
@@ -289,8 +324,8 @@ module bhm_sched
         col_req[i] = rd_cand_q[i] && (bank_onehot[i] & bank_rd_ready) != '0;
       end
       // a read may attach to a write after stage 1 picked it, so ready is checked again
-      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && run && !cont_valid_q &&
-          !host_block_i;
+      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && !blocked[i] && run &&
+          !cont_valid_q && !host_block_i;
     end
   end
 
@@ -303,81 +338,131 @@ module bhm_sched
   end
 
   // column command mux, an and-or over the one-hot pick
-  col_issue_t first_burst;
-  col_issue_t second_burst;
-  logic [2:0] first_op;
-  logic [2:0] second_op;
+  col_issue_t lead_burst;
+  col_issue_t next_burst;
+  col_issue_t last_burst;
+  logic [2:0] lead_op;
+  logic [2:0] next_op_pick;
+  logic [2:0] last_op;
+  logic [COL_W-1:0] lead_col_pick;
+  logic [COL_W-1:0] next_col_pick;
+  logic pick_fill;
+  logic pick_single;
+  logic pick_alloc;
+  logic pick_retry;
+  logic [2:0] pick_etype;
+  logic [CBC_IDX_W-1:0] pick_cidx;
   logic [MAX_BANK_W-1:0] pick_bank;
+  logic [MAX_ROW_W-1:0] pick_row;
   logic [SLOT_W-1:0] pick_slot;
   logic [QIDX_W-1:0] pick_qidx;
   logic [ROB_IDX_W-1:0] pick_rob;
   logic [WDB_IDX_W-1:0] pick_wdb;
 
   always_comb begin
-    first_op  = '0;
-    second_op = '0;
-    pick_bank = '0;
-    pick_slot = '0;
-    pick_qidx = '0;
-    pick_rob  = '0;
-    pick_wdb  = '0;
+    lead_op       = '0;
+    next_op_pick  = '0;
+    last_op       = '0;
+    lead_col_pick = '0;
+    next_col_pick = '0;
+    pick_fill     = 1'b0;
+    pick_single   = 1'b0;
+    pick_alloc    = 1'b0;
+    pick_retry    = 1'b0;
+    pick_etype    = '0;
+    pick_cidx     = '0;
+    pick_bank     = '0;
+    pick_row      = '0;
+    pick_slot     = '0;
+    pick_qidx     = '0;
+    pick_rob      = '0;
+    pick_wdb      = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      first_op  = first_op | ({3{col_pick[i]}} & first_op_q[i]);
-      second_op = second_op | ({3{col_pick[i]}} & second_op_q[i]);
-      pick_bank = pick_bank | ({MAX_BANK_W{col_pick[i]}} & entries_i[i].bank);
-      pick_slot = pick_slot | ({SLOT_W{col_pick[i]}} & entries_i[i].slot);
-      pick_qidx = pick_qidx | ({QIDX_W{col_pick[i]}} & QIDX_W'(i));
-      pick_rob  = pick_rob | ({ROB_IDX_W{col_pick[i]}} & entries_i[i].rob_idx);
-      pick_wdb  = pick_wdb | ({WDB_IDX_W{col_pick[i]}} & entries_i[i].wdb_idx);
+      lead_op       = lead_op | ({3{col_pick[i]}} & first_op_q[i]);
+      next_op_pick  = next_op_pick | ({3{col_pick[i]}} & next_op[i]);
+      last_op       = last_op | ({3{col_pick[i]}} & second_op_q[i]);
+      lead_col_pick = lead_col_pick | ({COL_W{col_pick[i]}} & lead_col[i]);
+      next_col_pick = next_col_pick | ({COL_W{col_pick[i]}} & next_col[i]);
+      pick_fill     = pick_fill | (col_pick[i] && fill[i]);
+      pick_single   = pick_single | (col_pick[i] && single_q[i]);
+      pick_alloc    = pick_alloc | (col_pick[i] && !chk_hit_i[i]);
+      pick_retry    = pick_retry | (col_pick[i] && entries_i[i].retried);
+      pick_etype    = pick_etype | ({3{col_pick[i]}} & entries_i[i].etype);
+      pick_cidx     = pick_cidx | ({CBC_IDX_W{col_pick[i]}} & chk_idx_i[i]);
+      pick_bank     = pick_bank | ({MAX_BANK_W{col_pick[i]}} & entries_i[i].bank);
+      pick_row      = pick_row | ({MAX_ROW_W{col_pick[i]}} & entries_i[i].row);
+      pick_slot     = pick_slot | ({SLOT_W{col_pick[i]}} & entries_i[i].slot);
+      pick_qidx     = pick_qidx | ({QIDX_W{col_pick[i]}} & QIDX_W'(i));
+      pick_rob      = pick_rob | ({ROB_IDX_W{col_pick[i]}} & entries_i[i].rob_idx);
+      pick_wdb      = pick_wdb | ({WDB_IDX_W{col_pick[i]}} & entries_i[i].wdb_idx);
     end
 
-    first_burst = '{
-        op: col_op_e'(first_op),
+    lead_burst = '{
+        op: col_op_e'(lead_op),
         bank: pick_bank,
-        col: {pick_slot, 1'b0},
+        col: lead_col_pick,
         qidx: pick_qidx,
         rob_idx: pick_rob,
         wdb_idx: pick_wdb,
         half: 1'b0,
-        last: 1'b0
+        last: pick_single,
+        first: 1'b1,
+        check: pick_fill | pick_single,
+        alloc: pick_alloc,
+        retry: pick_retry,
+        etype: entry_type_e'(pick_etype),
+        cidx: pick_cidx,
+        row: pick_row
     };
-    second_burst = '{
-        op: col_op_e'(second_op),
-        bank: pick_bank,
-        col: {pick_slot, 1'b1},
-        qidx: pick_qidx,
-        rob_idx: pick_rob,
-        wdb_idx: pick_wdb,
-        half: 1'b1,
-        last: 1'b1
-    };
+    next_burst = lead_burst;
+    next_burst.op = col_op_e'(next_op_pick);
+    next_burst.col = next_col_pick;
+    next_burst.half = !pick_fill;
+    next_burst.last = !pick_fill;
+    next_burst.first = 1'b0;
+    next_burst.check = 1'b0;
+    last_burst = next_burst;
+    last_burst.op = col_op_e'(last_op);
+    last_burst.col = {pick_slot, 1'b1};
+    last_burst.half = 1'b1;
+    last_burst.last = 1'b1;
   end
 
   always_comb begin
     col_issue_o  = '0;
     cont_d       = cont_q;
+    cont_next_d  = cont_next_q;
     cont_valid_d = cont_valid_q;
+    cont_more_d  = cont_more_q;
     if (cont_valid_q) begin
       if (cont_ready && run) begin
         col_issue_o  = cont_q;
-        cont_valid_d = 1'b0;
+        cont_d       = cont_next_q;
+        cont_valid_d = cont_more_q;
+        cont_more_d  = 1'b0;
       end
     end else if (col_pick != '0) begin
-      col_issue_o  = first_burst;
-      cont_d       = second_burst;
-      cont_valid_d = 1'b1;
+      col_issue_o  = lead_burst;
+      cont_d       = next_burst;
+      cont_next_d  = last_burst;
+      cont_valid_d = !pick_single;
+      cont_more_d  = pick_fill;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cont_q       <= '0;
+      cont_next_q  <= '0;
       cont_valid_q <= 1'b0;
+      cont_more_q  <= 1'b0;
       prev_pick_q  <= '0;
       cont_pick_q  <= '0;
     end else begin
       cont_q       <= cont_d;
+      cont_next_q  <= cont_next_d;
       cont_valid_q <= cont_valid_d;
+      cont_more_q  <= cont_more_d;
       prev_pick_q  <= cont_valid_q ? '0 : col_pick;
       if (!cont_valid_q) cont_pick_q <= col_pick;
     end
@@ -545,17 +630,22 @@ module bhm_sched
 
   assign min_batch = (cfg_sched_i.min_batch == '0) ? BATCH_W'(1) : BATCH_W'(cfg_sched_i.min_batch);
 
+  // while a line waits for a cache entry, a ready write-back counts as a full write queue
+  logic wb_force;
+  logic wr_high_reached;
+
+  assign wb_force = cbc_stall_i && wb_ready_any_q;
+  assign wr_high_reached = 32'(wr_pending_i) >= 32'(cfg_sched_i.wr_high) || wb_force;
+
   always_comb begin
     if (dir_write_q) begin
       want_switch = rd_ready_any_q &&
-          (!drain_q || 32'(wr_pending_i) <= 32'(cfg_sched_i.wr_low) || !wr_ready_any_q ||
-           rd_head_starving_q || rd_only_hits);
+          (!(drain_q || wb_force) || (32'(wr_pending_i) <= 32'(cfg_sched_i.wr_low) && !wb_force) ||
+           !wr_ready_any_q || rd_head_starving_q || rd_only_hits);
       may_switch = batch_q >= min_batch || rd_head_starving_q || !wr_ready_any_q || rd_only_hits;
     end else begin
-      want_switch = wr_ready_any_q &&
-          (32'(wr_pending_i) >= 32'(cfg_sched_i.wr_high) || !rd_ready_any_q ||
-           wr_head_starving_q);
-      may_switch = batch_q >= min_batch || wr_head_starving_q || !rd_ready_any_q || wr_only_hits;
+      want_switch = wr_ready_any_q && (wr_high_reached || !rd_ready_any_q || wr_head_starving_q);
+      may_switch  = batch_q >= min_batch || wr_head_starving_q || !rd_ready_any_q || wr_only_hits;
     end
 
     dir_write_d = dir_write_q;
@@ -564,9 +654,8 @@ module bhm_sched
     if (col_issue_o.op != COL_NOP && batch_q != '1) batch_d = batch_q + 1'b1;
     if (want_switch && may_switch && !cont_valid_d && run) begin
       dir_write_d = !dir_write_q;
-      drain_d     = !dir_write_q && (32'(wr_pending_i) >= 32'(cfg_sched_i.wr_high) ||
-                                     wr_head_starving_q);
-      batch_d = '0;
+      drain_d     = !dir_write_q && (wr_high_reached || wr_head_starving_q);
+      batch_d     = '0;
     end
   end
 
@@ -709,10 +798,21 @@ module bhm_sched
       RowBankNotInColumn,
       (row_cmd_o.op == ROW_PRE || row_cmd_o.op == ROW_ACT || row_cmd_o.op == ROW_REFPB) && col_device |-> row_cmd_o.bank != col_issue_o.bank)
   `BHM_ASSERT(NoColumnWithPrea, row_cmd_o.op == ROW_PREA || row_cmd_o.op == ROW_REF |-> !col_device)
-  `BHM_ASSERT(FirstHalfFollowed, col_issue_o.op != COL_NOP && !col_issue_o.half |=> cont_valid_q)
+  `BHM_ASSERT(FirstHalfFollowed, col_issue_o.op != COL_NOP && !col_issue_o.last |=> cont_valid_q)
   `BHM_ASSERT(
-      OnlySecondHalfInFlight,
-      cont_valid_q && col_issue_o.op != COL_NOP |-> col_issue_o.qidx == cont_q.qidx && col_issue_o.half)
+      OnlyLaterBurstsInFlight,
+      cont_valid_q && col_issue_o.op != COL_NOP |-> col_issue_o.qidx == cont_q.qidx && !col_issue_o.first)
+  `BHM_ASSERT(CheckBurstLeads, col_issue_o.op != COL_NOP && col_issue_o.check |-> col_issue_o.first)
+  `BHM_ASSERT(
+      CheckBurstColumn,
+      col_issue_o.op != COL_NOP && col_issue_o.check |-> col_issue_o.col[COL_W-1:3] == 3'b111 && col_issue_o.col[2:0] != 3'b111)
+  `BHM_ASSERT(FillBeforeData,
+              col_issue_o.op == COL_RD && col_issue_o.check |=> cont_valid_q && cont_more_q)
+  `BHM_ASSERT(
+      WriteBackAlone,
+      col_issue_o.op inside {COL_WR, COL_WRA} && col_issue_o.check |-> col_issue_o.op == COL_WR && col_issue_o.last)
+  `BHM_ASSERT(LaterBurstsOneBank, cont_more_q |-> cont_valid_q && cont_next_q.bank == cont_q.bank)
+  `BHM_ASSERT(BlockedNotPicked, (col_pick & blocked) == '0)
   `BHM_ASSERT(GrantOnlyRequested, ref_req_gnt_o |-> ref_req_valid_i)
   `BHM_ASSERT(WeakGrantOnlyRequested, wk_req_gnt_o |-> wk_req_valid_i)
   `BHM_ASSERT(OneRowGrant, !(wk_req_gnt_o && ref_req_gnt_o))
@@ -725,6 +825,9 @@ module bhm_sched
   `BHM_ASSERT(WeakIdleOnlyAct, wk_req_gnt_o && !wk_req_urgent_i && !wk_req_high_i |-> wk_act)
   `BHM_ASSERT(RowCmdParityZero, row_cmd_o.par == 1'b0)
   `BHM_COVER(DirectionSwitch, dir_write_q != dir_write_d)
+  `BHM_COVER(FillPick, col_issue_o.op == COL_RD && col_issue_o.check)
+  `BHM_COVER(WriteBackPick, col_issue_o.op == COL_WR && col_issue_o.check)
+  `BHM_COVER(WriteBackForced, wb_force && want_switch && !dir_write_q)
   `BHM_COVER(StarvingRow, starving_ready && run)
   `BHM_COVER(IdleClose, close_taken)
   `BHM_COVER(WeakUrgentGrant, wk_req_gnt_o && wk_req_urgent_i)

@@ -29,11 +29,13 @@ module bhm_sched_stage1
     output logic    [NUM_ENTRIES-1:0] row_starving_o,
     output col_op_e [NUM_ENTRIES-1:0] first_op_o,
     output col_op_e [NUM_ENTRIES-1:0] second_op_o,
+    output logic    [NUM_ENTRIES-1:0] single_o,
     output logic    [  NUM_BANKS-1:0] pre_want_o,
     output logic    [  NUM_BANKS-1:0] bank_hits_o,
     output logic    [  NUM_BANKS-1:0] bank_req_o,
     output logic                      rd_ready_any_o,
     output logic                      wr_ready_any_o,
+    output logic                      wb_ready_any_o,
     output logic                      rd_hit_any_o,
     output logic                      wr_hit_any_o,
     output logic                      rd_head_starving_o,
@@ -137,13 +139,15 @@ module bhm_sched_stage1
     end
   end
 
-  // row candidates and the column commands of each entry
+  // row candidates and the column commands of each entry; a write-back is one
+  // burst, and the read of a read-modify-write or scrub line keeps its row open
   logic [NUM_ENTRIES-1:0] act_cand;
   logic [NUM_ENTRIES-1:0] pre_cand;
   logic [NUM_ENTRIES-1:0] starving;
   logic [NUM_ENTRIES-1:0] auto_pre;
   col_op_e [NUM_ENTRIES-1:0] first_op;
   col_op_e [NUM_ENTRIES-1:0] second_op;
+  logic [NUM_ENTRIES-1:0] single;
   logic [NUM_BANKS-1:0] pre_want;
 
   always_comb begin
@@ -154,16 +158,17 @@ module bhm_sched_stage1
       pre_cand[i] = miss_first[i] && (bank_onehot[i] & bank_open_i & ~act_bank_i) != '0 &&
           (!hits_block[i] || (starving[i] && miss_cur[i] && !older_hit[i]));
       auto_pre[i] = auto_pre_i && !other_hit[i] && (bank_onehot[i] & auto_bank_ok_i) != '0;
+      single[i] = entries_i[i].etype == ENTRY_CHECK_WB;
       if (pre_cand[i]) pre_want = pre_want | bank_onehot[i];
       if (entries_i[i].write) begin
         first_op[i]  = COL_WR;
-        second_op[i] = auto_pre[i] ? COL_WRA : COL_WR;
+        second_op[i] = auto_pre[i] && !single[i] ? COL_WRA : COL_WR;
       end else if (entries_i[i].fwd) begin
         first_op[i]  = COL_FWD;
         second_op[i] = COL_FWD;
       end else begin
         first_op[i]  = COL_RD;
-        second_op[i] = auto_pre[i] ? COL_RDA : COL_RD;
+        second_op[i] = auto_pre[i] && entries_i[i].etype == ENTRY_READ ? COL_RDA : COL_RD;
       end
     end
   end
@@ -171,17 +176,20 @@ module bhm_sched_stage1
   // direction summaries
   logic rd_ready_any;
   logic wr_ready_any;
+  logic wb_ready_any;
   logic rd_head_starving;
   logic wr_head_starving;
 
   always_comb begin
     rd_ready_any     = 1'b0;
     wr_ready_any     = 1'b0;
+    wb_ready_any     = 1'b0;
     rd_head_starving = 1'b0;
     wr_head_starving = 1'b0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       if (fresh[i] && !entries_i[i].write) rd_ready_any = 1'b1;
       if (fresh[i] && entries_i[i].write) wr_ready_any = 1'b1;
+      if (fresh[i] && single[i]) wb_ready_any = 1'b1;
       if (head_i[i] && fresh[i] && starving[i] && !entries_i[i].write) rd_head_starving = 1'b1;
       if (head_i[i] && fresh[i] && starving[i] && entries_i[i].write) wr_head_starving = 1'b1;
     end
@@ -196,11 +204,13 @@ module bhm_sched_stage1
       row_starving_o     <= '0;
       first_op_o         <= {NUM_ENTRIES{COL_NOP}};
       second_op_o        <= {NUM_ENTRIES{COL_NOP}};
+      single_o           <= '0;
       pre_want_o         <= '0;
       bank_hits_o        <= '0;
       bank_req_o         <= '0;
       rd_ready_any_o     <= 1'b0;
       wr_ready_any_o     <= 1'b0;
+      wb_ready_any_o     <= 1'b0;
       rd_hit_any_o       <= 1'b0;
       wr_hit_any_o       <= 1'b0;
       rd_head_starving_o <= 1'b0;
@@ -213,11 +223,13 @@ module bhm_sched_stage1
       row_starving_o     <= starving & miss_first;
       first_op_o         <= first_op;
       second_op_o        <= second_op;
+      single_o           <= single;
       pre_want_o         <= pre_want;
       bank_hits_o        <= bank_hits | act_bank_i;
       bank_req_o         <= bank_req;
       rd_ready_any_o     <= rd_ready_any;
       wr_ready_any_o     <= wr_ready_any;
+      wb_ready_any_o     <= wb_ready_any;
       rd_hit_any_o       <= rd_first != '0;
       wr_hit_any_o       <= wr_first != '0;
       rd_head_starving_o <= rd_head_starving;
@@ -229,5 +241,6 @@ module bhm_sched_stage1
   `BHM_ASSERT(CandidateOnePerBankMiss, $countones(act_cand_o | pre_cand_o) <= NUM_BANKS)
   `BHM_ASSERT(CandidateDisjoint, (act_cand_o & pre_cand_o) == '0)
   `BHM_ASSERT(HeadOneHot, $onehot0(head_i))
+  `BHM_ASSERT(WriteBackNeverRead, (single_o & rd_cand_o) == '0)
 
 endmodule

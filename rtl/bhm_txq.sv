@@ -18,6 +18,11 @@ module bhm_txq
     input  line_req_t ins_req_i,
     output logic      ins_ready_o,
 
+    // internal entries: check-burst write-backs and scrub lines
+    input  logic     int_valid_i,
+    input  int_req_t int_req_i,
+    output logic     int_ready_o,
+
     // commands chosen this cycle
     input row_cmd_t                     row_cmd_i,
     input col_issue_t                   col_issue_i,
@@ -29,8 +34,13 @@ module bhm_txq
     input logic [NUM_BANKS-1:0][ROW_BITS-1:0] open_row_i,
 
     // read data returned
-    input logic              rd_done_valid_i,
-    input logic [QIDX_W-1:0] rd_done_qidx_i,
+    input logic                    rd_done_valid_i,
+    input logic       [QIDX_W-1:0] rd_done_qidx_i,
+    input rd_result_e              rd_done_result_i,
+
+    // old line merged into the write buffer
+    input logic              merge_done_valid_i,
+    input logic [QIDX_W-1:0] merge_done_qidx_i,
 
     output logic [NUM_BANKS-1:0] queued_hits_o,
     output logic [NUM_BANKS-1:0] queued_any_o,
@@ -49,6 +59,7 @@ module bhm_txq
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned HOST_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned INT_W = $clog2(INT_ENTRIES);
   localparam int unsigned ENTRY_W = $clog2(NUM_ENTRIES);
   localparam int unsigned COUNT_W = $clog2(NUM_ENTRIES + 1);
   localparam int unsigned AGE_W = 12;
@@ -84,6 +95,8 @@ module bhm_txq
   logic       [  NUM_BANKS-1:0]              closing_d;
   logic       [     QIDX_W-1:0]              wr_pending_q;
   logic                                      ins_ready_q;
+  logic                                      wb_ok_q;
+  logic                                      scrub_ok_q;
 
   // command decode
   logic       [     BANK_W-1:0]              col_bank;
@@ -139,24 +152,39 @@ module bhm_txq
     end
   end
 
-  // retirement
+  // read results and merges
   logic [NUM_ENTRIES-1:0] rd_done_hit;
+  logic [NUM_ENTRIES-1:0] merge_done_hit;
+  logic                   result_final;
+  logic                   result_retry;
+  logic                   result_merge;
+
+  assign result_final = rd_done_result_i == RD_FINAL;
+  assign result_retry = rd_done_result_i == RD_RETRY;
+  assign result_merge = rd_done_result_i == RD_MERGE;
+
+  // retirement
   logic [NUM_ENTRIES-1:0] retire;
   logic [NUM_ENTRIES-1:0] live;
   logic [NUM_ENTRIES-1:0] pending;
   logic [NUM_ENTRIES-1:0] write_vector;
+  logic [NUM_ENTRIES-1:0] in_cam;
+  logic [NUM_ENTRIES-1:0] scrub_vector;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       rd_done_hit[i] = rd_done_valid_i && 32'(rd_done_qidx_i) == i;
+      merge_done_hit[i] = merge_done_valid_i && 32'(merge_done_qidx_i) == i;
       pending[i] = valid_q[i] && entry_q[i].phase != BURST_DONE;
       write_vector[i] = entry_q[i].write;
+      scrub_vector[i] = valid_q[i] && entry_q[i].etype == ENTRY_SCRUB;
       if (entry_q[i].write) begin
         retire[i] = valid_q[i] && entry_q[i].phase == BURST_DONE;
       end else begin
         retire[i] = valid_q[i] && done_q[i] && !pred_valid_q[i];
       end
-      live[i] = valid_q[i] && !retire[i];
+      live[i]   = valid_q[i] && !retire[i];
+      in_cam[i] = live[i] && entry_q[i].etype != ENTRY_CHECK_WB;
     end
   end
 
@@ -172,8 +200,43 @@ module bhm_txq
     end
   end
 
-  assign alloc_idx = QIDX_W'(alloc_host);
-  assign ins_fire  = ins_valid_i && ins_ready_q;
+  // internal allocation; a scrub line takes the insert cycle, a write-back shares it
+  logic              int_scrub;
+  logic              int_fire;
+  logic              scrub_fire;
+  logic              wb_fire;
+  logic [ INT_W-1:0] alloc_int;
+  logic [QIDX_W-1:0] alloc_int_idx;
+
+  always_comb begin
+    alloc_int = '0;
+    for (int i = INT_ENTRIES - 1; i >= 0; i--) begin
+      if (!valid_q[QUEUE_DEPTH+i]) alloc_int = INT_W'(i);
+    end
+  end
+
+  assign int_scrub     = int_req_i.etype == ENTRY_SCRUB;
+  assign int_ready_o   = int_scrub ? scrub_ok_q : wb_ok_q;
+  assign int_fire      = int_valid_i && int_ready_o;
+  assign scrub_fire    = int_fire && int_scrub;
+  assign wb_fire       = int_fire && !int_scrub;
+  assign alloc_int_idx = QIDX_W'(QUEUE_DEPTH) + QIDX_W'(alloc_int);
+  assign ins_ready_o   = ins_ready_q && !scrub_fire;
+  assign alloc_idx     = QIDX_W'(alloc_host);
+  assign ins_fire      = ins_valid_i && ins_ready_o;
+
+  // line of the ordered insert, a host line or a scrub line
+  logic                cam_fire;
+  logic                cam_write;
+  logic [  BANK_W-1:0] key_bank;
+  logic [ROW_BITS-1:0] key_row;
+  logic [  SLOT_W-1:0] key_slot;
+
+  assign cam_fire = ins_fire || scrub_fire;
+  assign cam_write = int_scrub ? 1'b1 : ins_req_i.write;
+  assign key_bank  = int_valid_i && int_scrub ? int_req_i.bank[BANK_W-1:0] : ins_req_i.bank[BANK_W-1:0];
+  assign key_row   = int_valid_i && int_scrub ? int_req_i.row[ROW_BITS-1:0] : ins_req_i.row[ROW_BITS-1:0];
+  assign key_slot = int_valid_i && int_scrub ? int_req_i.slot : ins_req_i.slot;
 
   // line and check-group match
   logic [NUM_ENTRIES-1:0] line_match;
@@ -183,12 +246,11 @@ module bhm_txq
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      group_match[i] = live[i] &&
-          entry_q[i].bank[BANK_W-1:0] == ins_req_i.bank[BANK_W-1:0] &&
-          entry_q[i].row[ROW_BITS-1:0] == ins_req_i.row[ROW_BITS-1:0] &&
-          entry_q[i].slot[SLOT_W-1:GROUP_LSB] == ins_req_i.slot[SLOT_W-1:GROUP_LSB];
-      line_match[i] = group_match[i] &&
-          entry_q[i].slot[GROUP_LSB-1:0] == ins_req_i.slot[GROUP_LSB-1:0];
+      group_match[i] = in_cam[i] &&
+          entry_q[i].bank[BANK_W-1:0] == key_bank &&
+          entry_q[i].row[ROW_BITS-1:0] == key_row &&
+          entry_q[i].slot[SLOT_W-1:GROUP_LSB] == key_slot[SLOT_W-1:GROUP_LSB];
+      line_match[i] = group_match[i] && entry_q[i].slot[GROUP_LSB-1:0] == key_slot[GROUP_LSB-1:0];
       pred_onehot[i] = line_match[i] && tail_q[i];
       last_write_onehot[i] = line_match[i] && write_tail_q[i];
     end
@@ -209,55 +271,75 @@ module bhm_txq
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       pred_new_idx = pred_new_idx | ({QIDX_W{pred_onehot[i]}} & QIDX_W'(i));
       last_write_idx = last_write_idx | ({QIDX_W{last_write_onehot[i]}} & QIDX_W'(i));
-      last_write_full = last_write_full ||
-          (last_write_onehot[i] && entry_q[i].etype == ENTRY_WRITE);
+      last_write_full = last_write_full || (last_write_onehot[i] && entry_q[i].full);
       last_write_idle = last_write_idle ||
           (last_write_onehot[i] && entry_q[i].phase == BURST_DATA0);
       last_write_wdb = last_write_wdb | ({WDB_IDX_W{last_write_onehot[i]}} & entry_q[i].wdb_idx);
     end
   end
 
-  // a read attaches to a full write that has not started
+  // a read attaches to a fully strobed write that has not started
   logic ins_full;
+  logic ins_whole;
   logic ins_attach;
   logic ins_pred;
 
-  assign ins_full = (&ins_req_i.word_full) && ins_req_i.word_part == '0;
+  assign ins_whole = ins_req_i.word_part == '0;
+  assign ins_full = (&ins_req_i.word_full) && ins_whole;
   assign ins_pred = pred_onehot != '0;
   assign ins_attach = ins_fire && !ins_req_i.write && last_write_onehot != '0 &&
       last_write_full && last_write_idle;
 
-  // row hit of the new line
+  // row hits of the new lines
   logic ins_hit;
   logic ins_conflict;
+  logic int_hit;
 
   always_comb begin
-    ins_hit = bank_open_i[ins_req_i.bank[BANK_W-1:0]] &&
-        !closing_q[ins_req_i.bank[BANK_W-1:0]] &&
-        open_row_i[ins_req_i.bank[BANK_W-1:0]] == ins_req_i.row[ROW_BITS-1:0];
-    ins_conflict = bank_open_i[ins_req_i.bank[BANK_W-1:0]] &&
-        open_row_i[ins_req_i.bank[BANK_W-1:0]] != ins_req_i.row[ROW_BITS-1:0];
+    ins_hit = bank_open_i[key_bank] && !closing_q[key_bank] && open_row_i[key_bank] == key_row;
+    ins_conflict = bank_open_i[key_bank] && open_row_i[key_bank] != key_row;
+    int_hit = bank_open_i[int_req_i.bank[BANK_W-1:0]] &&
+        !closing_q[int_req_i.bank[BANK_W-1:0]] &&
+        open_row_i[int_req_i.bank[BANK_W-1:0]] == int_req_i.row[ROW_BITS-1:0];
   end
 
+  // host entry: a read, a whole-word write or a read-modify-write, which starts with its read
   txq_entry_t ins_entry;
 
   always_comb begin
     ins_entry = '0;
-    ins_entry.write = ins_req_i.write;
     if (!ins_req_i.write) ins_entry.etype = ENTRY_READ;
-    else if (ins_full) ins_entry.etype = ENTRY_WRITE;
+    else if (ins_whole) ins_entry.etype = ENTRY_WRITE;
     else ins_entry.etype = ENTRY_RMW;
+    ins_entry.write = ins_req_i.write && ins_whole;
+    ins_entry.full = ins_req_i.write && ins_full;
     ins_entry.fwd = ins_attach;
-    ins_entry.ready = 1'b0;
     ins_entry.row_hit = ins_hit;
     ins_entry.check_shared = group_match != '0;
     ins_entry.phase = BURST_DATA0;
-    ins_entry.rmw = RMW_NONE;
+    ins_entry.rmw = ins_req_i.write && !ins_whole ? RMW_READ : RMW_NONE;
     ins_entry.bank = MAX_BANK_W'(ins_req_i.bank[BANK_W-1:0]);
     ins_entry.row = MAX_ROW_W'(ins_req_i.row[ROW_BITS-1:0]);
     ins_entry.slot = ins_req_i.slot;
     ins_entry.rob_idx = ins_req_i.rob_idx;
     ins_entry.wdb_idx = ins_attach ? last_write_wdb : ins_req_i.wdb_idx;
+  end
+
+  // internal entry: a write-back is a single write, a scrub line starts with its read
+  txq_entry_t int_entry;
+
+  always_comb begin
+    int_entry = '0;
+    int_entry.etype = int_scrub ? ENTRY_SCRUB : ENTRY_CHECK_WB;
+    int_entry.write = !int_scrub;
+    int_entry.row_hit = int_hit;
+    int_entry.check_shared = int_scrub && group_match != '0;
+    int_entry.phase = BURST_DATA0;
+    int_entry.rmw = int_scrub ? RMW_READ : RMW_NONE;
+    int_entry.bank = MAX_BANK_W'(int_req_i.bank[BANK_W-1:0]);
+    int_entry.row = MAX_ROW_W'(int_req_i.row[ROW_BITS-1:0]);
+    int_entry.slot = int_req_i.slot;
+    int_entry.wdb_idx = int_req_i.wdb_idx;
   end
 
   // forwarding is settled a cycle after the column command: a write whose first
@@ -295,7 +377,7 @@ module bhm_txq
     end else begin
       issue_q             <= is_col;
       issue_fwd_last_q    <= col_is_fwd && col_issue_i.last;
-      issue_write_first_q <= col_is_write && !col_issue_i.half;
+      issue_write_first_q <= col_is_write && col_issue_i.first;
       issue_auto_q        <= is_auto;
       issue_bank_q        <= col_bank;
       issue_entry_q       <= col_issue_i.qidx;
@@ -321,7 +403,6 @@ module bhm_txq
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       if (retire[i]) valid_d[i] = 1'b0;
       pred_valid_d[i] = pred_valid_q[i] && !retire[pred_idx_q[i][ENTRY_W-1:0]];
-      done_d[i] = done_q[i] || rd_done_hit[i];
       if (age_q[i] != '1) age_d[i] = age_q[i] + 1'b1;
       entry_d[i].row_hit = row_hit_next[i];
 
@@ -329,13 +410,28 @@ module bhm_txq
         entry_d[i].phase = col_issue_i.last ? BURST_DONE : BURST_DATA1;
       end
 
+      // a failed decode reads the line again, a merged line turns into a write
+      if (rd_done_hit[i]) begin
+        if (result_final) done_d[i] = 1'b1;
+        if (result_retry) begin
+          entry_d[i].phase   = BURST_DATA0;
+          entry_d[i].retried = 1'b1;
+        end
+        if (result_merge) entry_d[i].rmw = RMW_MERGE;
+      end
+      if (merge_done_hit[i]) begin
+        entry_d[i].rmw   = RMW_WRITE;
+        entry_d[i].write = 1'b1;
+        entry_d[i].phase = BURST_DATA0;
+      end
+
       if (fwd_release && 32'(fwd_release_src) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
       if (attach_cancel && 32'(attach_src_q) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
       if (attach_cancel && 32'(attach_entry_q) == i) entry_d[i].fwd = 1'b0;
       if (ins_attach && 32'(last_write_idx) == i) fwd_count_d[i] = fwd_count_d[i] + 1'b1;
 
-      if (ins_fire && pred_onehot[i]) tail_d[i] = 1'b0;
-      if (ins_fire && ins_req_i.write && last_write_onehot[i]) write_tail_d[i] = 1'b0;
+      if (cam_fire && pred_onehot[i]) tail_d[i] = 1'b0;
+      if (cam_fire && cam_write && last_write_onehot[i]) write_tail_d[i] = 1'b0;
 
       if (ins_fire && 32'(alloc_idx) == i) begin
         valid_d[i]      = 1'b1;
@@ -346,6 +442,19 @@ module bhm_txq
         write_tail_d[i] = ins_req_i.write;
         done_d[i]       = 1'b0;
         fwd_src_d[i]    = last_write_idx;
+        fwd_count_d[i]  = '0;
+        age_d[i]        = '0;
+      end
+
+      if (int_fire && 32'(alloc_int_idx) == i) begin
+        valid_d[i]      = 1'b1;
+        entry_d[i]      = int_entry;
+        pred_valid_d[i] = int_scrub && ins_pred;
+        pred_idx_d[i]   = pred_new_idx;
+        tail_d[i]       = int_scrub;
+        write_tail_d[i] = int_scrub;
+        done_d[i]       = 1'b0;
+        fwd_src_d[i]    = '0;
         fwd_count_d[i]  = '0;
         age_d[i]        = '0;
       end
@@ -368,13 +477,28 @@ module bhm_txq
     end
   end
 
-  // pending write count
+  // pending write count: whole-word writes and write-backs from their insert,
+  // read-modify-writes and scrub lines from their merge, each to its last write burst
   logic [QIDX_W-1:0] wr_pending_d;
 
   always_comb begin
     wr_pending_d = wr_pending_q;
-    if (ins_fire && ins_req_i.write) wr_pending_d = wr_pending_d + 1'b1;
+    if (ins_fire && ins_req_i.write && ins_whole) wr_pending_d = wr_pending_d + 1'b1;
+    if (wb_fire) wr_pending_d = wr_pending_d + 1'b1;
+    if (merge_done_valid_i) wr_pending_d = wr_pending_d + 1'b1;
     if (col_is_write && col_issue_i.last) wr_pending_d = wr_pending_d - 1'b1;
+  end
+
+  // internal pool readiness, from the next state
+  logic [INT_ENTRIES-1:0] int_free_d;
+  logic                   scrub_held_d;
+
+  always_comb begin
+    int_free_d   = ~valid_d[NUM_ENTRIES-1:QUEUE_DEPTH];
+    scrub_held_d = 1'b0;
+    for (int unsigned i = QUEUE_DEPTH; i < NUM_ENTRIES; i++) begin
+      if (valid_d[i] && entry_d[i].etype == ENTRY_SCRUB) scrub_held_d = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -392,6 +516,8 @@ module bhm_txq
       closing_q    <= '0;
       wr_pending_q <= '0;
       ins_ready_q  <= 1'b0;
+      wb_ok_q      <= 1'b0;
+      scrub_ok_q   <= 1'b0;
     end else begin
       valid_q      <= valid_d;
       entry_q      <= entry_d;
@@ -406,6 +532,9 @@ module bhm_txq
       closing_q    <= closing_d;
       wr_pending_q <= wr_pending_d;
       ins_ready_q  <= valid_d[QUEUE_DEPTH-1:0] != '1;
+      wb_ok_q      <= int_free_d != '0;
+      // at least two free, so a scrub line always leaves room for a write-back
+      scrub_ok_q   <= (int_free_d & (int_free_d - 1'b1)) != '0 && !scrub_held_d;
     end
   end
 
@@ -417,24 +546,31 @@ module bhm_txq
       ins_event_row_o      <= '0;
       ins_event_conflict_o <= 1'b0;
     end else begin
-      ins_event_valid_o    <= ins_fire;
-      ins_event_bank_o     <= ins_entry.bank;
-      ins_event_row_o      <= ins_entry.row;
+      ins_event_valid_o    <= cam_fire;
+      ins_event_bank_o     <= MAX_BANK_W'(key_bank);
+      ins_event_row_o      <= MAX_ROW_W'(key_row);
       ins_event_conflict_o <= ins_conflict;
     end
   end
 
-  // age order
+  // age order; a write-back inserted with a host line counts as the older
+  logic [NUM_ENTRIES-1:0] alloc_vector;
+
+  always_comb begin
+    alloc_vector = '0;
+    if (ins_fire) alloc_vector[alloc_idx] = 1'b1;
+    if (int_fire) alloc_vector[QUEUE_DEPTH+32'(alloc_int)] = 1'b1;
+  end
+
   bhm_age_matrix #(
       .N(NUM_ENTRIES)
   ) u_age (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .alloc_i    (ins_fire),
-      .alloc_idx_i(ENTRY_W'(alloc_host)),
-      .req_i      (pending),
-      .oldest_o   (head_o),
-      .older_o    (older_o)
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_i(alloc_vector),
+      .req_i(pending),
+      .oldest_o(head_o),
+      .older_o(older_o)
   );
 
   // bank summaries
@@ -456,8 +592,7 @@ module bhm_txq
     else if (row_act_q) queued_hits_o[row_bank_q] = queued_any_o[row_bank_q];
   end
 
-  assign ins_ready_o = ins_ready_q;
-  assign valid_o     = valid_q;
+  assign valid_o = valid_q;
   // ready follows the registered dependencies, with an attach being undone
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
@@ -473,38 +608,82 @@ module bhm_txq
   assign wr_pending_o = wr_pending_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{ins_req_i.bank, ins_req_i.row, cfg_sched_i, row_cmd_i.par,
-                           col_issue_i.col, col_issue_i.rob_idx, col_issue_i.wdb_idx,
-                           col_issue_i.half, col_issue_i.bank, auto_col_i.col, auto_col_i.qidx,
-                           auto_col_i.rob_idx, auto_col_i.wdb_idx, auto_col_i.half,
-                           auto_col_i.last, auto_col_i.bank};
+  assign unused_inputs = ^{ins_req_i.bank, ins_req_i.row, int_req_i.bank, int_req_i.row, cfg_sched_i, row_cmd_i.par, col_issue_i.col, col_issue_i.rob_idx,
+                           col_issue_i.wdb_idx, col_issue_i.half, col_issue_i.bank,
+                           col_issue_i.check, col_issue_i.alloc, col_issue_i.retry,
+                           col_issue_i.etype, col_issue_i.cidx, col_issue_i.row, auto_col_i.col,
+                           auto_col_i.qidx, auto_col_i.rob_idx, auto_col_i.wdb_idx,
+                           auto_col_i.half, auto_col_i.last, auto_col_i.bank, auto_col_i.first,
+                           auto_col_i.check, auto_col_i.alloc, auto_col_i.retry,
+                           auto_col_i.etype, auto_col_i.cidx, auto_col_i.row};
 
-  logic [ENTRY_W-1:0] issue_idx;
-  logic [ENTRY_W-1:0] done_idx;
+  logic [    ENTRY_W-1:0] issue_idx;
+  logic [    ENTRY_W-1:0] done_idx;
+  logic [    ENTRY_W-1:0] merge_idx;
+  logic                   issue_rmw_read;
+  logic                   done_rmw;
+  logic [NUM_ENTRIES-1:0] internal_vector;
 
   assign issue_idx = col_issue_i.qidx[ENTRY_W-1:0];
   assign done_idx  = rd_done_qidx_i[ENTRY_W-1:0];
+  assign merge_idx = merge_done_qidx_i[ENTRY_W-1:0];
+  assign done_rmw  = entry_q[done_idx].etype == ENTRY_RMW || entry_q[done_idx].etype == ENTRY_SCRUB;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      internal_vector[i] = entry_q[i].etype == ENTRY_CHECK_WB || entry_q[i].etype == ENTRY_SCRUB;
+    end
+  end
+
+  assign issue_rmw_read = !entry_q[issue_idx].write &&
+      (entry_q[issue_idx].etype == ENTRY_RMW || entry_q[issue_idx].etype == ENTRY_SCRUB);
 
   `BHM_ASSERT(InsertOnlyWhenReady, ins_valid_i && ins_ready_o |-> !valid_q[ENTRY_W'(alloc_host)])
   `BHM_ASSERT(InsertKnown, ins_valid_i |-> !$isunknown(ins_req_i))
+  `BHM_ASSERT(InternalOnlyWhenFree, int_fire |-> !valid_q[alloc_int_idx[ENTRY_W-1:0]])
+  `BHM_ASSERT(InternalKnown, int_valid_i |-> !$isunknown(int_req_i))
+  `BHM_ASSERT(InternalType,
+              int_valid_i |-> int_req_i.etype == ENTRY_CHECK_WB || int_req_i.etype == ENTRY_SCRUB)
+  `BHM_ASSERT(ScrubTakesInsertCycle, scrub_fire |-> !ins_fire)
+  `BHM_ASSERT(OneScrubHeld, $onehot0(scrub_vector))
+  `BHM_ASSERT(HostPoolHostOnly, (internal_vector[QUEUE_DEPTH-1:0] & valid_q[QUEUE_DEPTH-1:0]) == '0)
+  `BHM_ASSERT(
+      InternalPoolInternalOnly,
+      (~internal_vector[NUM_ENTRIES-1:QUEUE_DEPTH] & valid_q[NUM_ENTRIES-1:QUEUE_DEPTH]) == '0)
   `BHM_ASSERT(
       IssueValidEntry,
       is_col |-> valid_q[issue_idx] && pending[issue_idx] && 32'(col_issue_i.qidx) < NUM_ENTRIES)
   `BHM_ASSERT(
       IssueNotBlocked,
-      is_col && !col_issue_i.half |-> entries_o[issue_idx].ready && entry_q[issue_idx].phase == BURST_DATA0)
+      is_col && col_issue_i.first |-> entries_o[issue_idx].ready && entry_q[issue_idx].phase == BURST_DATA0)
   `BHM_ASSERT(IssueDirection, is_col |-> entry_q[issue_idx].write == col_is_write)
   `BHM_ASSERT(
+      WriteBackSingleBurst,
+      is_col && entry_q[issue_idx].etype == ENTRY_CHECK_WB |-> col_issue_i.op == COL_WR && col_issue_i.first && col_issue_i.last && col_issue_i.check)
+  `BHM_ASSERT(ReadPhaseNoAuto, is_col && issue_rmw_read |-> col_issue_i.op == COL_RD)
+  `BHM_ASSERT(
       DoneForIssuedRead,
-      rd_done_valid_i |-> 32'(rd_done_qidx_i) < NUM_ENTRIES && valid_q[done_idx] && !entry_q[done_idx].write && entry_q[done_idx].phase == BURST_DONE && !done_q[done_idx])
-  `BHM_ASSERT(OneTailPerLine, ins_fire |-> $onehot0(pred_onehot))
-  `BHM_ASSERT(OneLastWritePerLine, ins_fire |-> $onehot0(last_write_onehot))
+      rd_done_valid_i |-> 32'(rd_done_qidx_i) < NUM_ENTRIES && valid_q[done_idx] && !entry_q[done_idx].write && entry_q[done_idx].phase == BURST_DONE && !done_q[done_idx] && entry_q[done_idx].rmw != RMW_MERGE)
+  `BHM_ASSERT(MergeOnlyForMerging, rd_done_valid_i && result_merge |-> done_rmw)
+  `BHM_ASSERT(FinalNotForReadModifyWrite,
+              rd_done_valid_i && result_final |-> entry_q[done_idx].etype != ENTRY_RMW)
+  `BHM_ASSERT(ForwardedNeverRetried,
+              rd_done_valid_i && entry_q[done_idx].fwd |-> rd_done_result_i == RD_FINAL)
+  `BHM_ASSERT(
+      MergeDoneForMergingEntry,
+      merge_done_valid_i |-> 32'(merge_done_qidx_i) < NUM_ENTRIES && valid_q[merge_idx] && entry_q[merge_idx].rmw == RMW_MERGE && !(rd_done_valid_i && rd_done_qidx_i == merge_done_qidx_i))
+  `BHM_ASSERT(OneTailPerLine, cam_fire |-> $onehot0(pred_onehot))
+  `BHM_ASSERT(OneLastWritePerLine, cam_fire |-> $onehot0(last_write_onehot))
   `BHM_ASSERT(WriteCountMatches, 32'(wr_pending_q) == 32'($countones(pending & write_vector)))
-  `BHM_ASSERT(InternalPoolIdle, valid_q[NUM_ENTRIES-1:QUEUE_DEPTH] == '0)
   `BHM_ASSERT(ActBankNotClosing, row_act_q |-> !closing_q[row_bank_q])
   `BHM_ASSERT_KNOWN(ReadyKnown, ins_ready_o)
+  `BHM_ASSERT_KNOWN(InternalReadyKnown, int_ready_o)
   `BHM_COVER(ForwardAttach, ins_attach)
   `BHM_COVER(ForwardAttachUndone, attach_cancel)
   `BHM_COVER(QueueFull, valid_q[QUEUE_DEPTH-1:0] == '1)
+  `BHM_COVER(WriteBackWithHostLine, wb_fire && ins_fire)
+  `BHM_COVER(ScrubBehindHostWrite, scrub_fire && last_write_onehot != '0)
+  `BHM_COVER(ReadRetried, rd_done_valid_i && rd_done_result_i == RD_RETRY)
+  `BHM_COVER(MergeDone, merge_done_valid_i)
 
 endmodule
