@@ -43,7 +43,7 @@ module bhm_timing
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned NUM_GROUPS = NUM_BANKS / BANKS_PER_GROUP;
-  localparam int unsigned GROUP_W = BANK_W - 2;
+  localparam int unsigned BANK_GROUP_W = BANK_W - 2;
   localparam int unsigned TIME_W = 8;
   localparam int unsigned SUM_W = TIME_W + 1;
   localparam int unsigned RFC_W = 10;
@@ -58,8 +58,8 @@ module bhm_timing
   // command decode
   logic [BANK_W-1:0] row_bank;
   logic [BANK_W-1:0] col_bank;
-  logic [GROUP_W-1:0] row_group;
-  logic [GROUP_W-1:0] col_group;
+  logic [BANK_GROUP_W-1:0] row_group;
+  logic [BANK_GROUP_W-1:0] col_group;
   logic is_act;
   logic is_pre;
   logic is_prea;
@@ -211,8 +211,8 @@ module bhm_timing
     logic row_in_group;
     logic col_in_group;
 
-    assign row_in_group = row_group == GROUP_W'(g);
-    assign col_in_group = col_group == GROUP_W'(g);
+    assign row_in_group = row_group == BANK_GROUP_W'(g);
+    assign col_in_group = col_group == BANK_GROUP_W'(g);
 
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
