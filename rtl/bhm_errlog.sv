@@ -138,8 +138,8 @@ module bhm_errlog
       leak_timer_q <= '0;
       leak_q <= 1'b0;
     end else begin
-      leak_timer_q <= (clear_i || leak_due || (cfg_i.leak == '0)) ? '0 : leak_timer_next;
-      leak_q <= leak_due && !clear_i;
+      leak_timer_q <= (leak_due || (cfg_i.leak == '0)) ? '0 : leak_timer_next;
+      leak_q <= leak_due;
     end
   end
 
@@ -173,7 +173,7 @@ module bhm_errlog
   end
 
   // A count chosen in a leak cycle keeps its value, the leak and the event cancel. Only a net
-  // rise can reach the threshold.
+  // rise can reach the threshold, and a threshold of 0 is never reached by one.
   always_comb begin
     chosen = '0;
     if (log_ce) chosen = (hit != '0) ? hit : lowest;
@@ -183,7 +183,7 @@ module bhm_errlog
       if (chosen[i]) begin
         if (!(leak_q && bucket_q[i] != '0) && bucket_q[i] != BucketMax) begin
           bucket_d[i] = bucket_q[i] + 1'b1;
-          reach[i] = (cfg_i.threshold != '0) && (bucket_d[i] == cfg_i.threshold);
+          reach[i] = (bucket_d[i] == cfg_i.threshold);
         end
       end else if (leak_q && bucket_q[i] != '0) begin
         bucket_d[i] = bucket_q[i] - 1'b1;

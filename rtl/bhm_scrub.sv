@@ -33,17 +33,9 @@ module bhm_scrub
   localparam int unsigned TIME_W = 32;
   localparam logic [SLOT_W-1:0] LastSlot = SLOT_W'(DATA_SLOTS - 1);
   localparam logic [BANK_W-1:0] LastBank = BANK_W'(NUM_BANKS - 1);
+  localparam logic [PC_W-1:0] LastPc = PC_W'(NUM_PC - 1);
 
-  typedef enum logic [1:0] {
-    SCRUB_IDLE  = 2'd0,
-    SCRUB_ALLOC = 2'd1,
-    SCRUB_OFFER = 2'd2
-  } scrub_state_e;
-
-  scrub_state_e state_q;
-  scrub_state_e state_d;
-
-  // walk position
+  // walk position, the entry on offer is at this position
   logic [PC_W-1:0] pc_q;
   logic [PC_W-1:0] pc_d;
   logic [SLOT_W-1:0] slot_q;
@@ -53,69 +45,80 @@ module bhm_scrub
   logic [ROW_BITS-1:0] row_q;
   logic [ROW_BITS-1:0] row_d;
 
-  logic [WDB_IDX_W-1:0] wdb_idx_q;
-  logic [WDB_IDX_W-1:0] wdb_idx_d;
-  logic [TIME_W-1:0] elapsed_q;
-  logic [TIME_W-1:0] elapsed_d;
+  // slot request, granted slot and offer
+  logic ask_q;
+  logic ask_d;
+  logic held_q;
+  logic held_d;
+  logic [WDB_IDX_W-1:0] held_idx_q;
   logic [NUM_PC-1:0] valid_q;
   logic [NUM_PC-1:0] valid_d;
+  logic [WDB_IDX_W-1:0] wdb_idx_q;
+
+  logic [TIME_W-1:0] elapsed_q;
+  logic [TIME_W-1:0] elapsed_d;
   logic [31:0] count_q;
   logic [31:0] count_d;
   logic [31:0] fixed_q;
   logic [31:0] fixed_d;
 
-  logic taken;
   logic start;
-  logic short_interval;
-  logic [TIME_W-1:0] gap;
+  logic taken;
+  logic grant;
+  logic load;
+  logic [WDB_IDX_W-1:0] load_idx;
+  logic interval_one;
+  logic interval_two;
+  logic [TIME_W-1:0] load_gap;
+  logic [TIME_W-1:0] ask_gap;
+  logic due;
+  logic soon;
 
-  // The request flop rises two cycles before the offer, so an entry can be taken exactly one
-  // interval after the previous one, and intervals below 2 act as 2. The elapsed count
-  // saturates and starts saturated, so the first entry is asked for at once.
-  assign short_interval = (cfg_i.interval[TIME_W-1:2] == '0) && (cfg_i.interval[1:0] != 2'd3);
-  assign gap = (cfg_i.interval[TIME_W-1:2] == '0) ? '0 : cfg_i.interval - TIME_W'(3);
-  assign taken = |(valid_q & ins_ready_i);
   assign start = cfg_i.enable && run_i;
+  assign taken = |(valid_q & ins_ready_i);
+  assign grant = ask_q && alloc_gnt_i;
+
+  // The elapsed count is 0 in the cycle after a take and saturates, starting saturated so the
+  // first entry is asked for at once. An entry is loaded for the next cycle once that cycle is
+  // a whole interval after the previous take. The compares use the count before its update,
+  // which keeps the ready inputs off the carry chains.
+  assign interval_one = (cfg_i.interval[TIME_W-1:1] == '0);
+  assign interval_two = interval_one || (cfg_i.interval == TIME_W'(2));
+  assign load_gap = interval_two ? '0 : cfg_i.interval - TIME_W'(2);
+  assign ask_gap = (cfg_i.interval[TIME_W-1:2] == '0) ? '0 : cfg_i.interval - TIME_W'(3);
   assign elapsed_d = taken ? '0 : ((elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1);
 
+  assign due = taken ? interval_one : (elapsed_q >= load_gap);
+  assign load = run_i && (valid_q == '0 || taken) && (held_q || grant) && due;
+  assign load_idx = held_q ? held_idx_q : alloc_idx_i;
+
+  // A slot is asked for so that it is granted in the cycle its entry can be loaded. Only an
+  // interval of 1 asks while an entry is on offer, which holds at most one spare slot.
+  assign valid_d = load ? (NUM_PC'(1) << pc_d) : (taken ? '0 : valid_q);
+  assign held_d = (held_q || grant) && !load;
   always_comb begin
-    state_d = state_q;
-    pc_d = pc_q;
+    if (valid_d != '0) soon = interval_one;
+    else if (taken) soon = interval_two;
+    else soon = (elapsed_q >= ask_gap);
+  end
+  assign ask_d = (ask_q && !alloc_gnt_i) || (start && !held_d && soon);
+
+  // next position: channel, then slot, bank and row
+  always_comb begin
+    pc_d   = pc_q;
     slot_d = slot_q;
     bank_d = bank_q;
-    row_d = row_q;
-    wdb_idx_d = wdb_idx_q;
-    valid_d = valid_q;
-
-    unique case (state_q)
-      SCRUB_IDLE: begin
-        if (start && (elapsed_q >= gap)) state_d = SCRUB_ALLOC;
-      end
-      SCRUB_ALLOC: begin
-        if (alloc_gnt_i) begin
-          state_d   = SCRUB_OFFER;
-          wdb_idx_d = alloc_idx_i;
-          valid_d   = NUM_PC'(1) << pc_q;
+    row_d  = row_q;
+    if (taken) begin
+      pc_d = (pc_q == LastPc) ? '0 : pc_q + 1'b1;
+      if (pc_q == LastPc) begin
+        slot_d = (slot_q == LastSlot) ? '0 : slot_q + 1'b1;
+        if (slot_q == LastSlot) begin
+          bank_d = (bank_q == LastBank) ? '0 : bank_q + 1'b1;
+          if (bank_q == LastBank) row_d = row_q + 1'b1;
         end
       end
-      SCRUB_OFFER: begin
-        if (taken) begin
-          state_d = (start && short_interval) ? SCRUB_ALLOC : SCRUB_IDLE;
-          valid_d = '0;
-
-          // next position: channel, then slot, bank and row
-          pc_d = pc_q + 1'b1;
-          if (pc_q == PC_W'(NUM_PC - 1)) begin
-            slot_d = (slot_q == LastSlot) ? '0 : slot_q + 1'b1;
-            if (slot_q == LastSlot) begin
-              bank_d = (bank_q == LastBank) ? '0 : bank_q + 1'b1;
-              if (bank_q == LastBank) row_d = row_q + 1'b1;
-            end
-          end
-        end
-      end
-      default: state_d = SCRUB_IDLE;
-    endcase
+    end
   end
 
   // statistics
@@ -127,31 +130,35 @@ module bhm_scrub
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= SCRUB_IDLE;
       pc_q <= '0;
       slot_q <= '0;
       bank_q <= '0;
       row_q <= '0;
+      ask_q <= 1'b0;
+      held_q <= 1'b0;
+      held_idx_q <= '0;
+      valid_q <= '0;
       wdb_idx_q <= '0;
       elapsed_q <= '1;
-      valid_q <= '0;
       count_q <= '0;
       fixed_q <= '0;
     end else begin
-      state_q <= state_d;
-      pc_q <= pc_d;
+      pc_q   <= pc_d;
       slot_q <= slot_d;
       bank_q <= bank_d;
-      row_q <= row_d;
-      wdb_idx_q <= wdb_idx_d;
-      elapsed_q <= elapsed_d;
+      row_q  <= row_d;
+      ask_q  <= ask_d;
+      held_q <= held_d;
+      if (grant && !load) held_idx_q <= alloc_idx_i;
       valid_q <= valid_d;
-      count_q <= count_d;
-      fixed_q <= fixed_d;
+      if (load) wdb_idx_q <= load_idx;
+      elapsed_q <= elapsed_d;
+      count_q   <= count_d;
+      fixed_q   <= fixed_d;
     end
   end
 
-  assign alloc_req_o = (state_q == SCRUB_ALLOC);
+  assign alloc_req_o = ask_q;
   assign ins_valid_o = valid_q;
 
   always_comb begin
@@ -176,7 +183,7 @@ module bhm_scrub
   `BHM_ASSERT(OfferHeld, ins_valid_o != '0 && !taken |=> $stable(ins_valid_o) && $stable(ins_req_o))
   `BHM_ASSERT(OfferOneChannel, $onehot0(ins_valid_o))
   `BHM_ASSERT(OfferOwnChannel, ins_valid_o != '0 |-> ins_valid_o[pc_q])
-  `BHM_ASSERT(GrantOnlyAsked, alloc_gnt_i |-> alloc_req_o)
+  `BHM_ASSERT(NoAskWhileHeld, alloc_req_o |-> !held_q)
 
   // walk invariants
   `BHM_ASSERT(SlotInRange, slot_q <= LastSlot)
@@ -184,8 +191,9 @@ module bhm_scrub
 
   `BHM_COVER(AllocWaits, alloc_req_o && !alloc_gnt_i)
   `BHM_COVER(OfferWaits, ins_valid_o != '0 && !taken)
-  `BHM_COVER(RowWraps,
-             taken && pc_q == PC_W'(NUM_PC - 1) && slot_q == LastSlot && bank_q == LastBank)
+  `BHM_COVER(LoadAtTake, load && taken)
+  `BHM_COVER(SlotHeld, held_q && !run_i)
+  `BHM_COVER(RowWraps, taken && pc_q == LastPc && slot_q == LastSlot && bank_q == LastBank)
   `BHM_COVER(BothFixed, fixed_i == '1)
 
 endmodule

@@ -1,0 +1,3 @@
+rtl/bhm_pkg.sv
+rtl/bhm_errlog.sv
+rtl/bhm_scrub.sv
