@@ -42,9 +42,6 @@ a lane whose strobe is low keep their value. ``apb_pprot_i`` is ignored.
    * - Write to a read-only register or read-only field
      - 0
      - The write is ignored
-   * - Read or write of a register not implemented in this release
-     - 0
-     - Reads return zero, writes are ignored
    * - Address with no register, or ``apb_paddr_i[1:0]`` not zero
      - 1
      - Nothing changes, read data is zero
@@ -89,8 +86,6 @@ Access types
      - Writing 1 sets the matching bit of another register. Reads return zero.
    * - W1P
      - Writing 1 starts an action for one cycle. Reads return zero.
-   * - NI
-     - Not implemented in this release: reads return zero, writes are ignored.
 
 Register map
 ------------
@@ -115,7 +110,7 @@ the offset shown plus the stride.
    * - 0x004
      - VERSION
      - RO
-     - 0x00000200
+     - 0x00000300
      - Register map version
    * - 0x008
      - PARAMS
@@ -475,7 +470,8 @@ Identification and status
 -------------------------
 
 ID reads the constant 0x48424D43. VERSION holds the major version in bits
-15:8 and the minor version in bits 7:0.
+15:8 and the minor version in bits 7:0. This map is version 3.0, so VERSION
+reads 0x300.
 
 .. list-table:: PARAMS (0x008, RO)
    :header-rows: 1
@@ -1250,6 +1246,10 @@ Each record is a pair of read-only registers. The ADDR register holds WORD
 (bits 2:0, the 64-bit word of the line), SLOT (7:3), ROW (23:8), BANK (28:24),
 PC (29) and VALID (31). The SYND register holds the syndrome in bits 7:0.
 ERR_BUCKET_ROW has the layout of an ADDR register with WORD and SLOT zero.
+
+Writing 1 to ERR_CLEAR.CLEAR (bit 0 with lane 0 strobed) clears the log in
+the cycle after the access phase. An event that reaches the log in that cycle
+or earlier and is not yet counted is dropped with the rest.
 
 Power and updates
 -----------------

@@ -195,9 +195,17 @@ module tb_errlog;
     return reach;
   endfunction
 
+  // a clear drops every event not yet counted
+  logic clear_taken;
+  always @(posedge clk) clear_taken <= rst_n && log_clear;
+
   // the log's pulses mark the cycle after it takes an event, in arrival order
   always @(negedge clk) begin
     if (rst_n && log_monitor_on) begin
+      if (clear_taken) begin
+        model_clear();
+        pending.delete();
+      end
       if (ce_event || ue_event) begin
         pending_t ev;
         bit reach;
@@ -325,7 +333,6 @@ module tb_errlog;
     log_clear = 1'b1;
     @(negedge clk);
     log_clear = 1'b0;
-    model_clear();
     #1;
     check(status === '0, $sformatf("status 0x%h after a clear", status));
   endtask
@@ -385,6 +392,29 @@ module tb_errlog;
     send_one(1, key, 0);
     wait_logged();
     check(status.ce_first.pc == 1'b1 && status.ce_count == 16'd1, "first record after a clear");
+
+    // an event in the cycle of a clear or just before it is never counted after the clear
+    for (int lead = 0; lead < 4; lead++) begin
+      @(negedge clk);
+      event_valid = 2'b11;
+      events[0]   = random_event(5'd4, 16'h0300, 2);
+      events[1]   = random_event(5'd5, 16'h0301, 2);
+      pending.push_back('{pc: 1'b0, info: events[0], arrival: cycle});
+      pending.push_back('{pc: 1'b1, info: events[1], arrival: cycle});
+      log_clear = (lead == 0);
+      @(negedge clk);
+      event_valid = '0;
+      log_clear   = 1'b0;
+      if (lead > 0) begin
+        repeat (lead - 1) @(negedge clk);
+        log_clear = 1'b1;
+        @(negedge clk);
+        log_clear = 1'b0;
+      end
+      repeat (4) @(negedge clk);
+      check(status === '0, $sformatf("event from before a clear logged after it, lead %0d", lead));
+      clear_log();
+    end
   endtask
 
   // counts saturate at 65535
