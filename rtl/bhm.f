@@ -33,6 +33,8 @@ rtl/bhm_retention.sv
 rtl/bhm_scrub.sv
 rtl/bhm_errlog.sv
 rtl/bhm_power.sv
+rtl/bhm_regs_map.sv
+rtl/bhm_regs_status.sv
 rtl/bhm_regs_ecc.sv
 rtl/bhm_regs.sv
 rtl/bhm_top.sv

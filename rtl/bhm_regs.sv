@@ -71,7 +71,6 @@ module bhm_regs
     output logic irq_o
 );
 
-  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned DATA_W = 32;
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned PAR_LAT_W = 4;
@@ -86,8 +85,6 @@ module bhm_regs
   // identification, control and interrupts
   localparam addr_t RegId = 12'h000;
   localparam addr_t RegVersion = 12'h004;
-  localparam addr_t RegParams = 12'h008;
-  localparam addr_t RegStatus = 12'h00C;
   localparam addr_t RegIrqStatus = 12'h010;
   localparam addr_t RegIrqEnable = 12'h014;
   localparam addr_t RegIrqSet = 12'h018;
@@ -103,24 +100,9 @@ module bhm_regs
   localparam addr_t RegTim7 = 12'h05C;
   localparam addr_t RegTimCommit = 12'h070;
 
-  // address map
-  localparam addr_t RegMapPc = 12'h080;
-  localparam addr_t RegMapBank0 = 12'h084;
-  localparam addr_t RegMapBank1 = 12'h088;
-  localparam addr_t RegMapRow0 = 12'h090;
-  localparam addr_t RegMapRow1 = 12'h094;
-  localparam addr_t RegMapRow2 = 12'h098;
-  localparam addr_t RegMapRow3 = 12'h09C;
-  localparam addr_t RegMapSlot0 = 12'h0A0;
-  localparam addr_t RegMapSlot1 = 12'h0A4;
-  localparam addr_t RegMapXor0 = 12'h0A8;
-  localparam addr_t RegMapXor1 = 12'h0AC;
-  localparam addr_t RegMapXor2 = 12'h0B0;
-
-  // refresh
+  // refresh, the status views are decoded in bhm_regs_status
   localparam addr_t RegRefCtrl = 12'h0C0;
   localparam addr_t RegRefLimit = 12'h0C4;
-  localparam addr_t RegRefStatBase = 12'h0E0;
 
   // scheduler
   localparam addr_t RegSchedWm = 12'h100;
@@ -129,9 +111,6 @@ module bhm_regs
 
   // parity and statistics
   localparam addr_t RegParCtrl = 12'h140;
-  localparam addr_t RegParReplay0 = 12'h148;
-  localparam addr_t RegParReplay1 = 12'h14C;
-  localparam addr_t RegStatsBase = 12'h160;
 
   // initialization
   localparam addr_t RegInitCtrl = 12'h180;
@@ -144,12 +123,7 @@ module bhm_regs
   localparam addr_t RegRetExit = 12'h20C;
   localparam addr_t RegRetWheel = 12'h210;
   localparam addr_t RegRetStatus = 12'h214;
-  localparam addr_t RegRetCount0 = 12'h218;
-  localparam addr_t RegRetCount1 = 12'h21C;
-  localparam addr_t RegRetCount2 = 12'h220;
   localparam addr_t RegRetSweep = 12'h224;
-  localparam addr_t RegRetDlq0 = 12'h228;
-  localparam addr_t RegRetDlq1 = 12'h22C;
   localparam addr_t RegWrAddr = 12'h230;
   localparam addr_t RegWrData0 = 12'h234;
   localparam addr_t RegWrData1 = 12'h238;
@@ -159,20 +133,13 @@ module bhm_regs
   localparam addr_t RegPwrCtrl = 12'h2C0;
   localparam addr_t RegPwrPdIdle = 12'h2C4;
   localparam addr_t RegPwrSrIdle = 12'h2C8;
-  localparam addr_t RegPwrState = 12'h2CC;
   localparam addr_t RegUpdWindow = 12'h300;
   localparam addr_t RegUpdInterval = 12'h304;
   localparam addr_t RegUpdOverrun = 12'h308;
 
-  // per pseudo channel and per step blocks
-  localparam int unsigned PcStride = 16;
-  localparam int unsigned PcShift = $clog2(PcStride);
+  // initialization steps
   localparam int unsigned WordShift = $clog2(STRB_W);
-  localparam int unsigned PcIdxW = $clog2(NUM_PC);
   localparam int unsigned StepIdxW = $clog2(INIT_STEPS);
-  localparam int unsigned SelsPerWord = 4;
-  localparam int unsigned RowGroupW = $clog2(MAX_ROW_W / SelsPerWord);
-  localparam addr_t PcBlockBytes = addr_t'(NUM_PC * PcStride);
   localparam addr_t StepBlockBytes = addr_t'(INIT_STEPS * STRB_W);
 
   localparam word_t IdValue = 32'h4842_4D43;
@@ -187,26 +154,6 @@ module bhm_regs
   localparam int unsigned IrqEccBucket = 7;
   localparam int unsigned IrqUpdOverrun = 8;
 
-  // fields that the instance uses, the rest of the map reads zero
-  function automatic cfg_map_t map_used_mask();
-    cfg_map_t mask;
-    mask = '0;
-    mask.pc_sel = '1;
-    mask.slot_sel = '1;
-    for (int unsigned i = 0; i < MAX_BANK_W; i++) begin
-      if (i < BANK_W) begin
-        mask.bank_sel[i] = '1;
-        mask.bank_xor[i] = MAX_ROW_W'((32'd1 << ROW_BITS) - 1);
-      end
-    end
-    for (int unsigned j = 0; j < MAX_ROW_W; j++) begin
-      if (j < ROW_BITS) mask.row_sel[j] = '1;
-    end
-    return mask;
-  endfunction
-
-  localparam cfg_map_t MapUsed = map_used_mask();
-
   function automatic word_t strobe_mask(logic [STRB_W-1:0] strb);
     word_t mask;
     for (int unsigned b = 0; b < STRB_W; b++) mask[8*b+:8] = {8{strb[b]}};
@@ -219,8 +166,6 @@ module bhm_regs
 
   cfg_timing_t timing_q;
   cfg_timing_t timing_d;
-  cfg_map_t map_q;
-  cfg_map_t map_d;
   cfg_refresh_t refresh_q;
   cfg_refresh_t refresh_d;
   cfg_sched_t sched_q;
@@ -268,6 +213,10 @@ module bhm_regs
   assign unused_prot = ^apb_pprot_i;
 
   // address decode and read mux
+  logic  status_hit;
+  word_t status_rdata;
+  logic  map_hit;
+  word_t map_rdata;
   logic  ecc_hit;
   word_t ecc_rdata;
   addr_t reg_addr;
@@ -285,33 +234,17 @@ module bhm_regs
   assign write_word = (read_word & ~write_mask) | (apb_pwdata_i & write_mask);
 
   always_comb begin
-    logic [PcIdxW-1:0] pc;
-    logic [WordShift-1:0] word;
     logic [StepIdxW-1:0] step;
-    logic [RowGroupW-1:0] row_group;
 
     read_word = '0;
     mapped = 1'b1;
     timing_reg = 1'b0;
     window_reg = 1'b0;
-    row_group = reg_addr[WordShift+:RowGroupW];
-    pc = reg_addr[PcShift+:PcIdxW];
-    word = reg_addr[WordShift+:WordShift];
     step = reg_addr[WordShift+:StepIdxW];
 
     unique case (reg_addr)
       RegId: read_word = IdValue;
       RegVersion: read_word = VersionValue;
-      RegParams: begin
-        read_word[5:0]   = 6'(NUM_BANKS);
-        read_word[12:8]  = 5'(ROW_BITS);
-        read_word[22:16] = 7'(QUEUE_DEPTH);
-        read_word[27:24] = 4'(NUM_PC);
-      end
-      RegStatus: begin
-        read_word[0]   = init_done_i;
-        read_word[5:4] = temp_shift_i;
-      end
       RegIrqStatus: read_word[IRQ_W-1:0] = irq_status_q;
       RegIrqEnable: read_word[IRQ_W-1:0] = irq_enable_q;
       RegIrqSet: read_word = '0;
@@ -351,26 +284,6 @@ module bhm_regs
       end
       RegTimCommit: read_word[8+:NUM_PC] = pending_q;
 
-      RegMapPc: read_word[MAP_SEL_W-1:0] = map_q.pc_sel;
-      RegMapBank0: begin
-        for (int unsigned i = 0; i < SelsPerWord; i++)
-        read_word[8*i+:MAP_SEL_W] = map_q.bank_sel[i];
-      end
-      RegMapBank1: read_word[MAP_SEL_W-1:0] = map_q.bank_sel[4];
-      RegMapRow0, RegMapRow1, RegMapRow2, RegMapRow3: begin
-        for (int unsigned i = 0; i < SelsPerWord; i++) begin
-          read_word[8*i+:MAP_SEL_W] = map_q.row_sel[{row_group, 2'(i)}];
-        end
-      end
-      RegMapSlot0: begin
-        for (int unsigned i = 0; i < SelsPerWord; i++)
-        read_word[8*i+:MAP_SEL_W] = map_q.slot_sel[i];
-      end
-      RegMapSlot1: read_word[MAP_SEL_W-1:0] = map_q.slot_sel[4];
-      RegMapXor0: read_word = {map_q.bank_xor[1], map_q.bank_xor[0]};
-      RegMapXor1: read_word = {map_q.bank_xor[3], map_q.bank_xor[2]};
-      RegMapXor2: read_word[MAX_ROW_W-1:0] = map_q.bank_xor[4];
-
       RegRefCtrl: begin
         read_word[0] = refresh_q.per_bank;
         read_word[11:8] = refresh_q.postpone_max;
@@ -393,32 +306,12 @@ module bhm_regs
       RegParCtrl:  read_word[PAR_LAT_W-1:0] = par_lat_q;
       RegInitCtrl: read_word[STEP_COUNT_W-1:0] = init_q.step_count;
 
-      RegParReplay0: read_word[COUNT_W-1:0] = pc_stats_i[0].replay_count;
-      RegParReplay1: read_word[COUNT_W-1:0] = pc_stats_i[1].replay_count;
-
       RegRetCtrl: read_word[1:0] = ret_q.mode;
       RegRetWindow: read_word[RET_TIME_W-1:0] = ret_q.window;
       RegRetUrgent: read_word[RET_TIME_W-1:0] = ret_q.urgent;
       RegRetExit: read_word[7:0] = ret_q.exit_sweeps;
       RegRetWheel: read_word[RET_TIME_W-1:0] = ret_q.slot_period;
-      RegRetStatus: begin
-        read_word[0]   = ret_status_i.fallback;
-        read_word[1]   = ret_status_i.changing;
-        read_word[6:4] = ret_status_i.first_cause;
-        read_word[9:8] = ret_status_i.mode;
-      end
-      RegRetCount0: read_word = {ret_status_i.seq_gap_count, ret_status_i.crc_count};
-      RegRetCount1: read_word = {ret_status_i.missed_count, ret_status_i.overflow_count};
-      RegRetCount2: read_word = {ret_status_i.stray_frame_count, ret_status_i.busy_timeout_count};
       RegRetSweep: read_word[15:0] = ret_q.sweep_intervals;
-      RegRetDlq0: begin
-        read_word[DLQ_COUNT_W-1:0] = dlq_status_i[0].count;
-        read_word[8+:DLQ_COUNT_W]  = dlq_status_i[0].peak;
-      end
-      RegRetDlq1: begin
-        read_word[DLQ_COUNT_W-1:0] = dlq_status_i[1].count;
-        read_word[8+:DLQ_COUNT_W]  = dlq_status_i[1].peak;
-      end
       RegWrAddr: begin
         window_reg = 1'b1;
         read_word[WRT_IDX_W-1:0] = index_q;
@@ -437,32 +330,17 @@ module bhm_regs
       RegPwrCtrl: read_word[1:0] = {power_q.sr_enable, power_q.pd_enable};
       RegPwrPdIdle: read_word[15:0] = power_q.pd_idle;
       RegPwrSrIdle: read_word = power_q.sr_idle;
-      RegPwrState: read_word[1:0] = pwr_state_i;
       RegUpdWindow: read_word[15:0] = power_q.upd_window;
       RegUpdInterval: read_word = power_q.upd_interval;
       RegUpdOverrun: read_word[COUNT_W-1:0] = overrun_q;
 
       default: begin
-        if (ecc_hit) begin
+        if (status_hit) begin
+          read_word = status_rdata;
+        end else if (map_hit) begin
+          read_word = map_rdata;
+        end else if (ecc_hit) begin
           read_word = ecc_rdata;
-        end else if (in_block(reg_addr, RegRefStatBase, PcBlockBytes)) begin
-          unique case (word)
-            0: begin
-              read_word[4:0]   = ref_status_i[pc].owed;
-              read_word[12:8]  = ref_status_i[pc].pulled_in;
-              read_word[18:16] = ref_status_i[pc].rate_shift;
-            end
-            1: read_word = {ref_status_i[pc].busy_ext_max, ref_status_i[pc].busy_ext_count};
-            2: read_word[15:0] = ref_status_i[pc].busy_timeout_count;
-            default: read_word = ref_status_i[pc].ref_count;
-          endcase
-        end else if (in_block(reg_addr, RegStatsBase, PcBlockBytes)) begin
-          unique case (word)
-            0: read_word = pc_stats_i[pc].act_count;
-            1: read_word = pc_stats_i[pc].rd_count;
-            2: read_word = pc_stats_i[pc].wr_count;
-            default: read_word = {pc_stats_i[pc].stray_rd_count, pc_stats_i[pc].par_err_count};
-          endcase
         end else if (in_block(reg_addr, RegInitStepBase, StepBlockBytes)) begin
           read_word[15:0]  = init_q.steps[step].wait_cycles;
           read_word[23:16] = init_q.steps[step].value;
@@ -562,6 +440,39 @@ module bhm_regs
   assign apb_prdata_o = rdata_q;
   assign apb_pslverr_o = error_q;
 
+  // read-only status views
+  bhm_regs_status #(
+      .NUM_BANKS  (NUM_BANKS),
+      .ROW_BITS   (ROW_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_status (
+      .addr_i      (reg_addr),
+      .hit_o       (status_hit),
+      .rdata_o     (status_rdata),
+      .init_done_i (init_done_i),
+      .temp_shift_i(temp_shift_i),
+      .ref_status_i(ref_status_i),
+      .pc_stats_i  (pc_stats_i),
+      .ret_status_i(ret_status_i),
+      .dlq_status_i(dlq_status_i),
+      .pwr_state_i (pwr_state_i)
+  );
+
+  // address map
+  bhm_regs_map #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_BITS (ROW_BITS)
+  ) u_map (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .addr_i   (reg_addr),
+      .write_i  (write_en),
+      .wdata_i  (wdata_q),
+      .hit_o    (map_hit),
+      .rdata_o  (map_rdata),
+      .cfg_map_o(cfg_map_o)
+  );
+
   // error log and scrub registers
   bhm_regs_ecc u_ecc (
       .clk_i        (clk_i),
@@ -586,11 +497,9 @@ module bhm_regs
   logic [IRQ_W-1:0] irq_events;
 
   always_comb begin
-    logic [ StepIdxW-1:0] step;
-    logic [RowGroupW-1:0] row_group;
+    logic [StepIdxW-1:0] step;
 
     timing_d = timing_q;
-    map_d = map_q;
     refresh_d = refresh_q;
     sched_d = sched_q;
     init_d = init_q;
@@ -606,7 +515,6 @@ module bhm_regs
     auto_inc_d = auto_inc_q;
     data0_d = data0_q;
     data1_d = data1_q;
-    row_group = reg_addr[WordShift+:RowGroupW];
     step = reg_addr[WordShift+:StepIdxW];
 
     if (write_en) begin
@@ -627,26 +535,6 @@ module bhm_regs
         RegTim6: {timing_d.tcksre, timing_d.tpd, timing_d.txp} = wdata_q[23:0];
         RegTim7: timing_d.txs = wdata_q[9:0];
         RegTimCommit: commit_d = apb_pwdata_i[0] && apb_pstrb_i[0];
-
-        RegMapPc: map_d.pc_sel = wdata_q[MAP_SEL_W-1:0];
-        RegMapBank0: begin
-          for (int unsigned i = 0; i < SelsPerWord; i++)
-          map_d.bank_sel[i] = wdata_q[8*i+:MAP_SEL_W];
-        end
-        RegMapBank1: map_d.bank_sel[4] = wdata_q[MAP_SEL_W-1:0];
-        RegMapRow0, RegMapRow1, RegMapRow2, RegMapRow3: begin
-          for (int unsigned i = 0; i < SelsPerWord; i++) begin
-            map_d.row_sel[{row_group, 2'(i)}] = wdata_q[8*i+:MAP_SEL_W];
-          end
-        end
-        RegMapSlot0: begin
-          for (int unsigned i = 0; i < SelsPerWord; i++)
-          map_d.slot_sel[i] = wdata_q[8*i+:MAP_SEL_W];
-        end
-        RegMapSlot1: map_d.slot_sel[4] = wdata_q[MAP_SEL_W-1:0];
-        RegMapXor0: {map_d.bank_xor[1], map_d.bank_xor[0]} = wdata_q;
-        RegMapXor1: {map_d.bank_xor[3], map_d.bank_xor[2]} = wdata_q;
-        RegMapXor2: map_d.bank_xor[4] = wdata_q[MAX_ROW_W-1:0];
 
         RegRefCtrl: begin
           refresh_d.per_bank = wdata_q[0];
@@ -702,8 +590,6 @@ module bhm_regs
       endcase
     end
 
-    map_d = map_d & MapUsed;
-
     // window side effects, a table read loads both halves of the entry
     if (access_en && (reg_addr == RegWrData1) && auto_inc_q) index_d = index_q + 1'b1;
     if (read_wait_q) {data1_d, data0_d} = wrt_rdata_i;
@@ -726,7 +612,6 @@ module bhm_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timing_q <= TIMING_DEFAULT;
-      map_q <= map_default(BANK_W, ROW_BITS);
       refresh_q <= REFRESH_DEFAULT;
       sched_q <= SCHED_DEFAULT;
       init_q <= init_default();
@@ -746,7 +631,6 @@ module bhm_regs
       data1_q <= '0;
     end else begin
       timing_q <= timing_d;
-      map_q <= map_d;
       refresh_q <= refresh_d;
       sched_q <= sched_d;
       init_q <= init_d;
@@ -769,7 +653,6 @@ module bhm_regs
 
   assign cfg_timing_o = timing_q;
   assign tim_commit_o = commit_q;
-  assign cfg_map_o = map_q;
   assign cfg_refresh_o = refresh_q;
   assign cfg_sched_o = sched_q;
   assign cfg_init_o = init_q;
@@ -780,9 +663,6 @@ module bhm_regs
   assign cfg_power_o = power_q;
 
   // blocks are decoded by slicing the address
-  `BHM_ASSERT_INIT(RowBlockAligned, int'(RegMapRow0) % (SelsPerWord * STRB_W) == 0)
-  `BHM_ASSERT_INIT(RefStatAligned, RegRefStatBase % PcBlockBytes == 0)
-  `BHM_ASSERT_INIT(StatsAligned, RegStatsBase % PcBlockBytes == 0)
   `BHM_ASSERT_INIT(StepsAligned, RegInitStepBase % StepBlockBytes == 0)
 
   // apb protocol
@@ -802,7 +682,6 @@ module bhm_regs
   `BHM_ASSERT(ParLatLegal, par_lat_q >= PAR_LAT_W'(1) && par_lat_q <= PAR_LAT_W'(PAR_LAT_MAX))
   `BHM_ASSERT(StepCountLegal, init_q.step_count <= STEP_COUNT_W'(INIT_STEPS))
   `BHM_ASSERT(TimingHeldWhilePending, pending_q != '0 |=> $stable(timing_q))
-  `BHM_ASSERT(MapUnusedZero, (map_q & ~MapUsed) == '0)
   `BHM_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_enable_q)))
   `BHM_ASSERT(ClearIsPulse, ret_clear_o |=> !ret_clear_o)
   `BHM_ASSERT(TableLenLegal, ret_q.table_len <= (WRT_IDX_W + 1)'(WRT_DEPTH))
