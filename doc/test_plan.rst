@@ -71,7 +71,17 @@ Unit tests
    * - ``unit_regs_*``
      - registers
      - reset values, every writable field with random strobes, read-only and
-       unmapped addresses, interrupts, the commit, the header's offsets
+       unmapped addresses, interrupts, the commit, the error log clear, the
+       header's offsets
+   * - ``unit_errlog_*``
+     - error log and patrol scrub
+     - every logged event against a reference model: both channels in one
+       cycle, counts at saturation, first and last records, bucket allocation
+       and replacement, leaks, threshold crossings with their pulse, a
+       threshold of 0, events around a clear; the scrub walk position, slot and
+       spacing of every entry at three geometries with slots and channels that
+       wait, pauses, a disable and an interval change, and one whole walk of
+       the small geometry past its wrap
    * - ``unit_dev_model_*``
      - device model
      - every timing and state rule is flagged when broken and only then,
