@@ -739,8 +739,51 @@ answers in the access phase without wait states, except for a read of the
 weak-row table, which takes one wait state for the RAM. The timing registers
 form the shadow set. The commit register pulses the commit to both refresh
 engines and sets a pending bit per pseudo channel, which its commit-done pulse
-clears. Interrupt bits 5 to 7 (ECC) and the ECC and scrub registers belong to
-units not built yet and read zero.
+clears.
+
+Three sub-blocks decode their own addresses from the registered address and
+return a hit and a read word to the main read mux: ``bhm_regs_map`` holds the
+address map, ``bhm_regs_status`` forms the read-only status views, and
+``bhm_regs_ecc`` holds the error log and scrub registers with the clear pulse.
+The map and ECC sub-blocks take the merged write word and the access-phase
+write strobe of the main block, so strobes and refused writes behave the same
+everywhere.
+
+Patrol scrub walker
+===================
+
+``bhm_scrub`` serves both pseudo channels. Its position (pseudo channel, slot,
+bank, row) advances when the channel takes the entry on offer, with the
+channel as the fastest digit. A request flop asks the write buffer for a slot,
+and a granted slot is kept in a one-entry buffer until it can be offered. The
+elapsed count restarts at each take and saturates, and it starts saturated, so
+the first entry after reset or an enable is asked for at once. The request is
+raised so that, with an immediate grant, the slot arrives in the cycle its
+entry may be loaded, which is the cycle before the interval ends. Only an
+interval of 1 asks while an entry is still on offer, so the walker holds at
+most one spare slot. A pause (``run_i`` low) stops new requests and loads, and
+a request already raised stays up until granted. The offer flops hold the
+entry until it is taken, also through a pause or a disable.
+
+Error log
+=========
+
+``bhm_errlog`` takes events from a four-entry queue that both channels can
+write in one cycle, PC0 first, and drains one event per cycle into an event
+register. The counts, records and bucket table act on that register in the
+next cycle, so with the queue empty the pulses of an event follow its arrival
+by three cycles. Each channel delivers at most one event every two cycles, so the
+queue never holds more than two.
+
+The bucket table is 16 entries of row and 8-bit count in flops. An entry holds
+a row while its count is above zero. The entry for a new row is found in one
+cycle by comparing every pair of counts: an entry is the lowest when it is
+below every entry before it and not above any entry after it. The new row
+keeps the count of the entry it takes and adds one. The leak timer's pulse is
+registered, and a leak in the cycle of an event for the same entry leaves its
+count unchanged, so it cannot reach the threshold. A clear empties the queue,
+the event register, the counts, the records and the table, and leaves the leak
+timer running.
 
 Latency
 =======
@@ -787,6 +830,8 @@ B table                         16 bursts                        flops
 read return, per PC             21 tags, 4 bursts, 1 line        flops
 replay buffer, per PC           16 × 62 bits                     flops
 weak-row table                  8,192 × 39 bits                  four 2048 × 39 single-port RAMs
+error log event queue           4 events                         flops
+leaky-bucket table              16 × (row, 8-bit count)          flops
 ==============================  ===============================  ====================================
 
 Cross-unit timing paths
