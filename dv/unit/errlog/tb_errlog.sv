@@ -91,7 +91,6 @@ module tb_errlog;
       .fixed_o    (scrub_fixed)
   );
 
-  // ---------------------------------------------------------------------------------------
   // error log reference model
 
   typedef struct {
@@ -250,7 +249,6 @@ module tb_errlog;
     end
   end
 
-  // ---------------------------------------------------------------------------------------
   // error log stimulus
 
   row_key_t row_pool[$];
@@ -583,7 +581,6 @@ module tb_errlog;
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // scrub reference model: walk order, slot use, interval and counts
 
   typedef struct packed {
@@ -857,7 +854,6 @@ module tb_errlog;
     exact_gap = 0;
   endtask
 
-  // ---------------------------------------------------------------------------------------
 
   initial begin
     rst_n = 1'b0;
