@@ -1031,7 +1031,8 @@ every event. A correctable event sets ECC_CE and an uncorrectable one ECC_UE.
 A table of 16 leaky buckets counts correctable events per row (pseudo channel,
 bank and row). An event for a row not in the table takes an entry whose count
 is zero, or if there is none, replaces the entry with the lowest count, the
-lowest index among equals. Its count then rises by one and saturates at 255.
+lowest index among equals, and the new row's count starts at one. A row
+already in the table adds one, saturating at 255.
 Every ERR_LEAK.INTERVAL cycles (0 disables the leak) each count above zero
 falls by one. When a count reaches ERR_BUCKET.THRESHOLD, ERR_BUCKET_ROW
 records the row and ECC_BUCKET is set. A threshold of zero never raises it.

@@ -180,7 +180,11 @@ module bhm_errlog
     for (int unsigned i = 0; i < BUCKETS; i++) begin
       bucket_d[i] = bucket_q[i];
       reach[i] = 1'b0;
-      if (chosen[i]) begin
+      if (chosen[i] && hit == '0) begin
+        // a new row starts from zero, whatever the replaced row had counted
+        bucket_d[i] = BUCKET_W'(1);
+        reach[i] = (bucket_d[i] == cfg_i.threshold);
+      end else if (chosen[i]) begin
         if (!(leak_q && bucket_q[i] != '0) && bucket_q[i] != BucketMax) begin
           bucket_d[i] = bucket_q[i] + 1'b1;
           reach[i] = (bucket_d[i] == cfg_i.threshold);

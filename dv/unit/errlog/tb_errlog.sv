@@ -163,11 +163,13 @@ module tb_errlog;
       for (int i = 0; i < BUCKETS; i++) begin
         if (model_count[i] > 0 && model_key[i] == key) chosen = i;
       end
+      // a new row starts from zero in a free or replaced entry
       if (chosen < 0) begin
         chosen = 0;
         for (int i = 1; i < BUCKETS; i++) begin
           if (model_count[i] < model_count[chosen]) chosen = i;
         end
+        model_count[chosen] = 0;
       end
       model_key[chosen] = key;
       earlier = model_count[chosen];
@@ -466,7 +468,7 @@ module tb_errlog;
     check(bucket_pulses == pulses_before, "bucket pulse from uncorrectable events");
 
     // sixteen rows fill the table, row 0 at one, the rest at two; a new row replaces row 0
-    // and keeps its count, so its second event reaches three
+    // and starts from zero, so its third event reaches three
     clear_log();
     pulses_before = bucket_pulses;
     for (int i = 0; i < BUCKETS; i++) send_one(keys[i].pc, keys[i], 0);
@@ -478,27 +480,30 @@ module tb_errlog;
     check(bucket_pulses == pulses_before, "pulse on the replacing event");
     send_one(keys[BUCKETS].pc, keys[BUCKETS], 0);
     wait_logged();
+    check(bucket_pulses == pulses_before, "pulse on the second event of the replacing row");
+    send_one(keys[BUCKETS].pc, keys[BUCKETS], 0);
+    wait_logged();
     check(bucket_pulses == pulses_before + 1 && status.bucket_row.row == keys[BUCKETS].row,
-          "replacing row reaches the threshold from the replaced count");
+          "replacing row reaches the threshold from zero");
 
-    // row 0 is gone; back in, it replaces the lowest of the rest, all at two, so index 1
+    // row 0 is gone; back in, it replaces the lowest of the rest, all at two, so index 1,
+    // and its count starts again from zero
     send_one(keys[0].pc, keys[0], 0);
     wait_logged();
-    check(bucket_pulses == pulses_before + 2 && status.bucket_row.row == keys[0].row,
-          "returning row replaces a count of two and reaches three");
+    check(bucket_pulses == pulses_before + 1, "returning row keeps no count of the replaced row");
 
     // threshold zero never raises the pulse
     reset_all('{threshold: 8'd0, leak: 32'd0});
     for (int n = 0; n < 300; n++) send_one(0, keys[2], 0);
     wait_logged();
-    check(bucket_pulses == pulses_before + 2, "pulse with threshold zero");
+    check(bucket_pulses == pulses_before + 1, "pulse with threshold zero");
     check(!status.bucket_row.valid, "bucket row with threshold zero");
 
     // a bucket saturates at 255 and reaches 255 once
     reset_all('{threshold: 8'd255, leak: 32'd0});
     for (int n = 0; n < 300; n++) send_one(1, keys[3], 0);
     wait_logged();
-    check(bucket_pulses == pulses_before + 3, "one pulse at a threshold of 255");
+    check(bucket_pulses == pulses_before + 2, "one pulse at a threshold of 255");
   endtask
 
   // every leak interval each count falls by one
