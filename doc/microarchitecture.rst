@@ -779,7 +779,8 @@ The bucket table is 16 entries of row and 8-bit count in flops. An entry holds
 a row while its count is above zero. The entry for a new row is found in one
 cycle by comparing every pair of counts: an entry is the lowest when it is
 below every entry before it and not above any entry after it. The new row
-keeps the count of the entry it takes and adds one. The leak timer's pulse is
+starts at a count of one, whatever the entry it takes had counted. The leak
+timer's pulse is
 registered, and a leak in the cycle of an event for the same entry leaves its
 count unchanged, so it cannot reach the threshold. A clear empties the queue,
 the event register, the counts, the records and the table, and leaves the leak
@@ -951,18 +952,9 @@ that is not fully strobed and whose old data stayed uncorrectable. The two
 pseudo channels' merges share the write port with AXI W, one per cycle in
 round-robin order, and W waits in that cycle.
 
-Patrol scrub and error log
-==========================
+Scrub and power
+===============
 
-``bhm_scrub`` walks the address space one entry per interval. It takes a
-write-buffer slot first and then offers the entry to its pseudo channel's
-internal insert port, which accepts it while two internal entries are free and
-the channel holds no other scrub entry. The cache's write-backs take that port
-first. The walker pauses in self-refresh. Because scrub entries are requests,
-they restart the power unit's idle timers, so self-refresh is entered only
-with scrub disabled.
-
-``bhm_errlog`` takes the final decode events of both pseudo channels through a
-short fifo each, one event per cycle, PC0 first. It keeps the counts, the
-first and last records of each class and the 16 leaky buckets, and it pulses
-the interrupt sources.
+Scrub entries are requests, so they restart the power unit's idle timers and
+self-refresh is entered only with scrub disabled. The walker pauses while the
+channel is in self-refresh.
