@@ -1,4 +1,5 @@
 rtl/bhm_pkg.sv
+rtl/bhm_ecc_pkg.sv
 rtl/bhm_fifo.sv
 rtl/bhm_rr_arb.sv
 rtl/bhm_sync.sv
