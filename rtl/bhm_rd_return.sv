@@ -460,9 +460,9 @@ module bhm_rd_return
             ce: any_ce,
             ue: any_ue,
             ce_word: ce_word,
-            ce_synd: line_synd[ce_word],
+            ce_synd: any_ce ? line_synd[ce_word] : '0,
             ue_word: ue_word,
-            ue_synd: line_synd[ue_word],
+            ue_synd: any_ue ? line_synd[ue_word] : '0,
             bank: dec_tag_q.bank,
             row: dec_tag_q.row,
             slot: dec_tag_q.slot
