@@ -1,4 +1,5 @@
 rtl/bhm_pkg.sv
+rtl/bhm_ecc_pkg.sv
 rtl/bhm_fifo.sv
 rtl/bhm_rd_return.sv
 rtl/bhm_replay.sv
