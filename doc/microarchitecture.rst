@@ -89,6 +89,22 @@ dropped write line consumes its beats and takes no slot. The buffer keeps one
 copy per pseudo channel, so that each can read a 256-bit half in each cycle,
 and both copies are written together.
 
+Besides the RAM, every slot holds its strobes and a poison bit per word in
+flops. The strobe copy follows the W beats and lets a merge find the bytes
+without a strobe without a RAM read. A merge carries the corrected old line of
+a read-modify-write or scrub entry. It is written under the bytes without a
+strobe, sets the strobe field of the slot to all ones in the RAM, and sets the
+poison bit of every word that the merge marks as poisoned and that is not
+fully strobed. The buffer takes one merge per cycle, alternating between the
+pseudo channels when both wait, and W is held in that cycle. The poison bits
+of a half are read out with its data, one cycle after the read.
+
+A scrub slot is the lowest free slot and is granted only in a cycle in which
+W allocates none. Its strobes and poison bits start clear, so a scrub merge
+fills the whole line. Each pseudo channel frees up to two slots per cycle, one
+for a write whose last burst was acknowledged and one for a scrub entry that
+wrote nothing.
+
 Read lines and completed write lines take turns into a two-entry insert FIFO,
 one line per cycle. The FIFO head is offered to the queue of its pseudo
 channel and leaves when that queue is ready, or at once for a dropped write
@@ -455,13 +471,24 @@ PHY command port and read return
 
 ``bhm_phy_port`` has three register stages after the choice. The launch
 register takes the choice before it addresses the write buffer, which keeps
-the RAM address off the pick path of the scheduler. The buffer read is
-registered, so the alignment stage holds the commands level with the write
-data. The output stage registers the records with their parity, and the write
-data and byte enables of a WR or WRA. Data bytes whose enable is low go out as
-zero, because the buffer never wrote them. All other records and data words
-are zero. Each stage also carries whether its commands came from the
-scheduler, from replay or from the recovery itself.
+the RAM address off the pick path of the scheduler. A write-back (a WR of a
+check column) reads its data and byte enables from the check-burst cache
+instead, also when it is replayed. Both reads are registered, so the alignment
+stage holds the commands level with the write data. The output stage registers
+the records with their parity, and the write data and byte enables of a WR or
+WRA. Data bytes whose enable is low go out as zero, because the buffer never
+wrote them. All other records and data words are zero. Each stage also
+carries whether its commands came from the scheduler, from replay or from the
+recovery itself.
+
+The alignment stage encodes the four words of every data write burst, original
+or replayed, and inverts the check byte of each word whose poison bit the
+buffer returns. The check bytes, the words whose eight enables are all set,
+the cache entry and the byte position 8 · (*s* mod 4) + 4 · *half* are
+registered with the output stage, so the deposit reaches the cache in the
+cycle the WR is on the pins. The last burst of an original write also ends the
+write's pin on the entry. A data write burst never carries a word with only
+some of its enables set.
 
 =====================  ======================================================
 Cycle                  Action
@@ -476,7 +503,8 @@ Cycle                  Action
 *t* + 4                cycle written into the replay buffer
 *t* + ``PAR_LAT`` + 3  parity report on ``phy_par_err_i``
 *t* + ``PAR_LAT`` + 4  report registered, cycle acknowledged or recovery
-                       started, write slot freed after the last burst
+                       started, write slot freed after the last burst, or
+                       the cache entry of a write-back released
 =====================  ======================================================
 
 Command mux
@@ -559,20 +587,47 @@ the next that many tagged cycles with their column choice cleared. Because
 the tags of a line are consecutive and the replay keeps their order, the line
 register pairs the two halves of every line also across a replay.
 
-The tag FIFO holds 21 tags of 16 bits, the largest supported RL (16) plus five
+The tag FIFO holds 21 tags of 57 bits, the largest supported RL (16) plus five
 for the bursts in the pipeline. A device read may be chosen only while the
 committed tags, including those in the launch and alignment stages, leave room
 for it. A forwarded burst also needs at most two committed forward entries and
 two free tags. Both FIFOs are built from flops with a read pointer and a
 count, so that dropping entries only lowers the count.
 
-``bhm_rd_return`` pushes a tag (forward flag, queue index, reorder-buffer
-index and half) for each RD, RDA or forwarded burst at the alignment stage,
-and the forwarded data into a four-entry burst FIFO. Device data is
-registered and matched to the head tag, and a forwarded burst at the head is
-taken only in a cycle without device data. Two bursts are assembled into a
-line register, which goes to the reorder buffer together with the done signal
-of its queue entry.
+``bhm_rd_return`` pushes a tag for each RD, RDA or forwarded burst at the
+alignment stage, and the forwarded data into a four-entry burst FIFO. The tag
+holds the forward and check flags, the retry flag, the entry type, the queue,
+reorder-buffer, write-buffer and cache indices, bank, row, slot and half.
+
+The head tag is popped in the cycle its device data arrives. A check burst is
+written into the cache as a fill in that cycle and ends there. A data burst
+reads its four check bytes from the cache in the same cycle, and they are
+registered with the data in the read data register. A forwarded burst at the
+head is taken only in a cycle without device data. The decode register
+follows the read data register and holds the four decoded words with their
+correctable and uncorrectable flags and syndromes. Forwarded bursts pass it
+unchanged and clean. Two decoded bursts are assembled into the line register,
+and the line's result is registered beside it.
+
+==========================  ==========================================================
+Line                        Outputs at its end
+==========================  ==========================================================
+forwarded                   reorder-buffer line, FINAL
+uncorrectable, first read   RETRY, unpin, invalidate the line's eight check bytes
+READ                        reorder-buffer line poisoned when uncorrectable, FINAL
+read-modify-write           merge with the uncorrectable words as poison, MERGE
+scrub, a word corrected     merge with scrub set, MERGE
+scrub, nothing corrected    write-buffer slot freed, FINAL
+==========================  ==========================================================
+
+Every device line unpins its cache entry, and every device line that is not
+retried gives a decode event when a word was correctable or uncorrectable. The
+event names the lowest word of each class with its syndrome, and the word and
+syndrome of an absent class are zero. A check-bit error counts as corrected,
+so a scrub writes its line back. Merges wait in a two-entry FIFO in the PHY
+port for the write buffer. A line ends at most every second cycle and the
+buffer serves each pseudo channel at least every second cycle, so the FIFO
+never overflows. ``idle_o`` also needs it empty.
 
 Note that the merge of forwarded and device bursts relies on read data
 returning at a fixed latency. Each forwarded burst takes a column slot, so
@@ -784,7 +839,9 @@ AR and AW burst FIFOs           2 bursts each                    flops
 write line, completion FIFOs    4 lines each                     flops
 insert FIFO, ROB skid           2 lines each                     flops
 B table                         16 bursts                        flops
-read return, per PC             21 tags, 4 bursts, 1 line        flops
+read return, per PC             21 tags, 4 bursts, 2 lines       flops
+write buffer strobes, poison    64 × 72 bits                     flops
+merge FIFO, per PC              2 × 534 bits                     flops
 replay buffer, per PC           16 × 62 bits                     flops
 weak-row table                  8,192 × 39 bits                  four 2048 × 39 single-port RAMs
 ==============================  ===============================  ====================================
