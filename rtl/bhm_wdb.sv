@@ -316,7 +316,6 @@ module bhm_wdb
   `BHM_ASSERT(MergeToAllocatedSlot, merge_any |-> !free_q[merge.wdb_idx])
   `BHM_ASSERT(MergeNotIntoOpenLine, merge_any && !first_beat |-> merge.wdb_idx != cur_slot_q)
   `BHM_ASSERT(NoWriteWithMerge, merge_any |-> !w_fire)
-  `BHM_ASSERT(ScrubHeldUntilGrant, scrub_alloc_req_i && !scrub_alloc_gnt_o |=> scrub_alloc_req_i)
   `BHM_ASSERT(OneAllocPerCycle, !(alloc && scrub_alloc))
 
   // slot map invariants

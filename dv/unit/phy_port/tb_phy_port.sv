@@ -1139,6 +1139,7 @@ module tb_phy_port;
   task automatic drive_merge();
     merge_ready_i = merge_waited || ($urandom_range(99) < p_merge_ready);
     merge_waited  = merge_valid_o && !merge_ready_i;
+    if (merge_valid_o && idle_o) fail("idle with a merge waiting");
     if (merge_valid_o && merge_ready_i) begin
       merges_seen++;
       if (merge_exp_q.size() == 0) begin
