@@ -587,7 +587,7 @@ the next that many tagged cycles with their column choice cleared. Because
 the tags of a line are consecutive and the replay keeps their order, the line
 register pairs the two halves of every line also across a replay.
 
-The tag FIFO holds 21 tags of 57 bits, the largest supported RL (16) plus five
+The tag FIFO holds 20 tags of 57 bits, the largest supported RL (16) plus four
 for the bursts in the pipeline. A device read may be chosen only while the
 committed tags, including those in the launch and alignment stages, leave room
 for it. A forwarded burst also needs at most two committed forward entries and
@@ -839,7 +839,7 @@ AR and AW burst FIFOs           2 bursts each                    flops
 write line, completion FIFOs    4 lines each                     flops
 insert FIFO, ROB skid           2 lines each                     flops
 B table                         16 bursts                        flops
-read return, per PC             21 tags, 4 bursts, 2 lines       flops
+read return, per PC             20 tags, 4 bursts, 2 lines       flops
 write buffer strobes, poison    64 × 72 bits                     flops
 merge FIFO, per PC              2 × 534 bits                     flops
 replay buffer, per PC           16 × 62 bits                     flops

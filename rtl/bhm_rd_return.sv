@@ -63,8 +63,8 @@ module bhm_rd_return
 
   // A tag is held from the push after the alignment stage until its data
   // arrives, RL + 1 cycles. Three more entries cover the bursts in the launch
-  // and alignment stages and the one being chosen, and one is spare.
-  localparam int unsigned TAG_PIPE = 5;
+  // and alignment stages and the one being chosen.
+  localparam int unsigned TAG_PIPE = 4;
   localparam int unsigned TAG_DEPTH = RL_MAX + TAG_PIPE;
   localparam int unsigned TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned FWD_COUNT_W = $clog2(FWD_CREDITS + 1);
