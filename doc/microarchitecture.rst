@@ -603,7 +603,8 @@ The head tag is popped in the cycle its device data arrives. A check burst is
 written into the cache as a fill in that cycle and ends there. A data burst
 reads its four check bytes from the cache in the same cycle, and they are
 registered with the data in the read data register. A forwarded burst at the
-head is taken only in a cycle without device data. The decode register
+head is taken at once, because device data never arrives while a forwarded
+tag is at the head. The decode register
 follows the read data register and holds the four decoded words with their
 correctable and uncorrectable flags and syndromes. Forwarded bursts pass it
 unchanged and clean. Two decoded bursts are assembled into the line register,

@@ -132,16 +132,21 @@ module bhm_rd_return
   logic [TAG_COUNT_W-1:0] tags_dropped;
   logic [FWD_COUNT_W-1:0] fwd_dropped;
 
-  // a forwarded burst can already have been taken, so only what is left is dropped
+  // A forwarded burst can already have been taken, so only what is left is
+  // dropped. Device data never takes an unacknowledged tag, because the device
+  // ignored every read from the failing cycle on, so the drop looks at the
+  // forwarded pops alone and the data valid stays off this arithmetic.
+  logic                   dev_pop;
+
   always_comb begin
-    tags_left    = tag_count_q - TAG_COUNT_W'(tag_pop);
+    tags_left    = tag_count_q - TAG_COUNT_W'(fwd_pop);
     fwd_left     = fwd_count_q - FWD_COUNT_W'(fwd_pop);
     tags_dropped = (32'(open_tags_q) < 32'(tags_left)) ? TAG_COUNT_W'(open_tags_q) : tags_left;
     fwd_dropped  = (32'(open_fwd_q) < 32'(fwd_left)) ? FWD_COUNT_W'(open_fwd_q) : fwd_left;
-    tag_count_d  = tags_left + TAG_COUNT_W'(tag_push_i);
+    tag_count_d  = tags_left - TAG_COUNT_W'(dev_pop) + TAG_COUNT_W'(tag_push_i);
     fwd_count_d  = fwd_left + FWD_COUNT_W'(fwd_push_i);
     if (drop_i) begin
-      tag_count_d = tags_left - tags_dropped;
+      tag_count_d = tags_left - TAG_COUNT_W'(dev_pop) - tags_dropped;
       fwd_count_d = fwd_left - fwd_dropped;
     end
   end
@@ -211,14 +216,17 @@ module bhm_rd_return
   end
 
   // Data arrival. The head tag is popped with its data, a check burst fills
-  // the cache and a data burst fetches its four check bytes.
+  // the cache and a data burst fetches its four check bytes. A forwarded burst
+  // at the head is taken at once, because in-order return at a fixed RL never
+  // brings device data while a forwarded tag is at the head.
   logic take_fwd;
   logic take;
 
-  assign take_fwd     = !tag_empty && tag_head.fwd && !fwd_empty && !rd_accept;
+  assign take_fwd     = !tag_empty && tag_head.fwd && !fwd_empty;
   assign take         = rd_accept || take_fwd;
   assign tag_pop      = take;
   assign fwd_pop      = take_fwd;
+  assign dev_pop      = rd_accept;
 
   assign fill_valid_o = rd_accept && tag_head.check;
   assign fill_idx_o   = tag_head.cidx;
@@ -508,6 +516,7 @@ module bhm_rd_return
   `BHM_ASSERT(FwdOnlyWithTag, fwd_push_i |-> tag_push_i && tag_i.fwd)
   `BHM_ASSERT(CheckNeverForwarded, tag_push_i |-> !(tag_i.fwd && tag_i.check))
   `BHM_ASSERT(DataWithDeviceTag, rd_accept |-> !tag_empty && !tag_head.fwd)
+  `BHM_ASSERT(DropSparesDeviceTag, drop_i && dev_pop |-> 32'(open_tags_q) < 32'(tag_count_q))
   `BHM_ASSERT_KNOWN(RvalidKnown, phy_rvalid_i)
   `BHM_ASSERT(NoStrayAfterRead, phy_rvalid_i && rd_issued_q |-> rd_pending_q != '0)
   `BHM_ASSERT(PendingWithinTags, rd_pending_q <= tag_count)
