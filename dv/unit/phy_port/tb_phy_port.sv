@@ -340,16 +340,16 @@ module tb_phy_port;
   int                                p_merge_ready;
 
   // write buffer model, words whole or absent, with the poison of merged words
-  logic         [       BURST_W-1:0] wdb_data_mem      [      SLOTS] [2];
-  logic         [   BURST_BYTES-1:0] wdb_ben_mem       [      SLOTS] [2];
-  logic         [WORDS_PER_LINE-1:0] wdb_poison_mem    [      SLOTS];
-  bit                                slot_busy         [      SLOTS];
-  bit                                slot_fwd_open     [      SLOTS];
-  wr_entry_t                         wr_live           [          $];
+  logic         [       BURST_W-1:0] wdb_data_mem        [      SLOTS] [2];
+  logic         [   BURST_BYTES-1:0] wdb_ben_mem         [      SLOTS] [2];
+  logic         [WORDS_PER_LINE-1:0] wdb_poison_mem      [      SLOTS];
+  bit                                slot_busy           [      SLOTS];
+  bit                                slot_fwd_open       [      SLOTS];
+  wr_entry_t                         wr_live             [          $];
 
   // cache stand-in: write-back data and masks, one per entry
-  logic         [       BURST_W-1:0] wb_data_mem       [CBC_ENTRIES];
-  logic         [   BURST_BYTES-1:0] wb_ben_mem        [CBC_ENTRIES];
+  logic         [       BURST_W-1:0] wb_data_mem         [CBC_ENTRIES];
+  logic         [   BURST_BYTES-1:0] wb_ben_mem          [CBC_ENTRIES];
   int                                wb_open;
 
   // read lines
@@ -370,41 +370,41 @@ module tb_phy_port;
   burst_dec_t                        line_first_dec;
   logic         [     ROB_IDX_W-1:0] next_rob_idx;
 
-  port_exp_t                         port_q            [          $];
-  line_exp_t                         line_q            [          $];
-  dev_ret_t                          dev_q             [          $];
-  merge_req_t                        merge_exp_q       [          $];
+  port_exp_t                         port_q              [          $];
+  line_exp_t                         line_q              [          $];
+  dev_ret_t                          dev_q               [          $];
+  merge_req_t                        merge_exp_q         [          $];
   int                                next_id;
   dev_ret_t                          cur_ret;
   bit                                cur_ret_valid;
   bit                                merge_waited;
 
   // device and parity reports
-  pin_hist_t                         pin_hist          [          $];
+  pin_hist_t                         pin_hist            [          $];
   bit                                dev_listening;
   bit                                clear_expected;
   bit                                clear_request;
-  arm_e                              arm_q             [          $];
+  arm_e                              arm_q               [          $];
   int unsigned                       arm_op;
   int                                arm_wait;
 
   // reference model of acknowledgement and recovery
-  cmd_cycle_t                        unacked           [          $];
+  cmd_cycle_t                        unacked             [          $];
   model_state_e                      mstate;
   int                                replay_idx;
   bit           [     NUM_BANKS-1:0] acked_open;
-  logic         [      ROW_BITS-1:0] acked_row         [  NUM_BANKS];
+  logic         [      ROW_BITS-1:0] acked_row           [  NUM_BANKS];
   bit                                acked_pd;
   bit                                acked_sr;
   bit                                tracker_pd;
   bit                                tracker_sr;
   bit           [     NUM_BANKS-1:0] reopen_left;
   int                                drain_left;
-  row_cmd_t                          script_q          [          $];
+  row_cmd_t                          script_q            [          $];
 
   // with forwarded reads, device reads are followed by their order alone
-  dev_ret_t                          read_order_q      [          $];
-  bit                                slot_done         [      SLOTS];
+  dev_ret_t                          read_order_q        [          $];
+  bit                                slot_done           [      SLOTS];
 
   // reference counts
   longint                            act_model;
@@ -442,10 +442,11 @@ module tb_phy_port;
   int                                replayed_deposits;
   int                                writebacks;
   int                                wb_acks;
+  int                                replayed_writebacks;
 
   // Hsiao (72,64) columns built from the code's definition: weight-three sets
   // in lexicographic order, then five consecutive bits from k, modulo 8
-  logic         [       CHECK_W-1:0] h_col             [     WORD_W];
+  logic         [       CHECK_W-1:0] h_col               [     WORD_W];
 
   function automatic void build_columns();
     int n;
@@ -924,6 +925,7 @@ module tb_phy_port;
         check_deposit(cmd, 1'b1);
         replayed_cycles++;
         if (is_write(cmd.col.op)) replayed_writes++;
+        if (is_write(cmd.col.op) && cmd.col.check) replayed_writebacks++;
         replay_idx++;
         if (replay_idx >= unacked.size()) mstate = M_NORMAL;
       end
@@ -2148,9 +2150,10 @@ module tb_phy_port;
              fills_seen, ce_lines, ue_lines, retries_seen, merges_seen, scrub_frees);
     $display("FIGURE deposits %0d poisoned_deposits %0d replayed_deposits %0d writebacks %0d",
              deposits_seen, poisoned_deposits, replayed_deposits, writebacks);
+    $display("FIGURE replayed_writebacks %0d", replayed_writebacks);
     if (fills_seen < 200 || ce_lines < 200 || ue_lines < 50 || retries_seen < 50 ||
         merges_seen < 200 || scrub_frees < 20 || deposits_seen < 1000 || poisoned_deposits < 50 ||
-        replayed_deposits < 20 || wb_acks < 100) begin
+        replayed_deposits < 20 || wb_acks < 100 || replayed_writebacks < 5) begin
       fail("decode, cache or merge cases not reached");
     end
     if (errors == 0 && lines_seen > 1000 && frees_seen > 100 && recoveries_seen > 100 &&
