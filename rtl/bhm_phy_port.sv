@@ -230,8 +230,9 @@ module bhm_phy_port
     for (int i = 0; i < BURST_BYTES; i++) align_byte_mask[i*8+:8] = {8{align_ben[i]}};
   end
 
-  // check bytes of the words a data write carries, poisoned where the merge
-  // found the old word uncorrectable
+  // Check bytes of the words a data write carries, poisoned where the merge
+  // found the old word uncorrectable. Words not written carry zero, because
+  // the buffer never wrote their bytes.
   logic [WORDS_PER_BURST-1:0]              align_word;
   logic [WORDS_PER_BURST-1:0][CHECK_W-1:0] align_check;
 
@@ -240,6 +241,7 @@ module bhm_phy_port
       align_word[w] = &wdb_rd_ben_i[WORD_BYTES*w+:WORD_BYTES];
       align_check[w] = ecc_check(wdb_rd_data_i[WORD_W*w+:WORD_W]) ^
           (wdb_rd_poison_i[w] ? CHECK_POISON : '0);
+      if (!align_word[w]) align_check[w] = '0;
     end
   end
 

@@ -841,7 +841,7 @@ module tb_phy_port;
     if (cbc_dep_pos_o != cmd.dep_pos) fail("deposit position");
     if (cbc_dep_word_o !== cmd.dep_word) fail("deposit word enables");
     for (int w = 0; w < WORDS_PER_BURST; w++) begin
-      if (cmd.dep_word[w] && cbc_dep_check_o[w] !== cmd.dep_check[w]) begin
+      if (cbc_dep_check_o[w] !== cmd.dep_check[w]) begin
         fail($sformatf(
              "deposit check byte %0d is %h, expected %h", w, cbc_dep_check_o[w], cmd.dep_check[w]));
       end
@@ -1672,6 +1672,7 @@ module tb_phy_port;
         exp.cmd.dep_word[w] = &exp.cmd.wben[8*w+:8];
         exp.cmd.dep_check[w] = encode(exp.cmd.wdata[WORD_W*w+:WORD_W]) ^
             (poison[w] ? 8'hFF : 8'h00);
+        if (!exp.cmd.dep_word[w]) exp.cmd.dep_check[w] = '0;
         if (poison[w] && exp.cmd.dep_word[w]) poisoned_deposits++;
       end
     end
