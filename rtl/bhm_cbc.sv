@@ -73,6 +73,8 @@ module bhm_cbc
   // A write's queue entry retires at its last burst but holds its pin until
   // the deposit, so the pins of one entry can briefly exceed the queue depth.
   localparam int unsigned PIN_W = $clog2(NUM_ENTRIES + 1) + 1;
+  // a fill is only chosen while none is pending on its entry
+  localparam int unsigned PEND_W = 3;
   localparam int unsigned GROUP_LSB = 2;
   localparam int unsigned WORD_POS_W = $clog2(WORDS_PER_BURST);
   localparam int unsigned LINE_POS_W = $clog2(WORDS_PER_LINE);
@@ -128,14 +130,14 @@ module bhm_cbc
   byte_mask_t   [CBC_ENTRIES-1:0]               fill_skip_d;
   logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] pin_q;
   logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] pin_d;
-  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] fill_pend_q;
-  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] fill_pend_d;
+  logic         [CBC_ENTRIES-1:0][  PEND_W-1:0] fill_pend_q;
+  logic         [CBC_ENTRIES-1:0][  PEND_W-1:0] fill_pend_d;
   logic         [CBC_ENTRIES-1:0]               queued_q;
   logic         [CBC_ENTRIES-1:0]               queued_d;
   logic         [CBC_ENTRIES-1:0]               in_flight_q;
   logic         [CBC_ENTRIES-1:0]               in_flight_d;
-  logic         [  CBC_IDX_W-1:0]               rr_q;
-  logic         [  CBC_IDX_W-1:0]               rr_d;
+  logic         [  CBC_IDX_W-1:0]               last_alloc_q;
+  logic         [  CBC_IDX_W-1:0]               last_alloc_d;
   check_burst_t [CBC_ENTRIES-1:0]               data_q;
 
   // The pick carries the entry index and the alloc bit from the registered
@@ -214,50 +216,52 @@ module bhm_cbc
     end
   end
 
-  // entry updates
+  // Entry updates. Everything that does not depend on the pick is formed
+  // first, and the pick only selects among the results, because the pick
+  // arrives late in the cycle.
+  byte_mask_t [CBC_ENTRIES-1:0]             valid_next;
+  byte_mask_t [CBC_ENTRIES-1:0]             dep_entry_mask;
+  logic       [CBC_ENTRIES-1:0][ PIN_W-1:0] pin_hold;
+  logic       [CBC_ENTRIES-1:0][PEND_W-1:0] fill_pend_hold;
+
   always_comb begin
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
-      tag_valid_d[c] = tag_valid_q[c] || alloc_sel[c];
-      tag_bank_d[c] = tag_bank_q[c];
-      tag_row_d[c] = tag_row_q[c];
-      tag_group_d[c] = tag_group_q[c];
-
-      byte_valid_d[c] = byte_valid_q[c];
-      dirty_d[c] = dirty_q[c];
-      wb_mask_d[c] = wb_mask_q[c];
+      dep_entry_mask[c] = dep_sel[c] ? dep_mask : '0;
 
       // a returned fill leaves the whole burst valid, and an invalidation
       // that meets it in the same cycle is applied after it
-      if (fill_sel[c]) byte_valid_d[c] = '1;
-      if (inval_sel[c]) byte_valid_d[c] = byte_valid_d[c] & (~inval_mask | dirty_q[c]);
-      if (wb_pick_sel[c]) begin
-        wb_mask_d[c] = dirty_q[c];
-        dirty_d[c]   = '0;
-      end
-      if (dep_sel[c]) begin
-        byte_valid_d[c] = byte_valid_d[c] | dep_mask;
-        dirty_d[c] = dirty_d[c] | dep_mask;
-      end
-      if (alloc_sel[c]) begin
-        tag_bank_d[c] = pick_i.bank[BANK_W-1:0];
-        tag_row_d[c] = pick_i.row[ROW_BITS-1:0];
-        tag_group_d[c] = pick_group;
-        byte_valid_d[c] = '0;
-        dirty_d[c] = '0;
-        wb_mask_d[c] = '0;
-      end
+      valid_next[c] = fill_sel[c] ? '1 : byte_valid_q[c];
+      if (inval_sel[c]) valid_next[c] = valid_next[c] & (~inval_mask | dirty_q[c]);
+      valid_next[c] = valid_next[c] | dep_entry_mask[c];
 
-      pin_d[c] = pin_q[c] + PIN_W'(use_sel[c]) - PIN_W'(unpin_sel[c]) - PIN_W'(dep_unpin_sel[c]);
-      fill_pend_d[c] = fill_pend_q[c] + PIN_W'(fill_pick_sel[c]) - PIN_W'(fill_sel[c]);
-      fill_skip_d[c] = fill_pend_d[c] == '0 ? '0 :
-          fill_skip_q[c] | dirty_q[c] | (dep_sel[c] ? dep_mask : '0);
+      pin_hold[c] = pin_q[c] - PIN_W'(unpin_sel[c]) - PIN_W'(dep_unpin_sel[c]);
+      fill_pend_hold[c] = fill_pend_q[c] - PEND_W'(fill_sel[c]);
+    end
+  end
+
+  // an allocated entry is idle, so it is already clean and has no pending fill
+  always_comb begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      tag_valid_d[c] = tag_valid_q[c] || alloc_sel[c];
+      tag_bank_d[c] = alloc_sel[c] ? pick_i.bank[BANK_W-1:0] : tag_bank_q[c];
+      tag_row_d[c] = alloc_sel[c] ? pick_i.row[ROW_BITS-1:0] : tag_row_q[c];
+      tag_group_d[c] = alloc_sel[c] ? pick_group : tag_group_q[c];
+      byte_valid_d[c] = alloc_sel[c] ? '0 : valid_next[c];
+
+      dirty_d[c] = (wb_pick_sel[c] ? '0 : dirty_q[c]) | dep_entry_mask[c];
+      wb_mask_d[c] = wb_pick_sel[c] ? dirty_q[c] : wb_mask_q[c];
+
+      pin_d[c] = use_sel[c] ? pin_hold[c] + 1'b1 : pin_hold[c];
+      fill_pend_d[c] = fill_pick_sel[c] ? fill_pend_hold[c] + 1'b1 : fill_pend_hold[c];
+      fill_skip_d[c] = fill_pick_sel[c] || fill_pend_hold[c] != '0 ?
+          fill_skip_q[c] | dirty_q[c] | dep_entry_mask[c] : '0;
 
       queued_d[c] = (queued_q[c] || wb_take_sel[c]) && !wb_pick_sel[c];
       in_flight_d[c] = wb_pick_sel[c] || (in_flight_q[c] && !ack_sel[c]);
     end
   end
 
-  assign rr_d = pick_alloc ? pick_i.cidx + 1'b1 : rr_q;
+  assign last_alloc_d = pick_alloc ? pick_i.cidx : last_alloc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,7 +277,7 @@ module bhm_cbc
       fill_pend_q  <= '0;
       queued_q     <= '0;
       in_flight_q  <= '0;
-      rr_q         <= '0;
+      last_alloc_q <= '0;
     end else begin
       tag_valid_q  <= tag_valid_d;
       tag_bank_q   <= tag_bank_d;
@@ -287,7 +291,7 @@ module bhm_cbc
       fill_pend_q  <= fill_pend_d;
       queued_q     <= queued_d;
       in_flight_q  <= in_flight_d;
-      rr_q         <= rr_d;
+      last_alloc_q <= last_alloc_d;
     end
   end
 
@@ -356,7 +360,7 @@ module bhm_cbc
   // replacement: a spare entry first, else round-robin among idle clean ones
   logic [CBC_ENTRIES-1:0] spare;
   logic [CBC_ENTRIES-1:0] idle;
-  logic [CBC_ENTRIES-1:0] idle_from_rr;
+  logic [CBC_ENTRIES-1:0] idle_after;
   logic                   alloc_any;
   logic [  CBC_IDX_W-1:0] alloc_idx;
 
@@ -365,11 +369,11 @@ module bhm_cbc
       spare[c] = !tag_valid_q[c];
       idle[c] = tag_valid_q[c] && dirty_q[c] == '0 && !queued_q[c] && !in_flight_q[c] &&
           pin_q[c] == '0 && fill_pend_q[c] == '0;
-      idle_from_rr[c] = idle[c] && CBC_IDX_W'(c) >= rr_q;
+      idle_after[c] = idle[c] && CBC_IDX_W'(c) > last_alloc_q;
     end
     alloc_any = (spare | idle) != '0;
     if (spare != '0) alloc_idx = lowest(spare);
-    else if (idle_from_rr != '0) alloc_idx = lowest(idle_from_rr);
+    else if (idle_after != '0) alloc_idx = lowest(idle_after);
     else alloc_idx = lowest(idle);
   end
 
@@ -481,7 +485,9 @@ module bhm_cbc
     end
   end
 
-  // statistics
+  // statistics, counted a cycle after the pick
+  logic        pick_fill_q;
+  logic        pick_wb_q;
   logic [15:0] fill_count_q;
   logic [15:0] wb_count_q;
 
@@ -491,6 +497,8 @@ module bhm_cbc
       wb_valid_q   <= 1'b0;
       wb_idx_q     <= '0;
       wb_req_q     <= '0;
+      pick_fill_q  <= 1'b0;
+      pick_wb_q    <= 1'b0;
       fill_count_q <= '0;
       wb_count_q   <= '0;
     end else begin
@@ -498,8 +506,10 @@ module bhm_cbc
       wb_valid_q   <= wb_valid_d;
       wb_idx_q     <= wb_idx_d;
       wb_req_q     <= wb_req_d;
-      fill_count_q <= fill_count_q + 16'(pick_fill);
-      wb_count_q   <= wb_count_q + 16'(pick_wb);
+      pick_fill_q  <= pick_fill;
+      pick_wb_q    <= pick_wb;
+      fill_count_q <= fill_count_q + 16'(pick_fill_q);
+      wb_count_q   <= wb_count_q + 16'(pick_wb_q);
     end
   end
 
@@ -549,7 +559,8 @@ module bhm_cbc
     `BHM_ASSERT(PinNoUnderflow, pin_up >= pin_down)
     `BHM_ASSERT(PinNoOverflow, pin_up < pin_down + (PIN_W + 1)'(1 << PIN_W))
     `BHM_ASSERT(FillPendNoUnderflow, !(fill_sel[c] && !fill_pick_sel[c] && fill_pend_q[c] == '0))
-    `BHM_ASSERT(FillPendWithinPins, fill_pend_q[c] <= pin_q[c])
+    `BHM_ASSERT(FillPendNoOverflow, !(fill_pick_sel[c] && !fill_sel[c] && fill_pend_q[c] == '1))
+    `BHM_ASSERT(FillPendWithinPins, PIN_W'(fill_pend_q[c]) <= pin_q[c])
     `BHM_ASSERT(InFlightValid, in_flight_q[c] || queued_q[c] |-> tag_valid_q[c])
     `BHM_ASSERT(DirtyIsValid, (dirty_q[c] & ~byte_valid_q[c]) == '0)
 
