@@ -216,9 +216,8 @@ module bhm_cbc
     end
   end
 
-  // Entry updates. Everything that does not depend on the pick is formed
-  // first, and the pick only selects among the results, because the pick
-  // arrives late in the cycle.
+  // The pick arrives late in the cycle, so everything that does not depend
+  // on it is formed first and the pick only selects among the results.
   byte_mask_t [CBC_ENTRIES-1:0]             valid_next;
   byte_mask_t [CBC_ENTRIES-1:0]             dep_entry_mask;
   logic       [CBC_ENTRIES-1:0][ PIN_W-1:0] pin_hold;
