@@ -73,7 +73,6 @@ module bhm_cbc
   // A write's queue entry retires at its last burst but holds its pin until
   // the deposit, so the pins of one entry can briefly exceed the queue depth.
   localparam int unsigned PIN_W = $clog2(NUM_ENTRIES + 1) + 1;
-  // a fill is only chosen while none is pending on its entry
   localparam int unsigned PEND_W = 3;
   localparam int unsigned GROUP_LSB = 2;
   localparam int unsigned WORD_POS_W = $clog2(WORDS_PER_BURST);
@@ -112,45 +111,45 @@ module bhm_cbc
   endfunction
 
   // entry state
-  logic         [CBC_ENTRIES-1:0]               tag_valid_q;
-  logic         [CBC_ENTRIES-1:0]               tag_valid_d;
-  logic         [CBC_ENTRIES-1:0][  BANK_W-1:0] tag_bank_q;
-  logic         [CBC_ENTRIES-1:0][  BANK_W-1:0] tag_bank_d;
-  logic         [CBC_ENTRIES-1:0][ROW_BITS-1:0] tag_row_q;
-  logic         [CBC_ENTRIES-1:0][ROW_BITS-1:0] tag_row_d;
-  logic         [CBC_ENTRIES-1:0][ GROUP_W-1:0] tag_group_q;
-  logic         [CBC_ENTRIES-1:0][ GROUP_W-1:0] tag_group_d;
-  byte_mask_t   [CBC_ENTRIES-1:0]               byte_valid_q;
-  byte_mask_t   [CBC_ENTRIES-1:0]               byte_valid_d;
-  byte_mask_t   [CBC_ENTRIES-1:0]               dirty_q;
-  byte_mask_t   [CBC_ENTRIES-1:0]               dirty_d;
-  byte_mask_t   [CBC_ENTRIES-1:0]               wb_mask_q;
-  byte_mask_t   [CBC_ENTRIES-1:0]               wb_mask_d;
-  byte_mask_t   [CBC_ENTRIES-1:0]               fill_skip_q;
-  byte_mask_t   [CBC_ENTRIES-1:0]               fill_skip_d;
-  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] pin_q;
-  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] pin_d;
-  logic         [CBC_ENTRIES-1:0][  PEND_W-1:0] fill_pend_q;
-  logic         [CBC_ENTRIES-1:0][  PEND_W-1:0] fill_pend_d;
-  logic         [CBC_ENTRIES-1:0]               queued_q;
-  logic         [CBC_ENTRIES-1:0]               queued_d;
-  logic         [CBC_ENTRIES-1:0]               in_flight_q;
-  logic         [CBC_ENTRIES-1:0]               in_flight_d;
-  logic         [  CBC_IDX_W-1:0]               last_alloc_q;
-  logic         [  CBC_IDX_W-1:0]               last_alloc_d;
-  check_burst_t [CBC_ENTRIES-1:0]               data_q;
+  logic         [CBC_ENTRIES-1:0]                              tag_valid_q;
+  logic         [CBC_ENTRIES-1:0]                              tag_valid_d;
+  logic         [CBC_ENTRIES-1:0][     BANK_W-1:0]             tag_bank_q;
+  logic         [CBC_ENTRIES-1:0][     BANK_W-1:0]             tag_bank_d;
+  logic         [CBC_ENTRIES-1:0][   ROW_BITS-1:0]             tag_row_q;
+  logic         [CBC_ENTRIES-1:0][   ROW_BITS-1:0]             tag_row_d;
+  logic         [CBC_ENTRIES-1:0][    GROUP_W-1:0]             tag_group_q;
+  logic         [CBC_ENTRIES-1:0][    GROUP_W-1:0]             tag_group_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              byte_valid_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              byte_valid_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              dirty_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              dirty_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              wb_mask_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              wb_mask_d;
+  logic         [CBC_ENTRIES-1:0][BURST_BYTES-1:0][PEND_W-1:0] skip_q;
+  logic         [CBC_ENTRIES-1:0][BURST_BYTES-1:0][PEND_W-1:0] skip_d;
+  logic         [CBC_ENTRIES-1:0][      PIN_W-1:0]             pin_q;
+  logic         [CBC_ENTRIES-1:0][      PIN_W-1:0]             pin_d;
+  logic         [CBC_ENTRIES-1:0][     PEND_W-1:0]             fill_pend_q;
+  logic         [CBC_ENTRIES-1:0][     PEND_W-1:0]             fill_pend_d;
+  logic         [CBC_ENTRIES-1:0]                              queued_q;
+  logic         [CBC_ENTRIES-1:0]                              queued_d;
+  logic         [CBC_ENTRIES-1:0]                              in_flight_q;
+  logic         [CBC_ENTRIES-1:0]                              in_flight_d;
+  logic         [  CBC_IDX_W-1:0]                              last_alloc_q;
+  logic         [  CBC_IDX_W-1:0]                              last_alloc_d;
+  check_burst_t [CBC_ENTRIES-1:0]                              data_q;
 
   // The pick carries the entry index and the alloc bit from the registered
   // lookup, so the pick cycle only decodes which entry to update.
-  logic                                         pick_first;
-  logic                                         pick_read;
-  logic                                         pick_write;
-  logic                                         pick_use;
-  logic                                         pick_fill;
-  logic                                         pick_wb;
-  logic                                         pick_alloc;
-  logic         [    GROUP_W-1:0]               pick_group;
-  logic         [CBC_ENTRIES-1:0]               pick_sel;
+  logic                                                        pick_first;
+  logic                                                        pick_read;
+  logic                                                        pick_write;
+  logic                                                        pick_use;
+  logic                                                        pick_fill;
+  logic                                                        pick_wb;
+  logic                                                        pick_alloc;
+  logic         [    GROUP_W-1:0]                              pick_group;
+  logic         [CBC_ENTRIES-1:0]                              pick_sel;
 
   assign pick_first = pick_i.first && pick_i.op != COL_NOP;
   assign pick_read  = pick_first && (pick_i.op == COL_RD || pick_i.op == COL_RDA);
@@ -203,15 +202,20 @@ module bhm_cbc
     end
   end
 
-  // A fill skips every byte that was dirty at any time since the oldest
-  // pending fill was chosen, not only the bytes valid when it returns. An
-  // invalidation can clear a byte that a write-back made clean after the fill
-  // read the device, and the fill must not bring the old value back.
+  // A fill skips every byte that was dirty at any time since it was chosen,
+  // not only the bytes valid when it returns. An invalidation can clear a byte
+  // that a write-back made clean after the fill read the device, and the fill
+  // must not bring the old value back. A byte dirty now is skipped by every
+  // pending fill of its entry, so the fills that skip a byte are always the
+  // oldest ones, and a count per byte (skip_q) says how many they are. Fills
+  // return in the order they were chosen.
   byte_mask_t [CBC_ENTRIES-1:0] fill_write;
 
   always_comb begin
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
-      fill_write[c] = fill_sel[c] ? ~(byte_valid_q[c] | fill_skip_q[c]) : '0;
+      for (int unsigned b = 0; b < BURST_BYTES; b++) begin
+        fill_write[c][b] = fill_sel[c] && !byte_valid_q[c][b] && skip_q[c][b] == '0;
+      end
       if (dep_sel[c]) fill_write[c] = fill_write[c] & ~dep_mask;
     end
   end
@@ -227,9 +231,8 @@ module bhm_cbc
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
       dep_entry_mask[c] = dep_sel[c] ? dep_mask : '0;
 
-      // a returned fill leaves the whole burst valid, and an invalidation
-      // that meets it in the same cycle is applied after it
-      valid_next[c] = fill_sel[c] ? '1 : byte_valid_q[c];
+      // an invalidation that meets a fill in the same cycle is applied after it
+      valid_next[c] = byte_valid_q[c] | fill_write[c];
       if (inval_sel[c]) valid_next[c] = valid_next[c] & (~inval_mask | dirty_q[c]);
       valid_next[c] = valid_next[c] | dep_entry_mask[c];
 
@@ -252,8 +255,11 @@ module bhm_cbc
 
       pin_d[c] = use_sel[c] ? pin_hold[c] + 1'b1 : pin_hold[c];
       fill_pend_d[c] = fill_pick_sel[c] ? fill_pend_hold[c] + 1'b1 : fill_pend_hold[c];
-      fill_skip_d[c] = fill_pick_sel[c] || fill_pend_hold[c] != '0 ?
-          fill_skip_q[c] | dirty_q[c] | dep_entry_mask[c] : '0;
+      for (int unsigned b = 0; b < BURST_BYTES; b++) begin
+        if (dirty_q[c][b] || dep_entry_mask[c][b]) skip_d[c][b] = fill_pend_d[c];
+        else if (fill_sel[c] && skip_q[c][b] != '0) skip_d[c][b] = skip_q[c][b] - 1'b1;
+        else skip_d[c][b] = skip_q[c][b];
+      end
 
       queued_d[c] = (queued_q[c] || wb_take_sel[c]) && !wb_pick_sel[c];
       in_flight_d[c] = wb_pick_sel[c] || (in_flight_q[c] && !ack_sel[c]);
@@ -271,7 +277,7 @@ module bhm_cbc
       byte_valid_q <= '0;
       dirty_q      <= '0;
       wb_mask_q    <= '0;
-      fill_skip_q  <= '0;
+      skip_q       <= '0;
       pin_q        <= '0;
       fill_pend_q  <= '0;
       queued_q     <= '0;
@@ -285,7 +291,7 @@ module bhm_cbc
       byte_valid_q <= byte_valid_d;
       dirty_q      <= dirty_d;
       wb_mask_q    <= wb_mask_d;
-      fill_skip_q  <= fill_skip_d;
+      skip_q       <= skip_d;
       pin_q        <= pin_d;
       fill_pend_q  <= fill_pend_d;
       queued_q     <= queued_d;
@@ -383,11 +389,14 @@ module bhm_cbc
   logic [NUM_ENTRIES-1:0]                      block;
   logic [NUM_ENTRIES-1:0][      CBC_IDX_W-1:0] idx;
 
+  // a line is covered when each byte is valid or a pending fill will write it
   always_comb begin
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
       for (int unsigned l = 0; l < LINES_PER_GROUP; l++) begin
-        covered[c][l] = fill_pend_q[c] != '0 ||
-            byte_valid_q[c][l*WORDS_PER_LINE+:WORDS_PER_LINE] == '1;
+        covered[c][l] = 1'b1;
+        for (int unsigned b = l * WORDS_PER_LINE; b < (l + 1) * WORDS_PER_LINE; b++) begin
+          if (!byte_valid_q[c][b] && skip_q[c][b] >= fill_pend_q[c]) covered[c][l] = 1'b0;
+        end
       end
     end
   end
@@ -562,6 +571,10 @@ module bhm_cbc
     `BHM_ASSERT(FillPendWithinPins, PIN_W'(fill_pend_q[c]) <= pin_q[c])
     `BHM_ASSERT(InFlightValid, in_flight_q[c] || queued_q[c] |-> tag_valid_q[c])
     `BHM_ASSERT(DirtyIsValid, (dirty_q[c] & ~byte_valid_q[c]) == '0)
+
+    for (genvar b = 0; b < BURST_BYTES; b++) begin : g_byte_checks
+      `BHM_ASSERT(SkipWithinPending, skip_q[c][b] <= fill_pend_q[c])
+    end
 
     for (genvar d = c + 1; d < CBC_ENTRIES; d++) begin : g_unique
       `BHM_ASSERT(TagUnique,
