@@ -73,6 +73,7 @@ module bhm_cbc
   // A write's queue entry retires at its last burst but holds its pin until
   // the deposit, so the pins of one entry can briefly exceed the queue depth.
   localparam int unsigned PIN_W = $clog2(NUM_ENTRIES + 1) + 1;
+  localparam int unsigned PEND_W = 3;
   localparam int unsigned GROUP_LSB = 2;
   localparam int unsigned WORD_POS_W = $clog2(WORDS_PER_BURST);
   localparam int unsigned LINE_POS_W = $clog2(WORDS_PER_LINE);
@@ -110,45 +111,45 @@ module bhm_cbc
   endfunction
 
   // entry state
-  logic         [CBC_ENTRIES-1:0]               tag_valid_q;
-  logic         [CBC_ENTRIES-1:0]               tag_valid_d;
-  logic         [CBC_ENTRIES-1:0][  BANK_W-1:0] tag_bank_q;
-  logic         [CBC_ENTRIES-1:0][  BANK_W-1:0] tag_bank_d;
-  logic         [CBC_ENTRIES-1:0][ROW_BITS-1:0] tag_row_q;
-  logic         [CBC_ENTRIES-1:0][ROW_BITS-1:0] tag_row_d;
-  logic         [CBC_ENTRIES-1:0][ GROUP_W-1:0] tag_group_q;
-  logic         [CBC_ENTRIES-1:0][ GROUP_W-1:0] tag_group_d;
-  byte_mask_t   [CBC_ENTRIES-1:0]               byte_valid_q;
-  byte_mask_t   [CBC_ENTRIES-1:0]               byte_valid_d;
-  byte_mask_t   [CBC_ENTRIES-1:0]               dirty_q;
-  byte_mask_t   [CBC_ENTRIES-1:0]               dirty_d;
-  byte_mask_t   [CBC_ENTRIES-1:0]               wb_mask_q;
-  byte_mask_t   [CBC_ENTRIES-1:0]               wb_mask_d;
-  byte_mask_t   [CBC_ENTRIES-1:0]               fill_skip_q;
-  byte_mask_t   [CBC_ENTRIES-1:0]               fill_skip_d;
-  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] pin_q;
-  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] pin_d;
-  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] fill_pend_q;
-  logic         [CBC_ENTRIES-1:0][   PIN_W-1:0] fill_pend_d;
-  logic         [CBC_ENTRIES-1:0]               queued_q;
-  logic         [CBC_ENTRIES-1:0]               queued_d;
-  logic         [CBC_ENTRIES-1:0]               in_flight_q;
-  logic         [CBC_ENTRIES-1:0]               in_flight_d;
-  logic         [  CBC_IDX_W-1:0]               rr_q;
-  logic         [  CBC_IDX_W-1:0]               rr_d;
-  check_burst_t [CBC_ENTRIES-1:0]               data_q;
+  logic         [CBC_ENTRIES-1:0]                              tag_valid_q;
+  logic         [CBC_ENTRIES-1:0]                              tag_valid_d;
+  logic         [CBC_ENTRIES-1:0][     BANK_W-1:0]             tag_bank_q;
+  logic         [CBC_ENTRIES-1:0][     BANK_W-1:0]             tag_bank_d;
+  logic         [CBC_ENTRIES-1:0][   ROW_BITS-1:0]             tag_row_q;
+  logic         [CBC_ENTRIES-1:0][   ROW_BITS-1:0]             tag_row_d;
+  logic         [CBC_ENTRIES-1:0][    GROUP_W-1:0]             tag_group_q;
+  logic         [CBC_ENTRIES-1:0][    GROUP_W-1:0]             tag_group_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              byte_valid_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              byte_valid_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              dirty_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              dirty_d;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              wb_mask_q;
+  byte_mask_t   [CBC_ENTRIES-1:0]                              wb_mask_d;
+  logic         [CBC_ENTRIES-1:0][BURST_BYTES-1:0][PEND_W-1:0] skip_q;
+  logic         [CBC_ENTRIES-1:0][BURST_BYTES-1:0][PEND_W-1:0] skip_d;
+  logic         [CBC_ENTRIES-1:0][      PIN_W-1:0]             pin_q;
+  logic         [CBC_ENTRIES-1:0][      PIN_W-1:0]             pin_d;
+  logic         [CBC_ENTRIES-1:0][     PEND_W-1:0]             fill_pend_q;
+  logic         [CBC_ENTRIES-1:0][     PEND_W-1:0]             fill_pend_d;
+  logic         [CBC_ENTRIES-1:0]                              queued_q;
+  logic         [CBC_ENTRIES-1:0]                              queued_d;
+  logic         [CBC_ENTRIES-1:0]                              in_flight_q;
+  logic         [CBC_ENTRIES-1:0]                              in_flight_d;
+  logic         [  CBC_IDX_W-1:0]                              last_alloc_q;
+  logic         [  CBC_IDX_W-1:0]                              last_alloc_d;
+  check_burst_t [CBC_ENTRIES-1:0]                              data_q;
 
   // The pick carries the entry index and the alloc bit from the registered
   // lookup, so the pick cycle only decodes which entry to update.
-  logic                                         pick_first;
-  logic                                         pick_read;
-  logic                                         pick_write;
-  logic                                         pick_use;
-  logic                                         pick_fill;
-  logic                                         pick_wb;
-  logic                                         pick_alloc;
-  logic         [    GROUP_W-1:0]               pick_group;
-  logic         [CBC_ENTRIES-1:0]               pick_sel;
+  logic                                                        pick_first;
+  logic                                                        pick_read;
+  logic                                                        pick_write;
+  logic                                                        pick_use;
+  logic                                                        pick_fill;
+  logic                                                        pick_wb;
+  logic                                                        pick_alloc;
+  logic         [    GROUP_W-1:0]                              pick_group;
+  logic         [CBC_ENTRIES-1:0]                              pick_sel;
 
   assign pick_first = pick_i.first && pick_i.op != COL_NOP;
   assign pick_read  = pick_first && (pick_i.op == COL_RD || pick_i.op == COL_RDA);
@@ -201,63 +202,71 @@ module bhm_cbc
     end
   end
 
-  // A fill skips every byte that was dirty at any time since the oldest
-  // pending fill was chosen, not only the bytes valid when it returns. An
-  // invalidation can clear a byte that a write-back made clean after the fill
-  // read the device, and the fill must not bring the old value back.
+  // A fill skips every byte that was dirty at any time since it was chosen,
+  // not only the bytes valid when it returns. An invalidation can clear a byte
+  // that a write-back made clean after the fill read the device, and the fill
+  // must not bring the old value back. A byte dirty now is skipped by every
+  // pending fill of its entry, so the fills that skip a byte are always the
+  // oldest ones, and a count per byte (skip_q) says how many they are. Fills
+  // return in the order they were chosen.
   byte_mask_t [CBC_ENTRIES-1:0] fill_write;
 
   always_comb begin
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
-      fill_write[c] = fill_sel[c] ? ~(byte_valid_q[c] | fill_skip_q[c]) : '0;
+      for (int unsigned b = 0; b < BURST_BYTES; b++) begin
+        fill_write[c][b] = fill_sel[c] && !byte_valid_q[c][b] && skip_q[c][b] == '0;
+      end
       if (dep_sel[c]) fill_write[c] = fill_write[c] & ~dep_mask;
     end
   end
 
-  // entry updates
+  // The pick arrives late in the cycle, so everything that does not depend
+  // on it is formed first and the pick only selects among the results.
+  byte_mask_t [CBC_ENTRIES-1:0]             valid_next;
+  byte_mask_t [CBC_ENTRIES-1:0]             dep_entry_mask;
+  logic       [CBC_ENTRIES-1:0][ PIN_W-1:0] pin_hold;
+  logic       [CBC_ENTRIES-1:0][PEND_W-1:0] fill_pend_hold;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      dep_entry_mask[c] = dep_sel[c] ? dep_mask : '0;
+
+      // an invalidation that meets a fill in the same cycle is applied after it
+      valid_next[c] = byte_valid_q[c] | fill_write[c];
+      if (inval_sel[c]) valid_next[c] = valid_next[c] & (~inval_mask | dirty_q[c]);
+      valid_next[c] = valid_next[c] | dep_entry_mask[c];
+
+      pin_hold[c] = pin_q[c] - PIN_W'(unpin_sel[c]) - PIN_W'(dep_unpin_sel[c]);
+      fill_pend_hold[c] = fill_pend_q[c] - PEND_W'(fill_sel[c]);
+    end
+  end
+
+  // an allocated entry is idle, so it is already clean and has no pending fill
   always_comb begin
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
       tag_valid_d[c] = tag_valid_q[c] || alloc_sel[c];
-      tag_bank_d[c] = tag_bank_q[c];
-      tag_row_d[c] = tag_row_q[c];
-      tag_group_d[c] = tag_group_q[c];
+      tag_bank_d[c] = alloc_sel[c] ? pick_i.bank[BANK_W-1:0] : tag_bank_q[c];
+      tag_row_d[c] = alloc_sel[c] ? pick_i.row[ROW_BITS-1:0] : tag_row_q[c];
+      tag_group_d[c] = alloc_sel[c] ? pick_group : tag_group_q[c];
+      byte_valid_d[c] = alloc_sel[c] ? '0 : valid_next[c];
 
-      byte_valid_d[c] = byte_valid_q[c];
-      dirty_d[c] = dirty_q[c];
-      wb_mask_d[c] = wb_mask_q[c];
+      dirty_d[c] = (wb_pick_sel[c] ? '0 : dirty_q[c]) | dep_entry_mask[c];
+      wb_mask_d[c] = wb_pick_sel[c] ? dirty_q[c] : wb_mask_q[c];
 
-      // a returned fill leaves the whole burst valid, and an invalidation
-      // that meets it in the same cycle is applied after it
-      if (fill_sel[c]) byte_valid_d[c] = '1;
-      if (inval_sel[c]) byte_valid_d[c] = byte_valid_d[c] & (~inval_mask | dirty_q[c]);
-      if (wb_pick_sel[c]) begin
-        wb_mask_d[c] = dirty_q[c];
-        dirty_d[c]   = '0;
+      pin_d[c] = use_sel[c] ? pin_hold[c] + 1'b1 : pin_hold[c];
+      fill_pend_d[c] = fill_pick_sel[c] ? fill_pend_hold[c] + 1'b1 : fill_pend_hold[c];
+      for (int unsigned b = 0; b < BURST_BYTES; b++) begin
+        if (dirty_q[c][b] || dep_entry_mask[c][b]) skip_d[c][b] = fill_pend_d[c];
+        else if (fill_sel[c] && skip_q[c][b] != '0) skip_d[c][b] = skip_q[c][b] - 1'b1;
+        else skip_d[c][b] = skip_q[c][b];
       end
-      if (dep_sel[c]) begin
-        byte_valid_d[c] = byte_valid_d[c] | dep_mask;
-        dirty_d[c] = dirty_d[c] | dep_mask;
-      end
-      if (alloc_sel[c]) begin
-        tag_bank_d[c] = pick_i.bank[BANK_W-1:0];
-        tag_row_d[c] = pick_i.row[ROW_BITS-1:0];
-        tag_group_d[c] = pick_group;
-        byte_valid_d[c] = '0;
-        dirty_d[c] = '0;
-        wb_mask_d[c] = '0;
-      end
-
-      pin_d[c] = pin_q[c] + PIN_W'(use_sel[c]) - PIN_W'(unpin_sel[c]) - PIN_W'(dep_unpin_sel[c]);
-      fill_pend_d[c] = fill_pend_q[c] + PIN_W'(fill_pick_sel[c]) - PIN_W'(fill_sel[c]);
-      fill_skip_d[c] = fill_pend_d[c] == '0 ? '0 :
-          fill_skip_q[c] | dirty_q[c] | (dep_sel[c] ? dep_mask : '0);
 
       queued_d[c] = (queued_q[c] || wb_take_sel[c]) && !wb_pick_sel[c];
       in_flight_d[c] = wb_pick_sel[c] || (in_flight_q[c] && !ack_sel[c]);
     end
   end
 
-  assign rr_d = pick_alloc ? pick_i.cidx + 1'b1 : rr_q;
+  assign last_alloc_d = pick_alloc ? pick_i.cidx : last_alloc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,12 +277,12 @@ module bhm_cbc
       byte_valid_q <= '0;
       dirty_q      <= '0;
       wb_mask_q    <= '0;
-      fill_skip_q  <= '0;
+      skip_q       <= '0;
       pin_q        <= '0;
       fill_pend_q  <= '0;
       queued_q     <= '0;
       in_flight_q  <= '0;
-      rr_q         <= '0;
+      last_alloc_q <= '0;
     end else begin
       tag_valid_q  <= tag_valid_d;
       tag_bank_q   <= tag_bank_d;
@@ -282,12 +291,12 @@ module bhm_cbc
       byte_valid_q <= byte_valid_d;
       dirty_q      <= dirty_d;
       wb_mask_q    <= wb_mask_d;
-      fill_skip_q  <= fill_skip_d;
+      skip_q       <= skip_d;
       pin_q        <= pin_d;
       fill_pend_q  <= fill_pend_d;
       queued_q     <= queued_d;
       in_flight_q  <= in_flight_d;
-      rr_q         <= rr_d;
+      last_alloc_q <= last_alloc_d;
     end
   end
 
@@ -356,7 +365,7 @@ module bhm_cbc
   // replacement: a spare entry first, else round-robin among idle clean ones
   logic [CBC_ENTRIES-1:0] spare;
   logic [CBC_ENTRIES-1:0] idle;
-  logic [CBC_ENTRIES-1:0] idle_from_rr;
+  logic [CBC_ENTRIES-1:0] idle_after;
   logic                   alloc_any;
   logic [  CBC_IDX_W-1:0] alloc_idx;
 
@@ -365,11 +374,11 @@ module bhm_cbc
       spare[c] = !tag_valid_q[c];
       idle[c] = tag_valid_q[c] && dirty_q[c] == '0 && !queued_q[c] && !in_flight_q[c] &&
           pin_q[c] == '0 && fill_pend_q[c] == '0;
-      idle_from_rr[c] = idle[c] && CBC_IDX_W'(c) >= rr_q;
+      idle_after[c] = idle[c] && CBC_IDX_W'(c) > last_alloc_q;
     end
     alloc_any = (spare | idle) != '0;
     if (spare != '0) alloc_idx = lowest(spare);
-    else if (idle_from_rr != '0) alloc_idx = lowest(idle_from_rr);
+    else if (idle_after != '0) alloc_idx = lowest(idle_after);
     else alloc_idx = lowest(idle);
   end
 
@@ -380,11 +389,14 @@ module bhm_cbc
   logic [NUM_ENTRIES-1:0]                      block;
   logic [NUM_ENTRIES-1:0][      CBC_IDX_W-1:0] idx;
 
+  // a line is covered when each byte is valid or a pending fill will write it
   always_comb begin
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
       for (int unsigned l = 0; l < LINES_PER_GROUP; l++) begin
-        covered[c][l] = fill_pend_q[c] != '0 ||
-            byte_valid_q[c][l*WORDS_PER_LINE+:WORDS_PER_LINE] == '1;
+        covered[c][l] = 1'b1;
+        for (int unsigned b = l * WORDS_PER_LINE; b < (l + 1) * WORDS_PER_LINE; b++) begin
+          if (!byte_valid_q[c][b] && skip_q[c][b] >= fill_pend_q[c]) covered[c][l] = 1'b0;
+        end
       end
     end
   end
@@ -481,7 +493,9 @@ module bhm_cbc
     end
   end
 
-  // statistics
+  // statistics, counted a cycle after the pick
+  logic        pick_fill_q;
+  logic        pick_wb_q;
   logic [15:0] fill_count_q;
   logic [15:0] wb_count_q;
 
@@ -491,6 +505,8 @@ module bhm_cbc
       wb_valid_q   <= 1'b0;
       wb_idx_q     <= '0;
       wb_req_q     <= '0;
+      pick_fill_q  <= 1'b0;
+      pick_wb_q    <= 1'b0;
       fill_count_q <= '0;
       wb_count_q   <= '0;
     end else begin
@@ -498,8 +514,10 @@ module bhm_cbc
       wb_valid_q   <= wb_valid_d;
       wb_idx_q     <= wb_idx_d;
       wb_req_q     <= wb_req_d;
-      fill_count_q <= fill_count_q + 16'(pick_fill);
-      wb_count_q   <= wb_count_q + 16'(pick_wb);
+      pick_fill_q  <= pick_fill;
+      pick_wb_q    <= pick_wb;
+      fill_count_q <= fill_count_q + 16'(pick_fill_q);
+      wb_count_q   <= wb_count_q + 16'(pick_wb_q);
     end
   end
 
@@ -549,9 +567,14 @@ module bhm_cbc
     `BHM_ASSERT(PinNoUnderflow, pin_up >= pin_down)
     `BHM_ASSERT(PinNoOverflow, pin_up < pin_down + (PIN_W + 1)'(1 << PIN_W))
     `BHM_ASSERT(FillPendNoUnderflow, !(fill_sel[c] && !fill_pick_sel[c] && fill_pend_q[c] == '0))
-    `BHM_ASSERT(FillPendWithinPins, fill_pend_q[c] <= pin_q[c])
+    `BHM_ASSERT(FillPendNoOverflow, !(fill_pick_sel[c] && !fill_sel[c] && fill_pend_q[c] == '1))
+    `BHM_ASSERT(FillPendWithinPins, PIN_W'(fill_pend_q[c]) <= pin_q[c])
     `BHM_ASSERT(InFlightValid, in_flight_q[c] || queued_q[c] |-> tag_valid_q[c])
     `BHM_ASSERT(DirtyIsValid, (dirty_q[c] & ~byte_valid_q[c]) == '0)
+
+    for (genvar b = 0; b < BURST_BYTES; b++) begin : g_byte_checks
+      `BHM_ASSERT(SkipWithinPending, skip_q[c][b] <= fill_pend_q[c])
+    end
 
     for (genvar d = c + 1; d < CBC_ENTRIES; d++) begin : g_unique
       `BHM_ASSERT(TagUnique,
