@@ -130,12 +130,23 @@ Transaction queue
 =================
 
 ``bhm_txq`` holds ``QUEUE_DEPTH`` host entries and 8 internal entries above
-them, all in flops. The internal entries belong to the ECC datapath and the
-scrub walker and stay idle in this release. An insert takes the lowest free
-host entry, and the ready output is registered from the next-state valid bits.
-A read becomes a READ entry, a write with all bytes strobed a WRITE entry and
-any other write an RMW entry, which issues like a write with its byte enables
-while the ECC datapath is not built.
+them, all in flops. A host line takes the lowest free host entry, and the ready
+output is registered from the next-state valid bits. A read becomes a READ
+entry, a write whose strobes cover whole words only (no partly strobed word,
+no strobes at all included) a WRITE entry, and any other write an RMW entry.
+The full flag marks a write with every byte strobed, the only kind of entry a
+read may be forwarded from.
+
+The internal entries take check-burst write-backs (CHECK_WB) and scrub lines
+(SCRUB) from a second insert port, at the lowest free internal entry. A
+write-back needs one free internal entry. It has no place in the line order,
+never matches a host line, and can be inserted in the same cycle as a host
+line, in which case the age matrix takes it as the older of the two. A scrub
+line needs two free internal entries, so that it can never take the last one
+from a write-back, and the queue holds at most one. It goes through the line
+compare like a host write, so it takes the insert cycle, and the host ready is
+low in the cycle a scrub line is accepted. Both readiness flags of the
+internal port are registered from the next state.
 
 At insert the line is compared with all live entries on bank, row and slot.
 The new entry records the current tail of its line as its predecessor and
@@ -143,18 +154,37 @@ becomes the tail, and it is ready once that predecessor has retired. Two reads
 of one line therefore run one after the other unless both are forwarded. The
 same compare on slot[4:2] sets the check-shared flag for the ECC datapath.
 
-A read attaches to the last write of its line when that write is a WRITE
-entry that has issued no burst. The read is ready at once, takes the buffer
-slot of the write and issues two forwarded bursts. The write counts its
-attached reads and is not ready until each has issued its last forwarded
-burst. The attach is settled a cycle after the insert, from registered
-commands. When the write issued its first burst in the cycle of the insert,
-the attach is undone and the read waits behind the write like any other. A
-read that meets an RMW entry waits behind it.
+A read attaches to the last write of its line when that write is full and has
+issued no burst. The read is ready at once, takes the buffer slot of the write
+and issues two forwarded bursts. The write counts its attached reads and is
+not ready until each has issued its last forwarded burst. The attach is
+settled a cycle after the insert, from registered commands. When the write
+issued its first burst in the cycle of the insert, the attach is undone and
+the read waits behind the write like any other. A read that meets any other
+write waits behind it.
 
-A write retires in the cycle after its last burst is chosen. A read retires
-when its line has come back from the read return and its predecessor has
-retired, so a later write to the line waits while a read of it is in flight.
+An entry advances on each burst the scheduler itself issues (phase DATA1, or
+DONE on the last burst). RMW and SCRUB entries start in a read phase, which is
+issued like a read but never with RDA. The read return answers each device
+line with one of three results:
+
+==============  ==========================================================
+Result          Effect on the entry
+==============  ==========================================================
+``RD_FINAL``    a READ is done, a SCRUB retires
+``RD_RETRY``    back to phase DATA0 with the retried flag set
+``RD_MERGE``    an RMW or SCRUB entry waits for its merge (``RMW_MERGE``)
+==============  ==========================================================
+
+When the write buffer has taken the merged line, ``merge_done`` turns the
+entry into a write (``RMW_WRITE``, write set, phase DATA0), and it issues two
+write bursts. A write-direction entry (WRITE, CHECK_WB, or RMW and SCRUB in
+their write phase) retires in the cycle after its last burst is chosen. A READ
+or SCRUB entry that is done retires once its predecessor has retired, so a
+later write to the line waits while a read of it is in flight. The pending
+write count follows the write-direction entries with a burst left: WRITE and
+CHECK_WB from their insert, RMW and SCRUB from their merge, each until its
+last write burst.
 
 The row-hit flag of an entry is set at insert from the open-row table when its
 bank is open on its row with no auto-precharge pending. After that it follows
@@ -175,7 +205,11 @@ Scheduler
 =========
 
 ``bhm_sched_stage1`` reads the registered queue state and registers candidate
-flags for stage 2. Only ready entries that have issued no burst take part. In
+flags for stage 2. Only ready entries that have issued no burst take part,
+and an entry that the check-burst cache reports as blocked is left out too, so
+that its row hits cannot keep the write-back that would free an entry from
+opening its own row. The blocked flags arrive a cycle behind the queue state,
+which is harmless because the column pick checks them again. In
 each bank it marks the oldest read that hits or forwards, the oldest write
 that hits, and the oldest miss. The miss is taken from the current direction,
 or from the other one when the bank has no miss of the current direction. It
@@ -184,9 +218,11 @@ is open and has no hits that block it. Hits of the current direction block a
 miss of the current direction, and any hit blocks a miss of the other
 direction. A starving miss of the current direction is not blocked unless one
 of those hits is older. Stage 1 also prepares the opcodes of both bursts of
-each entry, with RDA or WRA when the entry may close its row, and summarizes
-the banks with a PRE candidate, the banks with hits and the state of each
-direction.
+each entry, with RDA or WRA when the entry may close its row, never for the
+read phase of an RMW or SCRUB entry or for a write-back. It marks the
+write-back entries and summarizes the banks with a PRE candidate, the banks
+with hits and the state of each direction, including whether a write-back is
+ready.
 
 Stage 2 in ``bhm_sched`` makes the choice against the live readiness. The
 column pick takes the oldest candidate of the current direction whose bank is
@@ -197,14 +233,40 @@ urgent refresh. All of these come from registers, so a refresh PRE or PREA is
 granted only after it has been shown for a cycle. The entry picked in the
 previous cycle is masked because stage 1 has not yet seen it, and the live
 ready flag is checked again because a read can attach to a write after stage 1
-has chosen that write. The command fields are an AND-OR over the one-hot pick.
-The second burst of a line waits in a continuation register for the next cycle
-in which its bank is ready. No new line starts while it waits, so a stream
-issues a column command in every cycle and a line every two.
+has chosen that write. An entry whose check-burst cache lookup is blocked is
+not picked, unless it is a forwarded read.
+
+The cache lookup (hit, fill, block and entry index of every queue entry)
+arrives from ``bhm_cbc`` registered, in step with the stage 1 flags. From these
+registers alone, each entry's first burst, its next burst and its burst count
+are prepared ahead of the pick, so that the command fields stay an AND-OR over
+the one-hot pick. A pick issues one of these sequences:
+
+====================================  ============================================
+Entry                                 Bursts, in order
+====================================  ============================================
+read direction, fill needed           RD of column 56 + slot/4 (check), RD of
+                                      column 2s, RD or RDA of column 2s + 1
+read direction, no fill               RD of column 2s, RD or RDA of column 2s + 1
+write direction                       WR of column 2s, WR or WRA of column 2s + 1
+CHECK_WB                              WR of column 56 + slot/4 (check), alone
+forwarded READ                        FWD, FWD
+====================================  ============================================
+
+The read direction covers READ entries and RMW and SCRUB entries in their read
+phase, the write direction WRITE entries and RMW and SCRUB entries in their
+write phase. Every burst carries the first flag (set on the first burst only),
+the check flag, the alloc flag (the lookup missed), the retry flag (the
+entry's retried flag), the entry type, the cache index and the row. The half
+bit is 0 for the check burst and the first data burst. The later bursts wait
+in a two-deep continuation register, and each issues in the next cycle in
+which its bank is ready, checked against the live readiness like the first.
+No new line starts while one waits, so a stream issues a column command in
+every cycle, and the bursts of one entry stay together and in order.
 
 The row pick takes the oldest ACT candidate whose bank may be activated and is
 not held by refresh, or PRE candidate whose bank may be precharged. A PRE of
-any source avoids the bank of a waiting second burst. While refresh is urgent
+any source avoids the bank of a waiting burst. While refresh is urgent
 no entry ACT is chosen, so that tRTP, tWR and tFAW cannot hold the refresh
 past its postponement limit. The row slot is granted
 in this order:
@@ -236,8 +298,14 @@ starving. A drain that started at ``wr_high`` runs down to ``wr_low``, and
 writes taken only because no read was ready give way to the next read. A
 direction keeps at least ``min_batch`` column commands unless the other
 direction has a starving head, the current one has nothing ready, or only the
-other direction has hits. The direction does not change while a second burst
-waits.
+other direction has hits. The direction does not change while a burst of the
+picked entry waits.
+
+While the cache reports a stall (a queued line waits for a cache entry) and a
+write-back is ready, writes are served as if the pending count had reached
+``wr_high``. The scheduler then turns to writes without waiting for
+``min_batch``, because blocked reads issue nothing, and stays with writes
+until the stall or the ready write-back has gone.
 
 The page policy counts idle cycles of each open bank without queued hits, and
 the bank wants to close when the count reaches its limit. The limit halves when

@@ -50,7 +50,12 @@ Unit tests
        order with reads in flight, forwarding sources, a column command in
        every cycle of a stream, rows opened ahead, watermarks and batches, page
        closing, the age cap, a starving miss and a precharge on a bank with
-       queued hits (DR-2), at four parameter sets
+       queued hits (DR-2); against a model of the check-burst cache, fills
+       ahead of their two data bursts, lone write-back bursts, blocked entries
+       never picked and write-backs forced out below the watermark, the read
+       and write phases of read-modify-write and scrub lines, re-reads after
+       an uncorrectable result, scrub lines in same-line order, and the
+       pending write count in every cycle, at four parameter sets
    * - ``unit_refresh_*``
      - tracker, refresh engine, temperature filter
      - readiness against a reference model of every timing rule each cycle,

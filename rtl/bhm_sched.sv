@@ -88,6 +88,15 @@ module bhm_sched
   localparam int unsigned BATCH_W = 6;
   localparam int unsigned IDLE_W = 10;
 
+  // cache lookup blocked, forwarded reads excepted
+  logic [NUM_ENTRIES-1:0] blocked;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      blocked[i] = chk_block_i[i] && !entries_i[i].fwd;
+    end
+  end
+
   // stage 1
   logic    [NUM_ENTRIES-1:0] rd_cand_q;
   logic    [NUM_ENTRIES-1:0] wr_cand_q;
@@ -126,6 +135,7 @@ module bhm_sched
       .entries_i         (entries_i),
       .older_i           (older_i),
       .head_i            (head_i),
+      .blocked_i         (blocked),
       .rd_cand_o         (rd_cand_q),
       .wr_cand_o         (wr_cand_q),
       .act_cand_o        (act_cand_q),
@@ -293,7 +303,6 @@ module bhm_sched
   // burst sequence of each entry, from registers only: a read that needs its
   // check burst starts with it, a write-back is the check burst alone
   logic [NUM_ENTRIES-1:0] fill;
-  logic [NUM_ENTRIES-1:0] blocked;
   logic [NUM_ENTRIES-1:0][COL_W-1:0] lead_col;
   logic [NUM_ENTRIES-1:0][COL_W-1:0] next_col;
   col_op_e [NUM_ENTRIES-1:0] next_op;
@@ -301,7 +310,6 @@ module bhm_sched
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       fill[i] = chk_fill_i[i] && first_op_q[i] == COL_RD;
-      blocked[i] = chk_block_i[i] && first_op_q[i] != COL_FWD;
       lead_col[i] = fill[i] || single_q[i] ?
           COL_W'(CHECK_COL_BASE) | COL_W'(entries_i[i].slot[SLOT_W-1:2]) :
           {entries_i[i].slot, 1'b0};
@@ -639,13 +647,16 @@ module bhm_sched
 
   always_comb begin
     if (dir_write_q) begin
-      want_switch = rd_ready_any_q &&
-          (!(drain_q || wb_force) || (32'(wr_pending_i) <= 32'(cfg_sched_i.wr_low) && !wb_force) ||
-           !wr_ready_any_q || rd_head_starving_q || rd_only_hits);
+      // a forced write-back keeps the writes, as a starving read may be the one it unblocks
+      want_switch = rd_ready_any_q && !wb_force &&
+          (!drain_q || 32'(wr_pending_i) <= 32'(cfg_sched_i.wr_low) || !wr_ready_any_q ||
+           rd_head_starving_q || rd_only_hits);
       may_switch = batch_q >= min_batch || rd_head_starving_q || !wr_ready_any_q || rd_only_hits;
     end else begin
       want_switch = wr_ready_any_q && (wr_high_reached || !rd_ready_any_q || wr_head_starving_q);
-      may_switch  = batch_q >= min_batch || wr_head_starving_q || !rd_ready_any_q || wr_only_hits;
+      // blocked reads issue nothing, so they cannot complete a batch
+      may_switch  = batch_q >= min_batch || wr_head_starving_q || !rd_ready_any_q || wr_only_hits ||
+          wb_force;
     end
 
     dir_write_d = dir_write_q;

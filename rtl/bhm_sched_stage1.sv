@@ -20,6 +20,8 @@ module bhm_sched_stage1
     input txq_entry_t [NUM_ENTRIES-1:0]                  entries_i,
     input logic       [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_i,
     input logic       [NUM_ENTRIES-1:0]                  head_i,
+    // cache lookup blocked, a cycle behind the queue
+    input logic       [NUM_ENTRIES-1:0]                  blocked_i,
 
     // per-bank candidates, one cycle behind the queue
     output logic    [NUM_ENTRIES-1:0] rd_cand_o,
@@ -51,19 +53,24 @@ module bhm_sched_stage1
   logic [NUM_ENTRIES-1:0] miss_req;
   logic [NUM_ENTRIES-1:0] miss_cur;
   logic [NUM_ENTRIES-1:0] hit_live;
+  logic [NUM_ENTRIES-1:0] hit_open;
   logic [NUM_ENTRIES-1:0] dir_hit_live;
   logic [NUM_ENTRIES-1:0][NUM_BANKS-1:0] bank_onehot;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      fresh[i] = valid_i[i] && entries_i[i].phase == BURST_DATA0 && entries_i[i].ready;
+      // an entry blocked by the cache takes no part, so that its hits cannot keep a
+      // write-back that frees the cache from opening its row
+      fresh[i] = valid_i[i] && entries_i[i].phase == BURST_DATA0 && entries_i[i].ready &&
+          !blocked_i[i];
       rd_req[i] = fresh[i] && !entries_i[i].write && (entries_i[i].fwd || entries_i[i].row_hit);
       wr_req[i] = fresh[i] && entries_i[i].write && entries_i[i].row_hit;
       miss_req[i] = fresh[i] && !entries_i[i].fwd && !entries_i[i].row_hit;
       miss_cur[i] = miss_req[i] && entries_i[i].write == dir_write_i;
       hit_live[i] = valid_i[i] && entries_i[i].phase != BURST_DONE && entries_i[i].row_hit &&
           !entries_i[i].fwd;
-      dir_hit_live[i] = hit_live[i] && entries_i[i].write == dir_write_i;
+      hit_open[i] = hit_live[i] && !blocked_i[i];
+      dir_hit_live[i] = hit_open[i] && entries_i[i].write == dir_write_i;
       bank_onehot[i] = '0;
       bank_onehot[i][entries_i[i].bank[BANK_W-1:0]] = 1'b1;
     end
@@ -107,18 +114,21 @@ module bhm_sched_stage1
 
   // bank summaries
   logic [NUM_BANKS-1:0] bank_hits;
+  logic [NUM_BANKS-1:0] open_hits;
   logic [NUM_BANKS-1:0] dir_hits;
   logic [NUM_BANKS-1:0] bank_cur_miss;
   logic [NUM_BANKS-1:0] bank_req;
 
   always_comb begin
     bank_hits     = '0;
+    open_hits     = '0;
     dir_hits      = '0;
     bank_cur_miss = '0;
     bank_req      = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       if (valid_i[i] && entries_i[i].phase != BURST_DONE) bank_req = bank_req | bank_onehot[i];
       if (hit_live[i]) bank_hits = bank_hits | bank_onehot[i];
+      if (hit_open[i]) open_hits = open_hits | bank_onehot[i];
       if (dir_hit_live[i]) dir_hits = dir_hits | bank_onehot[i];
       if (miss_cur[i]) bank_cur_miss = bank_cur_miss | bank_onehot[i];
     end
@@ -135,7 +145,7 @@ module bhm_sched_stage1
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       miss_first[i] = cur_first[i] || (any_first[i] && (bank_onehot[i] & bank_cur_miss) == '0);
       if (miss_cur[i]) hits_block[i] = (bank_onehot[i] & dir_hits) != '0;
-      else hits_block[i] = (bank_onehot[i] & bank_hits) != '0;
+      else hits_block[i] = (bank_onehot[i] & open_hits) != '0;
     end
   end
 

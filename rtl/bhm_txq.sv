@@ -232,11 +232,11 @@ module bhm_txq
   logic [ROW_BITS-1:0] key_row;
   logic [  SLOT_W-1:0] key_slot;
 
-  assign cam_fire = ins_fire || scrub_fire;
-  assign cam_write = int_scrub ? 1'b1 : ins_req_i.write;
-  assign key_bank  = int_valid_i && int_scrub ? int_req_i.bank[BANK_W-1:0] : ins_req_i.bank[BANK_W-1:0];
-  assign key_row   = int_valid_i && int_scrub ? int_req_i.row[ROW_BITS-1:0] : ins_req_i.row[ROW_BITS-1:0];
-  assign key_slot = int_valid_i && int_scrub ? int_req_i.slot : ins_req_i.slot;
+  assign cam_fire  = ins_fire || scrub_fire;
+  assign cam_write = scrub_fire || ins_req_i.write;
+  assign key_bank  = scrub_fire ? int_req_i.bank[BANK_W-1:0] : ins_req_i.bank[BANK_W-1:0];
+  assign key_row   = scrub_fire ? int_req_i.row[ROW_BITS-1:0] : ins_req_i.row[ROW_BITS-1:0];
+  assign key_slot  = scrub_fire ? int_req_i.slot : ins_req_i.slot;
 
   // line and check-group match
   logic [NUM_ENTRIES-1:0] line_match;
@@ -558,7 +558,7 @@ module bhm_txq
 
   always_comb begin
     alloc_vector = '0;
-    if (ins_fire) alloc_vector[alloc_idx] = 1'b1;
+    if (ins_fire) alloc_vector[ENTRY_W'(alloc_host)] = 1'b1;
     if (int_fire) alloc_vector[QUEUE_DEPTH+32'(alloc_int)] = 1'b1;
   end
 

@@ -19,44 +19,57 @@ module tb_sched;
   always #1.25 clk = ~clk;
 
   // stimulus
-  cfg_timing_t                  cfg_timing;
-  cfg_sched_t                   cfg_sched;
-  logic                         enable;
-  logic                         init_valid;
-  row_cmd_t                     init_cmd;
-  logic                         init_ready;
-  logic                         ins_valid;
-  line_req_t                    ins_req;
-  logic                         ins_ready;
-  logic                         ref_valid;
-  row_cmd_t                     ref_cmd;
-  logic                         ref_urgent;
-  logic                         ref_gnt;
-  logic        [ NUM_BANKS-1:0] ref_hold;
-  logic                         rd_credit_ok;
-  logic                         fwd_credit_ok;
-  logic                         rd_done_valid;
-  logic        [    QIDX_W-1:0] rd_done_qidx;
+  cfg_timing_t                                  cfg_timing;
+  cfg_sched_t                                   cfg_sched;
+  logic                                         enable;
+  logic                                         init_valid;
+  row_cmd_t                                     init_cmd;
+  logic                                         init_ready;
+  logic                                         ins_valid;
+  line_req_t                                    ins_req;
+  logic                                         ins_ready;
+  logic                                         ref_valid;
+  row_cmd_t                                     ref_cmd;
+  logic                                         ref_urgent;
+  logic                                         ref_gnt;
+  logic        [  NUM_BANKS-1:0]                ref_hold;
+  logic                                         rd_credit_ok;
+  logic                                         fwd_credit_ok;
+  logic                                         rd_done_valid;
+  logic        [     QIDX_W-1:0]                rd_done_qidx;
+  rd_result_e                                   rd_done_result;
+  logic                                         merge_done_valid;
+  logic        [     QIDX_W-1:0]                merge_done_qidx;
+  logic                                         int_valid;
+  int_req_t                                     int_req;
+  logic                                         int_ready;
+
+  // check-burst cache lookup, from the model below
+  logic        [NUM_ENTRIES-1:0]                chk_hit;
+  logic        [NUM_ENTRIES-1:0]                chk_fill;
+  logic        [NUM_ENTRIES-1:0]                chk_block;
+  logic        [NUM_ENTRIES-1:0][CBC_IDX_W-1:0] chk_idx;
+  logic                                         cbc_stall;
 
   // weak rows
-  logic                         push_valid;
-  weak_row_t                    push_row;
-  logic                         push_ready;
-  logic        [RET_TIME_W-1:0] wk_window;
-  logic        [RET_TIME_W-1:0] wk_urgent_slack;
-  row_cmd_t                     ack_cmd;
-  logic                         wk_valid;
-  row_cmd_t                     wk_cmd;
-  logic                         wk_urgent;
-  logic                         wk_high;
-  logic                         wk_gnt;
-  logic                         dlq_missed;
-  dlq_status_t                  dlq_status;
+  logic                                         push_valid;
+  weak_row_t                                    push_row;
+  logic                                         push_ready;
+  logic        [ RET_TIME_W-1:0]                wk_window;
+  logic        [ RET_TIME_W-1:0]                wk_urgent_slack;
+  row_cmd_t                                     ack_cmd;
+  logic                                         wk_valid;
+  row_cmd_t                                     wk_cmd;
+  logic                                         wk_urgent;
+  logic                                         wk_high;
+  logic                                         wk_gnt;
+  logic                                         dlq_missed;
+  dlq_status_t                                  dlq_status;
 
   // design outputs
-  row_cmd_t                     row_cmd;
-  col_issue_t                   col_issue;
-  col_cmd_t                     col_cmd;
+  row_cmd_t                                     row_cmd;
+  col_issue_t                                   col_issue;
+  col_cmd_t                                     col_cmd;
 
   assign col_cmd = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
 
@@ -103,6 +116,9 @@ module tb_sched;
       .ins_valid_i         (ins_valid),
       .ins_req_i           (ins_req),
       .ins_ready_o         (ins_ready),
+      .int_valid_i         (int_valid),
+      .int_req_i           (int_req),
+      .int_ready_o         (int_ready),
       .row_cmd_i           (row_cmd),
       .col_issue_i         (col_issue),
       .auto_col_i          (col_issue),
@@ -111,6 +127,9 @@ module tb_sched;
       .open_row_i          (open_row),
       .rd_done_valid_i     (rd_done_valid),
       .rd_done_qidx_i      (rd_done_qidx),
+      .rd_done_result_i    (rd_done_result),
+      .merge_done_valid_i  (merge_done_valid),
+      .merge_done_qidx_i   (merge_done_qidx),
       .queued_hits_o       (queued_hits),
       .queued_any_o        (queued_any),
       .valid_o             (txq_valid),
@@ -144,6 +163,11 @@ module tb_sched;
       .ins_event_bank_i    (txq_ins_bank),
       .ins_event_row_i     (txq_ins_row),
       .ins_event_conflict_i(txq_ins_conflict),
+      .chk_hit_i           (chk_hit),
+      .chk_fill_i          (chk_fill),
+      .chk_block_i         (chk_block),
+      .chk_idx_i           (chk_idx),
+      .cbc_stall_i         (cbc_stall),
       .open_row_i          (open_row),
       .bank_open_i         (bank_open),
       .act_ok_i            (act_ok),
@@ -249,6 +273,7 @@ module tb_sched;
   // request bookkeeping, in insertion order
 
   typedef struct {
+    entry_type_e kind;
     bit write;
     bit full;
     int bank;
@@ -260,8 +285,15 @@ module tb_sched;
     int t_ins;
     int t_first;
     int t_last;
+    int t_merge;
+    int t_active;
     int qidx;
+    int cidx;
     bit half_done[2];
+    bit write_phase;
+    bit merging;
+    bit retried;
+    bit pass_fill;
     bit fwd;
     bit done;
   } req_t;
@@ -270,16 +302,28 @@ module tb_sched;
   int next_id;
   int tag_owner[NUM_TAGS];
   int wdb_owner[NUM_WDB];
+  int int_owner[NUM_ENTRIES];
   int last_writer[int];
   int dev_data[int];
   int line_reqs[int][$];
   int cycle;
   int errors;
   int fwd_count;
+  int fill_count;
+  int wb_count;
+  int retry_count;
+  int merge_count;
+  int scrub_final_count;
+  int wb_with_host;
+  int blocked_cycles;
+  int forced_wb;
+  int scrubs_held;
+  int group_writes[int];
+  int merging_entry[int];
 
-  // request wanted at the insert port
+  // request wanted at the insert port; kind READ, WRITE (full or whole words) or RMW
   typedef struct {
-    bit write;
+    entry_type_e kind;
     bit full;
     int bank;
     int row;
@@ -287,9 +331,15 @@ module tb_sched;
   } want_t;
 
   want_t ins_fifo[$];
+  want_t wb_fifo[$];
+  want_t scrub_fifo[$];
 
   function automatic int line_key(int bank, int row, int slot);
     return (bank << 21) | (row << 5) | slot;
+  endfunction
+
+  function automatic int group_key(int bank, int row, int slot);
+    return (bank << 21) | (row << 5) | (slot & 28);
   endfunction
 
   function automatic void fail(string msg);
@@ -309,7 +359,26 @@ module tb_sched;
   endfunction
 
   function automatic bit complete(int id);
-    return reqs[id].write ? reqs[id].half_done[1] : reqs[id].done;
+    return reqs[id].done;
+  endfunction
+
+  function automatic bit is_write_kind(entry_type_e kind);
+    return kind == ENTRY_WRITE || kind == ENTRY_RMW || kind == ENTRY_SCRUB;
+  endfunction
+
+  function automatic void finish(int id);
+    reqs[id].done = 1;
+    if (reqs[id].kind == ENTRY_SCRUB) scrubs_held--;
+    if (is_write_kind(reqs[id].kind))
+      group_writes[group_key(reqs[id].bank, reqs[id].row, reqs[id].slot)]--;
+  endfunction
+
+  function automatic void count_write(req_t r);
+    int g;
+    g = group_key(r.bank, r.row, r.slot);
+    if (!is_write_kind(r.kind)) return;
+    if (!group_writes.exists(g)) group_writes[g] = 0;
+    group_writes[g]++;
   endfunction
 
   // every line request of the run has finished
@@ -318,6 +387,35 @@ module tb_sched;
     n = 0;
     foreach (reqs[id]) if (!complete(id)) n++;
     return n;
+  endfunction
+
+  function automatic req_t new_req(entry_type_e kind, int bank, int row, int slot);
+    req_t r;
+    r.kind = kind;
+    r.write = kind != ENTRY_READ;
+    r.full = 0;
+    r.bank = bank;
+    r.row = row;
+    r.slot = slot;
+    r.tag = NONE;
+    r.wdb = NONE;
+    r.writer = NONE;
+    r.t_ins = cycle;
+    r.t_first = NONE;
+    r.t_last = NONE;
+    r.t_merge = NONE;
+    r.t_active = cycle;
+    r.qidx = NONE;
+    r.cidx = NONE;
+    r.half_done[0] = 0;
+    r.half_done[1] = 0;
+    r.write_phase = kind == ENTRY_WRITE;
+    r.merging = 0;
+    r.retried = 0;
+    r.pass_fill = 0;
+    r.fwd = 0;
+    r.done = 0;
+    return r;
   endfunction
 
   // insert driver
@@ -330,24 +428,17 @@ module tb_sched;
       fired = ins_valid && ins_ready;
       if (fired) begin
         req_t r;
-        int   key;
-        r.write = ins_req.write;
-        r.full = &ins_req.word_full;
-        r.bank = int'(ins_req.bank);
-        r.row = int'(ins_req.row);
-        r.slot = int'(ins_req.slot);
+        int key;
+        entry_type_e kind;
+        if (!ins_req.write) kind = ENTRY_READ;
+        else if (ins_req.word_part == '0) kind = ENTRY_WRITE;
+        else kind = ENTRY_RMW;
+        r = new_req(kind, int'(ins_req.bank), int'(ins_req.row), int'(ins_req.slot));
+        r.full = ins_req.write && (&ins_req.word_full) && ins_req.word_part == '0;
         r.tag = int'(ins_req.rob_idx);
         r.wdb = ins_req.write ? int'(ins_req.wdb_idx) : NONE;
         key = line_key(r.bank, r.row, r.slot);
         r.writer = last_writer.exists(key) ? last_writer[key] : NONE;
-        r.t_ins = cycle;
-        r.t_first = NONE;
-        r.t_last = NONE;
-        r.qidx = NONE;
-        r.half_done[0] = 0;
-        r.half_done[1] = 0;
-        r.fwd = 0;
-        r.done = 0;
         reqs[next_id] = r;
         tag_owner[r.tag] = next_id;
         if (r.write) begin
@@ -355,6 +446,7 @@ module tb_sched;
           last_writer[key] = next_id;
         end
         line_reqs[key].push_back(next_id);
+        count_write(r);
         next_id++;
         void'(ins_fifo.pop_front());
       end
@@ -366,73 +458,339 @@ module tb_sched;
           want_t w;
           int tag;
           int wdb;
-          w   = ins_fifo[0];
-          tag = free_tag();
-          wdb = free_wdb();
-          if (tag != NONE && (!w.write || wdb != NONE)) begin
+          bit write;
+          w     = ins_fifo[0];
+          write = w.kind != ENTRY_READ;
+          tag   = free_tag();
+          wdb   = free_wdb();
+          if (tag != NONE && (!write || wdb != NONE)) begin
             ins_valid <= 1'b1;
-            ins_req.write <= w.write;
-            ins_req.word_full <= w.full ? '1 : 8'h0f;
-            ins_req.word_part <= w.full ? '0 : 8'h10;
+            ins_req.write <= write;
+            if (w.kind == ENTRY_RMW) begin
+              ins_req.word_full <= 8'h0f;
+              ins_req.word_part <= 8'h10;
+            end else begin
+              ins_req.word_full <= w.full ? '1 : 8'h3c;
+              ins_req.word_part <= '0;
+            end
             ins_req.bank <= MAX_BANK_W'(w.bank);
             ins_req.row <= MAX_ROW_W'(w.row);
             ins_req.slot <= SLOT_W'(w.slot);
             ins_req.rob_idx <= ROB_IDX_W'(tag);
-            ins_req.wdb_idx <= w.write ? WDB_IDX_W'(wdb) : WDB_IDX_W'($urandom_range(0, 63));
+            ins_req.wdb_idx <= write ? WDB_IDX_W'(wdb) : WDB_IDX_W'($urandom_range(0, 63));
             tag_owner[tag] = -2;
-            if (w.write) wdb_owner[wdb] = -2;
+            if (write) wdb_owner[wdb] = -2;
           end
         end
       end
     end
   end
 
-  // read return and credits
+  // internal insert driver: write-backs of the cache model first, then scrub lines
+
+  int scrub_wdb;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      int_valid <= 1'b0;
+      int_req   <= '0;
+      scrub_wdb = NONE;
+    end else begin
+      bit fired;
+      fired = int_valid && int_ready;
+      if (fired) begin
+        req_t r;
+        int   key;
+        int   q;
+        q = int'(u_txq.alloc_int_idx);
+        r = new_req(int_req.etype, int'(int_req.bank), int'(int_req.row), int'(int_req.slot));
+        r.qidx = q;
+        if (int_owner[q] != NONE) fail($sformatf("internal entry %0d given twice", q));
+        if (q < int'(QUEUE_DEPTH)) fail("internal line placed in the host pool");
+        int_owner[q] = next_id;
+        if (int_req.etype == ENTRY_SCRUB) begin
+          key = line_key(r.bank, r.row, r.slot);
+          r.wdb = int'(int_req.wdb_idx);
+          scrub_wdb = NONE;
+          r.writer = last_writer.exists(key) ? last_writer[key] : NONE;
+          wdb_owner[r.wdb] = next_id;
+          line_reqs[key].push_back(next_id);
+          count_write(r);
+          void'(scrub_fifo.pop_front());
+          if (ins_valid && ins_ready) fail("host line inserted in the cycle of a scrub line");
+          if ($countones(txq_valid[NUM_ENTRIES-1:QUEUE_DEPTH]) > INT_ENTRIES - 2)
+            fail("scrub line taken with fewer than two free internal entries");
+          scrubs_held++;
+          if (scrubs_held > 1) fail("two scrub lines held");
+        end else begin
+          void'(wb_fifo.pop_front());
+          if (ins_valid && ins_ready) wb_with_host++;
+        end
+        reqs[next_id] = r;
+        next_id++;
+      end
+
+      // like the pseudo channel's arbiter, a waiting write-back goes ahead of a scrub line
+      int_valid <= 1'b0;
+      if (wb_fifo.size() > 0) begin
+        int_valid <= 1'b1;
+        int_req <= '{
+            etype: ENTRY_CHECK_WB,
+            bank: MAX_BANK_W'(wb_fifo[0].bank),
+            row: MAX_ROW_W'(wb_fifo[0].row),
+            slot: SLOT_W'(wb_fifo[0].slot),
+            wdb_idx: '0
+        };
+      end else if (scrub_fifo.size() > 0) begin
+        if (scrub_wdb == NONE) begin
+          scrub_wdb = free_wdb();
+          if (scrub_wdb != NONE) wdb_owner[scrub_wdb] = -2;
+        end
+        if (scrub_wdb != NONE) begin
+          int_valid <= 1'b1;
+          int_req <= '{
+              etype: ENTRY_SCRUB,
+              bank: MAX_BANK_W'(scrub_fifo[0].bank),
+              row: MAX_ROW_W'(scrub_fifo[0].row),
+              slot: SLOT_W'(scrub_fifo[0].slot),
+              wdb_idx: WDB_IDX_W'(scrub_wdb)
+          };
+        end
+      end
+    end
+  end
+
+  // check-burst cache model: tags per check group, a valid bit per line, pins,
+  // dirty lines and queued write-backs; the lookup is registered like the cache's
+
+  localparam int CBC_MAX = CBC_ENTRIES;
 
   typedef struct {
-    int qidx;
+    bit valid;
+    int key;
+    bit line_valid[4];
+    int pin;
+    bit dirty;
+    bit wb_queued;
+  } cbc_t;
+
+  cbc_t cbc[CBC_MAX];
+  int cbc_cap;
+  bit wb_enable;
+  bit stall_only;
+
+  function automatic int cbc_match(int key);
+    for (int k = 0; k < cbc_cap; k++) if (cbc[k].valid && cbc[k].key == key) return k;
+    return NONE;
+  endfunction
+
+  function automatic bit cbc_free(int k);
+    return !cbc[k].valid || (cbc[k].pin == 0 && !cbc[k].dirty && !cbc[k].wb_queued);
+  endfunction
+
+  function automatic int cbc_victim();
+    for (int k = 0; k < cbc_cap; k++) if (!cbc[k].valid) return k;
+    for (int k = 0; k < cbc_cap; k++) if (cbc_free(k)) return k;
+    return NONE;
+  endfunction
+
+  function automatic bit cbc_busy();
+    for (int k = 0; k < cbc_cap; k++)
+    if (cbc[k].valid && (cbc[k].dirty || cbc[k].wb_queued)) return 1;
+    return 0;
+  endfunction
+
+  // a write of the group is waiting in the queue
+  function automatic bit group_write_waiting(int key);
+    return group_writes.exists(key) && group_writes[key] > 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_hit   <= '0;
+      chk_fill  <= '0;
+      chk_block <= '0;
+      chk_idx   <= '0;
+      cbc_stall <= 1'b0;
+    end else begin
+      bit stall;
+      stall = 0;
+      for (int i = 0; i < int'(NUM_ENTRIES); i++) begin
+        txq_entry_t e;
+        int m;
+        int key;
+        e   = txq_entries[i];
+        key = group_key(int'(e.bank), int'(e.row), int'(e.slot));
+        m   = cbc_match(key);
+        chk_hit[i]   <= 1'b0;
+        chk_fill[i]  <= 1'b0;
+        chk_block[i] <= 1'b0;
+        chk_idx[i]   <= '0;
+        if (txq_valid[i]) begin
+          if (m != NONE) begin
+            chk_hit[i]  <= 1'b1;
+            chk_idx[i]  <= CBC_IDX_W'(m);
+            chk_fill[i] <= !e.write && !e.fwd && !cbc[m].line_valid[e.slot%4];
+          end else if (e.etype != ENTRY_CHECK_WB) begin
+            int v;
+            v = cbc_victim();
+            chk_idx[i]  <= CBC_IDX_W'(v == NONE ? 0 : v);
+            chk_fill[i] <= !e.write && !e.fwd;
+            if (v == NONE && !e.fwd) begin
+              chk_block[i] <= 1'b1;
+              if (e.phase != BURST_DONE) stall = 1;
+            end
+          end
+        end
+      end
+      cbc_stall <= stall;
+      if (stall) blocked_cycles++;
+
+      // one write-back request at a time, once no write of its group waits or on a stall
+      if (wb_enable && wb_fifo.size() == 0) begin
+        for (int k = 0; k < cbc_cap; k++) begin
+          if (cbc[k].valid && cbc[k].dirty && !cbc[k].wb_queued &&
+              (cbc_stall || (!stall_only && !group_write_waiting(
+                  cbc[k].key
+              )))) begin
+            want_t w;
+            w.kind = ENTRY_CHECK_WB;
+            w.full = 0;
+            w.bank = cbc[k].key >> 21;
+            w.row  = (cbc[k].key >> 5) & 16'hffff;
+            w.slot = cbc[k].key & 31;
+            wb_fifo.push_back(w);
+            cbc[k].wb_queued = 1;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // the scheduler's choice at the first burst of an entry
+  function automatic void cbc_pick(col_issue_t c, int id);
+    int k;
+    int key;
+    k   = int'(c.cidx);
+    key = group_key(reqs[id].bank, reqs[id].row, reqs[id].slot);
+    if (k >= cbc_cap) begin
+      fail($sformatf("cache index %0d out of range", k));
+      return;
+    end
+    if (c.alloc) begin
+      if (!cbc_free(k)) fail($sformatf("request %0d allocates busy cache entry %0d", id, k));
+      cbc[k].valid = 1;
+      cbc[k].key   = key;
+      foreach (cbc[k].line_valid[l]) cbc[k].line_valid[l] = 0;
+      cbc[k].pin = 0;
+      cbc[k].dirty = 0;
+      cbc[k].wb_queued = 0;
+    end else if (!cbc[k].valid || cbc[k].key != key) begin
+      fail($sformatf("request %0d hits cache entry %0d of another group", id, k));
+    end
+    if (c.check && c.op == COL_WR) begin
+      cbc[k].dirty = 0;
+      cbc[k].wb_queued = 0;
+      return;
+    end
+    if (c.check) foreach (cbc[k].line_valid[l]) cbc[k].line_valid[l] = 1;
+    cbc[k].pin++;
+    reqs[id].cidx = k;
+  endfunction
+
+  function automatic void cbc_unpin(int id);
+    int k;
+    k = reqs[id].cidx;
+    if (k == NONE) return;
+    if (cbc[k].pin == 0) fail($sformatf("cache entry %0d unpinned below zero", k));
+    else cbc[k].pin--;
+  endfunction
+
+  // read return, merges and credits
+
+  typedef struct {
+    int id;
     int due;
+    int bursts;
     bit fwd;
   } ret_t;
 
+  typedef struct {
+    int id;
+    int due;
+  } merge_t;
+
   ret_t ret_fifo[$];
+  merge_t merge_fifo[$];
   int rd_outstanding;
   int fwd_outstanding;
   int rd_credit_limit;
   int credit_stall_pct;
   int ret_extra_max;
+  int retry_pct;
+  int scrub_fix_pct;
   bit credit_stall;
   int last_due;
+  int done_id;
 
   assign rd_credit_ok  = rd_outstanding < rd_credit_limit && !credit_stall;
   assign fwd_credit_ok = fwd_outstanding + 2 <= FWD_CREDITS && !credit_stall;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_done_valid <= 1'b0;
-      credit_stall  <= 1'b0;
+      rd_done_valid  <= 1'b0;
+      rd_done_result <= RD_FINAL;
+      credit_stall   <= 1'b0;
     end else begin
       rd_done_valid <= 1'b0;
       if (ret_fifo.size() > 0 && ret_fifo[0].due <= cycle) begin
         ret_t r;
+        rd_result_e result;
         r = ret_fifo.pop_front();
-        rd_done_valid <= 1'b1;
-        rd_done_qidx  <= QIDX_W'(r.qidx);
-        if (r.fwd) fwd_outstanding -= 2;
-        else rd_outstanding -= 2;
+        if (r.fwd) result = RD_FINAL;
+        else if (!reqs[r.id].retried && $urandom_range(0, 99) < retry_pct) result = RD_RETRY;
+        else if (reqs[r.id].kind == ENTRY_RMW) result = RD_MERGE;
+        else if (reqs[r.id].kind == ENTRY_SCRUB && $urandom_range(0, 99) < scrub_fix_pct)
+          result = RD_MERGE;
+        else result = RD_FINAL;
+        rd_done_valid  <= 1'b1;
+        rd_done_qidx   <= QIDX_W'(reqs[r.id].qidx);
+        rd_done_result <= result;
+        done_id        <= r.id;
+        if (r.fwd) fwd_outstanding -= r.bursts;
+        else rd_outstanding -= r.bursts;
       end
       credit_stall <= credit_stall_pct > 0 && $urandom_range(0, 99) < credit_stall_pct;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_done_valid <= 1'b0;
+      merge_done_qidx  <= '0;
+    end else begin
+      merge_done_valid <= 1'b0;
+      if (merge_fifo.size() > 0 && merge_fifo[0].due <= cycle) begin
+        merge_t m;
+        m = merge_fifo.pop_front();
+        merge_done_valid <= 1'b1;
+        merge_done_qidx  <= QIDX_W'(reqs[m.id].qidx);
+      end
     end
   end
 
   // command monitor: order, data source, each burst once
 
   int open_bank_row[NUM_BANKS];
-  int read_half0_id;
+  int seq_id;
+  int seq_left;
+  int wr_expected;
   int col_log_t[$];
   bit col_log_write[$];
   col_op_e col_log_op[$];
   int col_log_id[$];
+  bit col_log_check[$];
   int row_log_t[$];
   row_cmd_t row_log_cmd[$];
   int row_log_hits[$];
@@ -441,60 +799,150 @@ module tb_sched;
     int n;
     n = 0;
     foreach (reqs[id]) begin
-      if (!reqs[id].half_done[0] && reqs[id].bank == bank && reqs[id].row == row) n++;
+      if (!reqs[id].half_done[0] && !reqs[id].done && reqs[id].bank == bank && reqs[id].row == row)
+        n++;
     end
     return n;
+  endfunction
+
+  function automatic int find_issuer(col_issue_t c);
+    if (c.etype == ENTRY_CHECK_WB || c.etype == ENTRY_SCRUB) begin
+      if (int'(c.qidx) >= int'(NUM_ENTRIES) || int_owner[c.qidx] == NONE) return NONE;
+      return int_owner[c.qidx];
+    end
+    if (tag_owner[c.rob_idx] < 0) return NONE;
+    return tag_owner[c.rob_idx];
+  endfunction
+
+  function automatic void log_column(col_issue_t c, int id, bit is_write);
+    col_log_t.push_back(cycle);
+    col_log_write.push_back(is_write);
+    col_log_op.push_back(c.op);
+    col_log_id.push_back(id);
+    col_log_check.push_back(c.check);
   endfunction
 
   function automatic void check_column(col_issue_t c);
     int id;
     int key;
     int h;
+    int q;
     bit is_write;
     bit is_fwd;
+    bit want_write;
     if (c.op == COL_NOP) return;
     is_write = c.op == COL_WR || c.op == COL_WRA;
     is_fwd = c.op == COL_FWD;
     h = int'(c.half);
-    if (tag_owner[c.rob_idx] < 0) begin
-      fail($sformatf("column command for unknown tag %0d", c.rob_idx));
+    q = int'(c.qidx);
+    id = find_issuer(c);
+    if (id == NONE) begin
+      fail($sformatf("column command for unknown tag %0d or entry %0d", c.rob_idx, c.qidx));
       return;
     end
-    id  = tag_owner[c.rob_idx];
     key = line_key(reqs[id].bank, reqs[id].row, reqs[id].slot);
 
-    // burst identity
-    if (reqs[id].half_done[h]) fail($sformatf("request %0d half %0d issued twice", id, h));
-    if (h == 1 && !reqs[id].half_done[0]) fail($sformatf("request %0d half 1 before half 0", id));
-    if (reqs[id].write != is_write)
-      fail($sformatf("request %0d issued in the wrong direction", id));
-    if (int'(c.bank) != reqs[id].bank || int'(c.col) != 2 * reqs[id].slot + h)
-      fail($sformatf("request %0d issued to the wrong bank or column", id));
-    if (c.last != (h == 1)) fail($sformatf("request %0d last flag wrong", id));
-    if (h == 0) reqs[id].qidx = int'(c.qidx);
-    else if (reqs[id].qidx != int'(c.qidx)) fail($sformatf("request %0d changed entry", id));
-    if (h == 1 && reqs[id].fwd != is_fwd) fail($sformatf("request %0d mixes forward and read", id));
+    // the bursts of one pick follow each other, with nothing in between
+    if (seq_left > 0) begin
+      if (id != seq_id || c.first)
+        fail($sformatf("burst of %0d inside the burst sequence of %0d", id, seq_id));
+      seq_left--;
+    end else if (!c.first) begin
+      fail($sformatf("request %0d burst without first flag outside a sequence", id));
+    end
+
+    // fields of every burst
+    if (c.etype != reqs[id].kind) fail($sformatf("request %0d carries the wrong entry type", id));
+    if (c.retry != reqs[id].retried) fail($sformatf("request %0d retry flag wrong", id));
+    if (int'(c.row) != reqs[id].row || int'(c.bank) != reqs[id].bank)
+      fail($sformatf("request %0d issued to the wrong bank or row", id));
     if (!is_fwd && open_bank_row[reqs[id].bank] != reqs[id].row)
       fail($sformatf("request %0d issued to a bank without its row open", id));
 
-    // two read halves back to back, nothing read in between
-    if (!is_write) begin
-      if (read_half0_id != NONE && read_half0_id != id)
-        fail($sformatf("read burst of %0d between the halves of %0d", id, read_half0_id));
-      read_half0_id = (h == 0) ? id : NONE;
+    // the pick follows the registered lookup
+    if (c.first) begin
+      bit read_dir;
+      read_dir = !is_write && !is_fwd;
+      if (reqs[id].qidx != NONE && reqs[id].qidx != q &&
+          (reqs[id].kind == ENTRY_CHECK_WB || reqs[id].kind == ENTRY_SCRUB ||
+           reqs[id].t_first != NONE))
+        fail($sformatf("request %0d changed entry", id));
+      reqs[id].qidx = q;
+      if (c.alloc != !chk_hit[q]) fail($sformatf("request %0d alloc flag against the lookup", id));
+      if (c.cidx != chk_idx[q]) fail($sformatf("request %0d cache index against the lookup", id));
+      if (chk_block[q] && !is_fwd) fail($sformatf("blocked request %0d picked", id));
+      if (read_dir && c.check != chk_fill[q])
+        fail($sformatf("request %0d check burst against the lookup", id));
+      if (!read_dir && !(is_write && reqs[id].kind == ENTRY_CHECK_WB) && c.check)
+        fail($sformatf("request %0d has a check burst in the wrong direction", id));
+      seq_id   = id;
+      seq_left = reqs[id].kind == ENTRY_CHECK_WB ? 0 : (c.check ? 2 : 1);
+      if (!is_fwd) cbc_pick(c, id);
+    end else if (reqs[id].qidx != q) begin
+      fail($sformatf("request %0d changed entry", id));
+    end
+
+    // check bursts: a fill ahead of the data, or a write-back alone
+    if (c.check) begin
+      if (!c.first || c.half) fail($sformatf("request %0d check burst not first", id));
+      if (int'(c.col) != int'(CHECK_COL_BASE) + reqs[id].slot / 4)
+        fail($sformatf("request %0d check burst to column %0d", id, c.col));
+      if (is_write) begin
+        if (reqs[id].kind != ENTRY_CHECK_WB || c.op != COL_WR || !c.last)
+          fail($sformatf("request %0d write of the check column is not a lone WR", id));
+        if (reqs[id].slot % 4 != 0) fail("write-back slot not at a group start");
+        finish(id);
+        reqs[id].t_first = cycle;
+        reqs[id].t_last = cycle;
+        int_owner[q] = NONE;
+        wb_count++;
+      end else begin
+        if (c.op != COL_RD || c.last) fail($sformatf("request %0d fill is not a leading RD", id));
+        reqs[id].pass_fill = 1;
+        fill_count++;
+      end
+      log_column(c, id, is_write);
+      return;
+    end
+    if (reqs[id].kind == ENTRY_CHECK_WB) begin
+      fail($sformatf("write-back %0d issued a data burst", id));
+      return;
+    end
+
+    // data bursts
+    want_write = reqs[id].write_phase;
+    if (want_write != is_write) fail($sformatf("request %0d issued in the wrong direction", id));
+    if (reqs[id].merging) fail($sformatf("request %0d issued while its merge is pending", id));
+    if (reqs[id].half_done[h]) fail($sformatf("request %0d half %0d issued twice", id, h));
+    if (h == 1 && !reqs[id].half_done[0]) fail($sformatf("request %0d half 1 before half 0", id));
+    if (int'(c.col) != 2 * reqs[id].slot + h)
+      fail($sformatf("request %0d issued to the wrong column", id));
+    if (c.last != (h == 1)) fail($sformatf("request %0d last flag wrong", id));
+    if (h == 1 && reqs[id].fwd != is_fwd) fail($sformatf("request %0d mixes forward and read", id));
+    if (c.op == COL_RDA && reqs[id].kind != ENTRY_READ)
+      fail($sformatf("read phase of %0d closed its row", id));
+
+    // a write line starts only after every older request of its line
+    if (h == 0 && reqs[id].t_first == NONE && reqs[id].write) begin
+      foreach (line_reqs[key][k]) begin
+        int older;
+        older = line_reqs[key][k];
+        if (older < id && !complete(older))
+          fail($sformatf("write line %0d overtakes older request %0d of its line", id, older));
+      end
     end
 
     if (is_write) begin
-      if (h == 0) begin
-        foreach (line_reqs[key][k]) begin
-          int older;
-          older = line_reqs[key][k];
-          if (older < id && !complete(older))
-            fail($sformatf("write %0d overtakes older request %0d of its line", id, older));
-        end
-      end
       if (c.wdb_idx != WDB_IDX_W'(reqs[id].wdb)) fail($sformatf("write %0d wrong buffer slot", id));
-      dev_data[2*key+h] = id;
+      if (reqs[id].kind == ENTRY_SCRUB) begin
+        int seen;
+        // the scrub writes back what it read, which must still be the newest data
+        seen = dev_data.exists(2 * key + h) ? dev_data[2*key+h] : NONE;
+        if (seen != reqs[id].writer)
+          fail($sformatf("scrub %0d writes over data of %0d, read %0d", id, seen, reqs[id].writer));
+      end else begin
+        dev_data[2*key+h] = id;
+      end
     end else if (is_fwd) begin
       int w;
       w = reqs[id].writer;
@@ -516,27 +964,134 @@ module tb_sched;
     end
 
     reqs[id].half_done[h] = 1;
-    if (h == 0) reqs[id].t_first = cycle;
-    else reqs[id].t_last = cycle;
+    if (h == 0 && reqs[id].t_first == NONE) reqs[id].t_first = cycle;
+    if (h == 1) reqs[id].t_last = cycle;
     if (!is_write && h == 1) begin
       ret_t r;
-      r.qidx = int'(c.qidx);
-      r.fwd  = is_fwd;
-      r.due  = cycle + (is_fwd ? 2 : int'(cfg_timing.rl) + 2) + $urandom_range(0, ret_extra_max);
+      r.id = id;
+      r.fwd = is_fwd;
+      r.bursts = reqs[id].pass_fill ? 3 : 2;
+      r.due = cycle + (is_fwd ? 2 : int'(cfg_timing.rl) + 2) + $urandom_range(0, ret_extra_max);
       if (r.due <= last_due) r.due = last_due + 1;
       last_due = r.due;
       ret_fifo.push_back(r);
+      reqs[id].pass_fill = 0;
     end
     if (is_write && h == 1) begin
+      int k;
+      k = reqs[id].cidx;
+      if (k != NONE) begin
+        cbc[k].line_valid[reqs[id].slot%4] = 1;
+        cbc[k].dirty = 1;
+        cbc_unpin(id);
+      end
+      finish(id);
       wdb_owner[reqs[id].wdb] = NONE;
-      tag_owner[reqs[id].tag] = NONE;
+      if (reqs[id].tag != NONE) tag_owner[reqs[id].tag] = NONE;
+      if (reqs[id].kind == ENTRY_SCRUB) int_owner[q] = NONE;
     end
     if (is_fwd && h == 0) fwd_count++;
-    col_log_t.push_back(cycle);
-    col_log_write.push_back(is_write);
-    col_log_op.push_back(c.op);
-    col_log_id.push_back(id);
+    log_column(c, id, is_write);
   endfunction
+
+  // the outcome of a line's decode
+  function automatic void read_done(int id, rd_result_e result);
+    int key;
+    if (reqs[id].done || !reqs[id].half_done[1] || reqs[id].write_phase) begin
+      fail($sformatf("read done for request %0d that has no read in flight", id));
+      return;
+    end
+    if (!reqs[id].fwd) cbc_unpin(id);
+    key = line_key(reqs[id].bank, reqs[id].row, reqs[id].slot);
+    unique case (result)
+      RD_RETRY: begin
+        int k;
+        k = reqs[id].cidx;
+        if (k != NONE) cbc[k].line_valid[reqs[id].slot%4] = 0;
+        reqs[id].retried = 1;
+        reqs[id].t_active = cycle;
+        reqs[id].half_done[0] = 0;
+        reqs[id].half_done[1] = 0;
+        retry_count++;
+      end
+      RD_MERGE: begin
+        merge_t m;
+        reqs[id].merging = 1;
+        merging_entry[reqs[id].qidx] = id;
+        m.id = id;
+        m.due = cycle + $urandom_range(1, 6);
+        if (merge_fifo.size() > 0 && m.due <= merge_fifo[$].due) m.due = merge_fifo[$].due + 1;
+        merge_fifo.push_back(m);
+      end
+      default: begin
+        finish(id);
+        if (reqs[id].kind == ENTRY_SCRUB) begin
+          wdb_owner[reqs[id].wdb]  = NONE;
+          int_owner[reqs[id].qidx] = NONE;
+          scrub_final_count++;
+        end else begin
+          tag_owner[reqs[id].tag] = NONE;
+          foreach (line_reqs[key][k]) begin
+            int older;
+            older = line_reqs[key][k];
+            if (older < id && reqs[older].kind == ENTRY_READ && !complete(older) && !reqs[id].fwd)
+              fail($sformatf("read %0d done before older read %0d", id, older));
+          end
+        end
+      end
+    endcase
+  endfunction
+
+  function automatic void merge_seen(int qidx);
+    int id;
+    id = merging_entry.exists(qidx) ? merging_entry[qidx] : NONE;
+    if (id == NONE || !reqs[id].merging) begin
+      fail($sformatf("merge done for entry %0d without a merge", qidx));
+      return;
+    end
+    merging_entry.delete(qidx);
+    reqs[id].merging = 0;
+    reqs[id].write_phase = 1;
+    reqs[id].half_done[0] = 0;
+    reqs[id].half_done[1] = 0;
+    reqs[id].t_merge = cycle;
+    reqs[id].t_active = cycle;
+    merge_count++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int events;
+
+      // pending writes: the count of the previous cycle's events, then this cycle's
+      if (int'(txq_wr_pending) != wr_expected)
+        fail($sformatf("pending write count %0d, expected %0d", txq_wr_pending, wr_expected));
+      events = 0;
+      if (ins_valid && ins_ready && ins_req.write && ins_req.word_part == '0) events++;
+      if (int_valid && int_ready && int_req.etype == ENTRY_CHECK_WB) events++;
+      if (merge_done_valid) events++;
+      if ((col_issue.op == COL_WR || col_issue.op == COL_WRA) && col_issue.last) events--;
+      wr_expected += events;
+
+      if (cbc_stall && col_issue.op == COL_WR && col_issue.check &&
+          int'(txq_wr_pending) < int'(cfg_sched.wr_high))
+        forced_wb++;
+      check_row(row_cmd);
+      check_column(col_issue);
+      if (col_issue.op == COL_RDA || col_issue.op == COL_WRA) open_bank_row[col_issue.bank] = NONE;
+      if (col_issue.op == COL_RD || col_issue.op == COL_RDA) rd_outstanding++;
+      if (col_issue.op == COL_FWD) fwd_outstanding++;
+      if ((col_issue.op == COL_RD || col_issue.op == COL_RDA) && !rd_credit_ok)
+        fail("read issued without a read credit");
+      if (col_issue.op == COL_FWD && !col_issue.half && !fwd_credit_ok)
+        fail("forward issued without forward credits");
+      if (!enable && (col_issue.op != COL_NOP || (row_cmd.op != ROW_NOP && !init_ready)))
+        fail("command other than initialization while disabled");
+      if (rd_done_valid) read_done(done_id, rd_done_result);
+      if (merge_done_valid) merge_seen(int'(merge_done_qidx));
+    end
+    cycle <= cycle + 1;
+  end
 
   function automatic void check_row(row_cmd_t r);
     if (r.op == ROW_NOP) return;
@@ -551,48 +1106,6 @@ module tb_sched;
       ROW_PREA, ROW_REF: foreach (open_bank_row[b]) open_bank_row[b] = NONE;
       default: ;
     endcase
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      check_row(row_cmd);
-      check_column(col_issue);
-      if (col_issue.op == COL_RDA || col_issue.op == COL_WRA) open_bank_row[col_issue.bank] = NONE;
-      if (col_issue.op == COL_RD || col_issue.op == COL_RDA) rd_outstanding++;
-      if (col_issue.op == COL_FWD) fwd_outstanding++;
-      if ((col_issue.op == COL_RD || col_issue.op == COL_RDA) && !rd_credit_ok)
-        fail("read issued without a read credit");
-      if (col_issue.op == COL_FWD && !col_issue.half && !fwd_credit_ok)
-        fail("forward issued without forward credits");
-      if (!enable && (col_issue.op != COL_NOP || (row_cmd.op != ROW_NOP && !init_ready)))
-        fail("command other than initialization while disabled");
-      if (rd_done_valid) begin
-        int id;
-        id = qidx_lookup(int'(rd_done_qidx));
-        if (id != NONE) begin
-          int key;
-          reqs[id].done = 1;
-          tag_owner[reqs[id].tag] = NONE;
-          key = line_key(reqs[id].bank, reqs[id].row, reqs[id].slot);
-          foreach (line_reqs[key][k]) begin
-            int older;
-            older = line_reqs[key][k];
-            if (older < id && !reqs[older].write && !complete(older) && !reqs[id].fwd)
-              fail($sformatf("read %0d done before older read %0d", id, older));
-          end
-        end
-      end
-    end
-    cycle <= cycle + 1;
-  end
-
-  function automatic int qidx_lookup(int qidx);
-    foreach (reqs[id]) begin
-      if (!reqs[id].write && !reqs[id].done && reqs[id].half_done[1] && reqs[id].qidx == qidx)
-        return id;
-    end
-    fail($sformatf("read done for entry %0d that has no read in flight", qidx));
-    return NONE;
   endfunction
 
   // refresh request driver
@@ -721,8 +1234,9 @@ module tb_sched;
   // a host request that stage 1 has seen for the bank, judged with a cycle of margin
   function automatic bit bank_has_request(int bank);
     foreach (reqs[id]) begin
-      if (reqs[id].bank == bank && reqs[id].t_ins <= cycle - 3 &&
-          (!reqs[id].half_done[1] || reqs[id].t_last >= cycle - 1))
+      if (reqs[id].bank == bank && reqs[id].t_active <= cycle - 3 &&
+          ((!reqs[id].done && !reqs[id].merging && !reqs[id].half_done[1]) ||
+           reqs[id].t_last >= cycle - 1))
         return 1;
     end
     return 0;
@@ -850,7 +1364,13 @@ module tb_sched;
     dev_data.delete();
     line_reqs.delete();
     ins_fifo.delete();
+    wb_fifo.delete();
+    scrub_fifo.delete();
     ret_fifo.delete();
+    merge_fifo.delete();
+    group_writes.delete();
+    merging_entry.delete();
+    col_log_check.delete();
     col_log_t.delete();
     col_log_write.delete();
     col_log_op.delete();
@@ -860,12 +1380,32 @@ module tb_sched;
     row_log_hits.delete();
     for (int t = 0; t < NUM_TAGS; t++) tag_owner[t] = NONE;
     for (int w = 0; w < NUM_WDB; w++) wdb_owner[w] = NONE;
+    for (int q = 0; q < int'(NUM_ENTRIES); q++) int_owner[q] = NONE;
+    foreach (cbc[k]) begin
+      cbc[k].valid = 0;
+      cbc[k].key   = 0;
+      foreach (cbc[k].line_valid[l]) cbc[k].line_valid[l] = 0;
+      cbc[k].pin = 0;
+      cbc[k].dirty = 0;
+      cbc[k].wb_queued = 0;
+    end
     foreach (open_bank_row[b]) open_bank_row[b] = NONE;
     rd_outstanding = 0;
     fwd_outstanding = 0;
-    read_half0_id = NONE;
+    seq_id = NONE;
+    seq_left = 0;
+    wr_expected = 0;
     last_due = 0;
     fwd_count = 0;
+    fill_count = 0;
+    wb_count = 0;
+    retry_count = 0;
+    merge_count = 0;
+    scrub_final_count = 0;
+    wb_with_host = 0;
+    blocked_cycles = 0;
+    forced_wb = 0;
+    scrubs_held = 0;
     ref_grants = 0;
     next_id = 0;
     weak_rows.delete();
@@ -887,6 +1427,11 @@ module tb_sched;
     rd_credit_limit = 64;
     credit_stall_pct = 0;
     ret_extra_max = 0;
+    retry_pct = 0;
+    scrub_fix_pct = 50;
+    cbc_cap = CBC_MAX;
+    wb_enable = 1;
+    stall_only = 0;
     ref_period = 0;
     ref_bank_next = 0;
     wk_window = RET_DEFAULT.window;
@@ -896,7 +1441,7 @@ module tb_sched;
     u_checker.clear();
     @(negedge clk);
     // every control output is inactive in reset
-    if (ins_ready || txq_ins_valid || txq_ins_conflict || txq_issue != '0 || init_ready ||
+    if (ins_ready || int_ready || txq_ins_valid || txq_ins_conflict || txq_issue != '0 || init_ready ||
         ref_gnt || row_cmd.op != ROW_NOP || col_issue.op != COL_NOP || queued_hits != '0) begin
       fail("control output active in reset");
     end
@@ -925,11 +1470,18 @@ module tb_sched;
   task automatic wait_inserted();
     int guard;
     guard = 0;
-    while (ins_fifo.size() > 0 || ins_valid) begin
+    while (ins_fifo.size() > 0 || ins_valid || scrub_fifo.size() > 0 || wb_fifo.size() > 0 ||
+           int_valid) begin
       @(posedge clk);
       guard++;
       if (guard > 200000) begin
-        fail("insert stalled");
+        fail($sformatf(
+             "insert stalled, %0d host, %0d scrub and %0d write-back lines waiting",
+             ins_fifo.size(),
+             scrub_fifo.size(),
+             wb_fifo.size()
+             ));
+        dump_queue();
         $fatal(1, "tb: hang while inserting");
       end
     end
@@ -939,7 +1491,8 @@ module tb_sched;
     int guard;
     wait_inserted();
     guard = 0;
-    while (outstanding() > 0 || ret_fifo.size() > 0) begin
+    while (outstanding() > 0 || ret_fifo.size() > 0 || merge_fifo.size() > 0 ||
+           wb_fifo.size() > 0 || int_valid || (wb_enable && cbc_busy())) begin
       @(posedge clk);
       guard++;
       if (guard > limit) begin
@@ -950,17 +1503,19 @@ module tb_sched;
     end
     repeat (8) @(posedge clk);
     if (txq_valid != '0) fail("queue entries left after every request finished");
+    if (txq_wr_pending != '0) fail("pending write count not zero after the drain");
   endtask
 
   function automatic void dump_queue();
     for (int i = 0; i < int'(NUM_ENTRIES); i++) begin
       if (txq_valid[i]) begin
         $display(
-            "  entry %0d write %0d fwd %0d ready %0d hit %0d phase %0d bank %0d row %0d slot %0d pred %0d/%0d fcount %0d done %0d",
-            i, txq_entries[i].write, txq_entries[i].fwd, txq_entries[i].ready,
-            txq_entries[i].row_hit, txq_entries[i].phase, txq_entries[i].bank, txq_entries[i].row,
-            txq_entries[i].slot, u_txq.pred_valid_q[i], u_txq.pred_idx_q[i], u_txq.fwd_count_q[i],
-            u_txq.done_q[i]);
+            "  entry %0d type %0d write %0d fwd %0d ready %0d hit %0d phase %0d rmw %0d bank %0d row %0d slot %0d pred %0d/%0d fcount %0d done %0d chk %0d%0d%0d/%0d",
+            i, txq_entries[i].etype, txq_entries[i].write, txq_entries[i].fwd,
+            txq_entries[i].ready, txq_entries[i].row_hit, txq_entries[i].phase, txq_entries[i].rmw,
+            txq_entries[i].bank, txq_entries[i].row, txq_entries[i].slot, u_txq.pred_valid_q[i],
+            u_txq.pred_idx_q[i], u_txq.fwd_count_q[i], u_txq.done_q[i], chk_hit[i], chk_fill[i],
+            chk_block[i], chk_idx[i]);
       end
     end
     $display("  last column %0d", col_log_t[$]);
@@ -981,14 +1536,36 @@ module tb_sched;
              u_timing.g_faw[0].u_faw.cycles_i, cfg_timing.tfaw, rst_n);
   endfunction
 
+  // a write that is not full is a read-modify-write
   function automatic void want(bit write, bit full, int bank, int row, int slot);
     want_t w;
-    w.write = write;
-    w.full  = full;
-    w.bank  = bank;
-    w.row   = row;
-    w.slot  = slot;
+    w.kind = !write ? ENTRY_READ : (full ? ENTRY_WRITE : ENTRY_RMW);
+    w.full = full;
+    w.bank = bank;
+    w.row  = row;
+    w.slot = slot;
     ins_fifo.push_back(w);
+  endfunction
+
+  // a write of whole words, not all of them, which needs no read and forwards nothing
+  function automatic void want_words(int bank, int row, int slot);
+    want_t w;
+    w.kind = ENTRY_WRITE;
+    w.full = 0;
+    w.bank = bank;
+    w.row  = row;
+    w.slot = slot;
+    ins_fifo.push_back(w);
+  endfunction
+
+  function automatic void want_scrub(int bank, int row, int slot);
+    want_t w;
+    w.kind = ENTRY_SCRUB;
+    w.full = 0;
+    w.bank = bank;
+    w.row  = row;
+    w.slot = slot;
+    scrub_fifo.push_back(w);
   endfunction
 
   cfg_sched_t sched_base;
@@ -1018,8 +1595,10 @@ module tb_sched;
       last = col_log_t[k];
       count++;
     end
-    $display("tb: one-bank stream %0d bursts in %0d cycles", count, last - first + 1);
-    if (count != 6 * lines) fail("one-bank stream lost bursts");
+    $display("tb: one-bank stream %0d bursts in %0d cycles, %0d check bursts", count,
+             last - first + 1, fill_count);
+    if (count != 6 * lines + fill_count) fail("one-bank stream lost bursts");
+    if (fill_count != lines / 4) fail("one-bank stream does not fill each check group once");
     if (last - first + 1 != count) fail("one-bank stream has a gap in the column slot");
   endtask
 
@@ -1041,7 +1620,8 @@ module tb_sched;
     util  = real'(count) / real'(last - first + 1);
     $display("tb: multi-bank stream %0d bursts in %0d cycles, %0.3f of the column slot", count,
              last - first + 1, util);
-    if (count != 2 * n) fail("multi-bank stream lost bursts");
+    if (count != 2 * n + fill_count) fail("multi-bank stream lost bursts");
+    if (fill_count != n / 4) fail("multi-bank stream does not fill each check group once");
     if (util < 0.95) fail("multi-bank stream does not open rows ahead of use");
   endtask
 
@@ -1058,6 +1638,7 @@ module tb_sched;
 
     // below the high watermark every read goes first
     start_test("watermark_hold", TIMING_DEFAULT, s);
+    wb_enable = 0;
     for (int i = 0; i < 11; i++) want(1, 1, 1, 4, i);
     for (int i = 0; i < 10; i++) want(0, 1, 2, 3, i);
     wait_inserted();
@@ -1074,6 +1655,7 @@ module tb_sched;
 
     // at the high watermark writes drain to the low one in batches
     start_test("watermark_drain", TIMING_DEFAULT, s);
+    wb_enable = 0;
     for (int i = 0; i < 14; i++) want(1, 1, 1, 4, i);
     for (int i = 0; i < 12; i++) want(0, 1, 2, 3, i);
     wait_inserted();
@@ -1313,7 +1895,8 @@ module tb_sched;
     if (turns < 10) fail("too few row turnarounds at the minimum tRP");
   endtask
 
-  task automatic test_random(string name, cfg_timing_t timing, int cycles, int weak_per_mille = 0);
+  task automatic test_random(string name, cfg_timing_t timing, int cycles, int weak_per_mille = 0,
+                             int cache_entries = CBC_MAX);
     cfg_sched_t s;
     int rows;
     int slots;
@@ -1333,20 +1916,30 @@ module tb_sched;
     rd_credit_limit = 8;
     credit_stall_pct = 10;
     ret_extra_max = 4;
+    retry_pct = 5;
+    cbc_cap = cache_entries;
     ref_period = 150;
     run_init();
     enable_now();
     banks = NUM_BANKS;
     rows  = 2;
-    slots = 4;
+    slots = 8;
     for (int c = 0; c < cycles; c++) begin
       if (ins_fifo.size() < 4 && $urandom_range(0, 99) < 70) begin
         bit write;
-        bit full;
+        int bank;
+        int row;
+        int slot;
         write = $urandom_range(0, 99) < 40;
-        full  = $urandom_range(0, 99) < 60;
-        want(write, full, $urandom_range(0, banks - 1), $urandom_range(0, rows - 1) * 37,
-             $urandom_range(0, slots - 1));
+        bank  = $urandom_range(0, banks - 1);
+        row   = $urandom_range(0, rows - 1) * 37;
+        slot  = $urandom_range(0, slots - 1);
+        if (write && $urandom_range(0, 99) < 20) want_words(bank, row, slot);
+        else want(write, $urandom_range(0, 99) < 60, bank, row, slot);
+      end
+      if (scrub_fifo.size() == 0 && $urandom_range(0, 999) < 5) begin
+        want_scrub($urandom_range(0, banks - 1), $urandom_range(0, rows - 1) * 37, $urandom_range(
+                   0, slots - 1));
       end
       if ($urandom_range(0, 999) < weak_per_mille) begin
         want_weak($urandom_range(0, banks - 1), $urandom_range(0, 7) * 37);
@@ -1358,6 +1951,8 @@ module tb_sched;
     drain_weak();
     $display("tb: %s %0d requests, %0d forwarded, %0d refresh grants", name, next_id, fwd_count,
              ref_grants);
+    $display("tb: %s %0d fills, %0d write-backs, %0d retries, %0d merges, %0d blocked cycles",
+             name, fill_count, wb_count, retry_count, merge_count, blocked_cycles);
     if (weak_per_mille > 0) begin
       $display("tb: %s weak rows %0d, grants urgent %0d high %0d normal %0d", name,
                weak_rows.size(), weak_urgent_grants, weak_high_grants, weak_idle_grants);
@@ -1367,6 +1962,205 @@ module tb_sched;
     end
     if (fwd_count == 0) fail("random run forwarded nothing");
     if (ref_grants == 0) fail("random run granted no refresh request");
+    if (fill_count == 0 || wb_count == 0) fail("random run filled or wrote back no check burst");
+    if (retry_count == 0 || merge_count == 0) fail("random run retried or merged no line");
+  endtask
+
+  // a fill leads its two data bursts; a hit on a valid line has none
+  task automatic test_fill();
+    int id;
+    int fills_before;
+    start_test("fill_sequence", TIMING_DEFAULT, sched_base);
+    run_init();
+    enable_now();
+    for (int s = 0; s < 8; s++) want(0, 1, 3, 11, s);
+    drain();
+    if (fill_count != 2) fail($sformatf("%0d fills for two check groups", fill_count));
+    foreach (col_log_check[k]) begin
+      if (col_log_check[k]) begin
+        if (k + 2 >= col_log_t.size() || col_log_id[k+1] != col_log_id[k] ||
+            col_log_id[k+2] != col_log_id[k] || col_log_check[k+1] || col_log_check[k+2])
+          fail("fill not followed by the two data bursts of its line");
+        else if (col_log_t[k+2] - col_log_t[k] != 2)
+          fail("fill and data bursts of a line not in consecutive cycles");
+      end
+    end
+
+    // a write fills nothing and makes its own line valid, another line of the group still fills
+    fills_before = fill_count;
+    want(1, 1, 3, 11, 12);
+    drain();
+    id = next_id;
+    want(0, 1, 3, 11, 12);
+    want(0, 1, 3, 11, 13);
+    drain();
+    if (reqs[id].fwd) fail("read of a written line was forwarded after the write finished");
+    if (fill_count != fills_before + 1)
+      fail($sformatf("%0d fills for a written line and its neighbour", fill_count - fills_before));
+  endtask
+
+  // dirty groups are written back one burst each, and a write-back can share the insert cycle
+  // with a host line: the writes run first, then the write-backs queue while host reads are
+  // inserted into the stopped scheduler
+  task automatic test_writeback();
+    int guard;
+    start_test("writeback", TIMING_DEFAULT, sched_base);
+    wb_enable = 0;
+    run_init();
+    enable_now();
+    for (int g = 0; g < 3; g++) begin
+      for (int l = 0; l < 4; l++) want(1, 1, 2, 3, 4 * g + l);
+    end
+    wait_inserted();
+    guard = 0;
+    while (outstanding() > 0 && guard < 5000) begin
+      @(posedge clk);
+      guard++;
+    end
+    enable <= 1'b0;
+    wb_enable = 1;
+    for (int i = 0; i < int'(QUEUE_DEPTH) / 2; i++) want(0, 1, 4 + i % 3, 7, i % 28);
+    wait_inserted();
+    enable <= 1'b1;
+    drain();
+    $display("tb: writeback %0d write-backs, %0d inserted with a host line", wb_count,
+             wb_with_host);
+    if (wb_count != 3) fail($sformatf("%0d write-backs for three dirty groups", wb_count));
+    if (wb_with_host == 0) fail("no write-back inserted in the cycle of a host line");
+  endtask
+
+  // two cache entries, both dirty: a read waits, blocked, and the write-backs go out
+  // below the high watermark
+  task automatic test_block();
+    int guard;
+    cfg_sched_t s;
+    s = sched_base;
+    s.wr_high = 7'd40;
+    start_test("cache_block", TIMING_DEFAULT, s);
+    cbc_cap   = 2;
+    wb_enable = 0;
+    run_init();
+    enable_now();
+    for (int l = 0; l < 8; l++) want(1, 1, 6, 2, l);
+    wait_inserted();
+    guard = 0;
+    while (outstanding() > 0 && guard < 5000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!cbc_busy()) fail("writes left no dirty cache entry");
+    wb_enable  = 1;
+    stall_only = 1;
+    for (int l = 8; l < 20; l++) want(0, 1, 6, 2, l);
+    for (int l = 0; l < 8; l++) want(0, 1, 6, 2, l);
+    wait_inserted();
+    guard = 0;
+    while (outstanding() > 0 && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    stall_only = 0;
+    drain();
+    $display("tb: cache_block %0d blocked cycles, %0d write-backs forced below the watermark",
+             blocked_cycles, forced_wb);
+    if (blocked_cycles == 0) fail("no read was blocked by a full cache");
+    if (forced_wb == 0) fail("no write-back forced out while a read was blocked");
+  endtask
+
+  // a partial write reads, merges and writes; whole-word writes need no read
+  task automatic test_rmw();
+    int w1;
+    int m;
+    int r;
+    int x;
+    int y;
+    col_op_e ops[$];
+    int first_write;
+    start_test("read_modify_write", TIMING_DEFAULT, sched_base);
+    w1 = 0;
+    m  = 1;
+    r  = 2;
+    x  = 3;
+    y  = 4;
+    want(1, 1, 4, 6, 3);
+    want(1, 0, 4, 6, 3);
+    want(0, 1, 4, 6, 3);
+    want_words(4, 6, 4);
+    want(0, 1, 4, 6, 4);
+    wait_inserted();
+    run_init();
+    enable_now();
+    drain();
+    first_write = NONE;
+    foreach (col_log_id[k]) begin
+      if (col_log_id[k] == m && !col_log_check[k]) begin
+        ops.push_back(col_log_op[k]);
+        if (col_log_write[k] && first_write == NONE) first_write = col_log_t[k];
+      end
+    end
+    if (ops.size() != 4 || ops[0] != COL_RD || ops[1] != COL_RD || ops[2] != COL_WR ||
+        !(ops[3] inside {COL_WR, COL_WRA}))
+      fail($sformatf("read-modify-write issued %p", ops));
+    if (reqs[m].t_merge == NONE || first_write <= reqs[m].t_merge)
+      fail("read-modify-write wrote before its merge");
+    if (reqs[m].t_first <= reqs[w1].t_last) fail("read-modify-write overtook the older write");
+    if (reqs[r].fwd || reqs[r].t_first <= reqs[m].t_last)
+      fail("read did not wait for the read-modify-write");
+    if (reqs[x].t_merge != NONE || reqs[y].fwd) fail("whole-word write read or forwarded");
+    if (merge_count != 1) fail($sformatf("%0d merges for one read-modify-write", merge_count));
+  endtask
+
+  // every first decode fails once: the line is read again, with the retry flag
+  task automatic test_retry();
+    start_test("read_retry", TIMING_DEFAULT, sched_base);
+    retry_pct = 100;
+    run_init();
+    enable_now();
+    for (int i = 0; i < 12; i++) want(0, 1, 9 % NUM_BANKS, 5, i);
+    want(1, 0, 9 % NUM_BANKS, 5, 20);
+    want(1, 0, 9 % NUM_BANKS, 5, 21);
+    drain();
+    $display("tb: read_retry %0d retries, %0d fills", retry_count, fill_count);
+    if (retry_count != 14) fail($sformatf("%0d retries for 14 device reads", retry_count));
+    if (merge_count != 2) fail("retried read-modify-writes did not merge");
+  endtask
+
+  // a scrub line keeps its place among the host requests of its line
+  task automatic test_scrub();
+    int w1;
+    int s1;
+    int r1;
+    int w2;
+    start_test("scrub_order", TIMING_DEFAULT, sched_base);
+    scrub_fix_pct = 100;
+    want(1, 1, 7, 3, 9);
+    wait_inserted();
+    want_scrub(7, 3, 9);
+    wait_inserted();
+    want(0, 1, 7, 3, 9);
+    want(1, 0, 7, 3, 9);
+    wait_inserted();
+    w1 = 0;
+    s1 = 1;
+    r1 = 2;
+    w2 = 3;
+    run_init();
+    enable_now();
+    want_scrub(7, 3, 10);
+    want_scrub(7, 3, 11);
+    drain();
+    if (reqs[s1].kind != ENTRY_SCRUB) fail("scrub line not inserted between the host lines");
+    if (reqs[s1].t_first <= reqs[w1].t_last) fail("scrub read before the older host write");
+    if (reqs[s1].t_merge == NONE) fail("corrected scrub line not merged");
+    if (reqs[r1].fwd || reqs[r1].t_first <= reqs[s1].t_last) fail("read overtook the scrub line");
+    if (reqs[w2].t_first <= reqs[s1].t_last) fail("host write overtook the scrub line");
+
+    // a clean scrub line writes nothing
+    scrub_fix_pct = 0;
+    want_scrub(7, 3, 12);
+    want_scrub(7, 3, 13);
+    drain();
+    if (scrub_final_count != 2) fail("clean scrub lines not finished by their read");
   endtask
 
   // weak rows: idle ACT slots at normal priority
@@ -1506,6 +2300,13 @@ module tb_sched;
     if (loss_ten > 4.0) fail($sformatf("10 %% weak rows cost %0.2f %% of the bandwidth", loss_ten));
   endtask
 
+  // +ONLY=name runs one group of tests, for debugging
+  function automatic bit selected(string name);
+    string only;
+    if (!$value$plusargs("ONLY=%s", only)) return 1;
+    return only == name;
+  endfunction
+
   initial begin
     cfg_timing_t tight;
     errors = 0;
@@ -1539,20 +2340,28 @@ module tb_sched;
     tight.wl = 8'd4;
     tight.trtw = 8'd9;
 
-    test_stream_one_bank();
-    test_stream_banks();
-    test_watermark();
-    test_page_close();
-    test_dr2_starvation();
-    test_forward();
-    test_row_turnaround();
-    test_random("random_default", TIMING_DEFAULT, RANDOM_CYCLES);
-    test_random("random_bank_groups", tight, RANDOM_CYCLES);
-    test_weak_idle();
-    test_weak_urgent();
-    test_weak_high();
-    test_random("random_weak", TIMING_DEFAULT, RANDOM_CYCLES, 20);
-    test_weak_perf();
+    if (selected("stream_one_bank")) test_stream_one_bank();
+    if (selected("stream_banks")) test_stream_banks();
+    if (selected("watermark")) test_watermark();
+    if (selected("page_close")) test_page_close();
+    if (selected("dr2_starvation")) test_dr2_starvation();
+    if (selected("forward")) test_forward();
+    if (selected("fill")) test_fill();
+    if (selected("writeback")) test_writeback();
+    if (selected("block")) test_block();
+    if (selected("rmw")) test_rmw();
+    if (selected("retry")) test_retry();
+    if (selected("scrub")) test_scrub();
+    if (selected("row_turnaround")) test_row_turnaround();
+    if (selected("random_default")) test_random("random_default", TIMING_DEFAULT, RANDOM_CYCLES);
+    if (selected("random_small_cache"))
+      test_random("random_small_cache", TIMING_DEFAULT, RANDOM_CYCLES / 2, 0, 3);
+    if (selected("random_bank_groups")) test_random("random_bank_groups", tight, RANDOM_CYCLES);
+    if (selected("weak_idle")) test_weak_idle();
+    if (selected("weak_urgent")) test_weak_urgent();
+    if (selected("weak_high")) test_weak_high();
+    if (selected("random_weak")) test_random("random_weak", TIMING_DEFAULT, RANDOM_CYCLES, 20);
+    if (selected("weak_perf")) test_weak_perf();
 
     errors += u_checker.errors;
     $display("tb: timing checker ran %0d checks", u_checker.checked);
