@@ -89,7 +89,9 @@ module bhm_cbc
 
   function automatic logic [CBC_ENTRIES-1:0] entry_select(input logic valid,
                                                           input logic [CBC_IDX_W-1:0] idx);
-    return CBC_ENTRIES'(valid) << idx;
+    logic [CBC_ENTRIES-1:0] select;
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) select[c] = valid && idx == CBC_IDX_W'(c);
+    return select;
   endfunction
 
   function automatic logic [CBC_IDX_W-1:0] lowest(input logic [CBC_ENTRIES-1:0] mask);
