@@ -801,12 +801,13 @@ task automatic test_irq_regs();
   expect_irq_after_write(REG_IRQ_SET, 32'h0000_0004, 1'b0, 1'b1, "set bit 2");
   expect_irq_after_write(REG_IRQ_STATUS, 32'h0000_0008, 1'b1, 1'b1, "clear bit 3");
   expect_irq_after_write(REG_IRQ_STATUS, 32'h0000_0004, 1'b1, 1'b0, "clear bit 2");
-  reg_expect(REG_IRQ_STATUS, 32'h0000_0112, "IRQ_STATUS");
+  reg_expect(REG_IRQ_STATUS, 32'h0000_01f2, "IRQ_STATUS");
   expect_irq_after_write(REG_IRQ_ENABLE, 32'h0000_01ff, 1'b0, 1'b1, "enable all");
-  reg_expect(REG_IRQ_ENABLE, 32'h0000_011f, "IRQ_ENABLE with every bit written");
+  reg_expect(REG_IRQ_ENABLE, 32'h0000_01ff, "IRQ_ENABLE with every bit written");
   expect_irq_after_write(REG_IRQ_STATUS, 32'hffff_ffff, 1'b1, 1'b0, "clear all");
-  expect_irq_after_write(REG_IRQ_SET, 32'h0000_00e0, 1'b0, 1'b0, "set of bits not built");
-  reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after a set of bits not built");
+  expect_irq_after_write(REG_IRQ_SET, 32'h0000_00e0, 1'b0, 1'b1, "set of the ECC bits");
+  reg_expect(REG_IRQ_STATUS, 32'h0000_00e0, "IRQ_STATUS after a set of the ECC bits");
+  expect_irq_after_write(REG_IRQ_STATUS, 32'h0000_00e0, 1'b1, 1'b0, "clear of the ECC bits");
 
   // a reset clears status and enable
   reg_write(REG_IRQ_SET, 32'h0000_0001);
