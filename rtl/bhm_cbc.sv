@@ -87,9 +87,14 @@ module bhm_cbc
   typedef logic [BURST_BYTES-1:0] byte_mask_t;
   typedef logic [BURST_BYTES-1:0][CHECK_W-1:0] check_burst_t;
 
+  // an index that is unknown while its valid is low selects nothing
   function automatic logic [CBC_ENTRIES-1:0] entry_select(input logic valid,
                                                           input logic [CBC_IDX_W-1:0] idx);
-    return CBC_ENTRIES'(valid) << idx;
+    logic [CBC_ENTRIES-1:0] select;
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      select[c] = valid && idx == CBC_IDX_W'(c);
+    end
+    return select;
   endfunction
 
   function automatic logic [CBC_IDX_W-1:0] lowest(input logic [CBC_ENTRIES-1:0] mask);
@@ -149,7 +154,6 @@ module bhm_cbc
   logic                                                        pick_wb;
   logic                                                        pick_alloc;
   logic         [    GROUP_W-1:0]                              pick_group;
-  logic         [CBC_ENTRIES-1:0]                              pick_sel;
 
   assign pick_first = pick_i.first && pick_i.op != COL_NOP;
   assign pick_read  = pick_first && (pick_i.op == COL_RD || pick_i.op == COL_RDA);
@@ -159,7 +163,6 @@ module bhm_cbc
   assign pick_wb    = pick_write && pick_i.check;
   assign pick_alloc = pick_use && pick_i.alloc;
   assign pick_group = pick_i.check ? pick_i.col[GROUP_W-1:0] : pick_i.col[COL_W-1-:GROUP_W];
-  assign pick_sel   = entry_select(1'b1, pick_i.cidx);
 
   // events by entry
   logic [CBC_ENTRIES-1:0] alloc_sel;
@@ -176,10 +179,10 @@ module bhm_cbc
   logic                   wb_valid_q;
   logic [  CBC_IDX_W-1:0] wb_idx_q;
 
-  assign alloc_sel     = pick_alloc ? pick_sel : '0;
-  assign use_sel       = pick_use ? pick_sel : '0;
-  assign fill_pick_sel = pick_fill ? pick_sel : '0;
-  assign wb_pick_sel   = pick_wb ? pick_sel : '0;
+  assign alloc_sel     = entry_select(pick_alloc, pick_i.cidx);
+  assign use_sel       = entry_select(pick_use, pick_i.cidx);
+  assign fill_pick_sel = entry_select(pick_fill, pick_i.cidx);
+  assign wb_pick_sel   = entry_select(pick_wb, pick_i.cidx);
   assign wb_take_sel   = entry_select(wb_valid_q && wb_ready_i, wb_idx_q);
   assign ack_sel       = entry_select(wb_ack_valid_i, wb_ack_idx_i);
   assign dep_sel       = entry_select(dep_valid_i, dep_idx_i);
@@ -419,7 +422,9 @@ module bhm_cbc
       hit[i] = valid_i[i] && match[i] != '0;
       fill[i] = valid_i[i] && read_dir[i] && !line_ok[i];
       block[i] = live[i] && match[i] == '0 && !alloc_any;
-      idx[i] = match[i] != '0 ? encode(match[i]) : alloc_idx;
+      if (!valid_i[i]) idx[i] = '0;
+      else if (match[i] != '0) idx[i] = encode(match[i]);
+      else idx[i] = alloc_idx;
     end
   end
 
