@@ -98,27 +98,32 @@ module bhm_sched
   end
 
   // stage 1
-  logic    [NUM_ENTRIES-1:0] rd_cand_q;
-  logic    [NUM_ENTRIES-1:0] wr_cand_q;
-  logic    [NUM_ENTRIES-1:0] act_cand_q;
-  logic    [NUM_ENTRIES-1:0] pre_cand_q;
-  logic    [NUM_ENTRIES-1:0] row_starving_q;
-  col_op_e [NUM_ENTRIES-1:0] first_op_q;
-  col_op_e [NUM_ENTRIES-1:0] second_op_q;
-  logic    [NUM_ENTRIES-1:0] single_q;
-  logic    [  NUM_BANKS-1:0] pre_want_q;
-  logic    [  NUM_BANKS-1:0] bank_hits_q;
-  logic    [  NUM_BANKS-1:0] bank_req_q;
-  logic                      rd_ready_any_q;
-  logic                      wr_ready_any_q;
-  logic                      wb_ready_any_q;
-  logic                      rd_hit_any_q;
-  logic                      wr_hit_any_q;
-  logic                      rd_head_starving_q;
-  logic                      wr_head_starving_q;
-  logic    [  NUM_BANKS-1:0] auto_bank_ok;
-  logic    [  NUM_BANKS-1:0] act_bank;
-  logic                      dir_write_q;
+  logic    [NUM_ENTRIES-1:0]                rd_cand_q;
+  logic    [NUM_ENTRIES-1:0]                wr_cand_q;
+  logic    [NUM_ENTRIES-1:0]                act_cand_q;
+  logic    [NUM_ENTRIES-1:0]                pre_cand_q;
+  logic    [NUM_ENTRIES-1:0]                row_starving_q;
+  col_op_e [NUM_ENTRIES-1:0]                first_op_q;
+  col_op_e [NUM_ENTRIES-1:0]                second_op_q;
+  logic    [NUM_ENTRIES-1:0]                single_q;
+  logic    [  NUM_BANKS-1:0]                pre_want_q;
+  logic    [  NUM_BANKS-1:0]                bank_hits_q;
+  logic    [  NUM_BANKS-1:0]                bank_req_q;
+  logic                                     rd_ready_any_q;
+  logic                                     wr_ready_any_q;
+  logic                                     wb_ready_any_q;
+  logic                                     rd_hit_any_q;
+  logic                                     wr_hit_any_q;
+  logic                                     rd_head_starving_q;
+  logic                                     wr_head_starving_q;
+  logic    [  NUM_BANKS-1:0]                auto_bank_ok;
+  logic    [  NUM_BANKS-1:0]                act_bank;
+  logic                                     dir_write_q;
+
+  // bank of each entry as stage 1 saw it; a candidate cannot have left its
+  // entry since then, so the picks use this register and keep the bank decode
+  // of the queue entries off their paths
+  logic    [NUM_ENTRIES-1:0][NUM_BANKS-1:0] bank_onehot_q;
 
   bhm_sched_stage1 #(
       .NUM_BANKS  (NUM_BANKS),
@@ -141,6 +146,7 @@ module bhm_sched
       .act_cand_o        (act_cand_q),
       .pre_cand_o        (pre_cand_q),
       .row_starving_o    (row_starving_q),
+      .bank_onehot_o     (bank_onehot_q),
       .first_op_o        (first_op_q),
       .second_op_o       (second_op_q),
       .single_o          (single_q),
@@ -155,15 +161,6 @@ module bhm_sched
       .rd_head_starving_o(rd_head_starving_q),
       .wr_head_starving_o(wr_head_starving_q)
   );
-
-  logic [NUM_ENTRIES-1:0][NUM_BANKS-1:0] bank_onehot;
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      bank_onehot[i] = '0;
-      bank_onehot[i][entries_i[i].bank[BANK_W-1:0]] = 1'b1;
-    end
-  end
 
   // later bursts of the picked entry, issued in order
   col_issue_t                   cont_q;
@@ -304,8 +301,6 @@ module bhm_sched
   // check burst starts with it, a write-back is the check burst alone
   logic [NUM_ENTRIES-1:0] fill;
   logic [NUM_ENTRIES-1:0][COL_W-1:0] lead_col;
-  logic [NUM_ENTRIES-1:0][COL_W-1:0] next_col;
-  col_op_e [NUM_ENTRIES-1:0] next_op;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
@@ -313,8 +308,6 @@ module bhm_sched
       lead_col[i] = fill[i] || single_q[i] ?
           COL_W'(CHECK_COL_BASE) | COL_W'(entries_i[i].slot[SLOT_W-1:2]) :
           {entries_i[i].slot, 1'b0};
-      next_col[i] = {entries_i[i].slot, !fill[i]};
-      next_op[i] = fill[i] ? first_op_q[i] : second_op_q[i];
     end
   end
 
@@ -325,11 +318,11 @@ module bhm_sched
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       if (dir_write_q) begin
-        col_req[i] = wr_cand_q[i] && (bank_onehot[i] & bank_wr_ready) != '0;
+        col_req[i] = wr_cand_q[i] && (bank_onehot_q[i] & bank_wr_ready) != '0;
       end else if (entries_i[i].fwd) begin
         col_req[i] = rd_cand_q[i] && fwd_credit_ok_i;
       end else begin
-        col_req[i] = rd_cand_q[i] && (bank_onehot[i] & bank_rd_ready) != '0;
+        col_req[i] = rd_cand_q[i] && (bank_onehot_q[i] & bank_rd_ready) != '0;
       end
       // a read may attach to a write after stage 1 picked it, so ready is checked again
       col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && !blocked[i] && run &&
@@ -350,10 +343,8 @@ module bhm_sched
   col_issue_t next_burst;
   col_issue_t last_burst;
   logic [2:0] lead_op;
-  logic [2:0] next_op_pick;
   logic [2:0] last_op;
   logic [COL_W-1:0] lead_col_pick;
-  logic [COL_W-1:0] next_col_pick;
   logic pick_fill;
   logic pick_single;
   logic pick_alloc;
@@ -369,10 +360,8 @@ module bhm_sched
 
   always_comb begin
     lead_op       = '0;
-    next_op_pick  = '0;
     last_op       = '0;
     lead_col_pick = '0;
-    next_col_pick = '0;
     pick_fill     = 1'b0;
     pick_single   = 1'b0;
     pick_alloc    = 1'b0;
@@ -387,10 +376,8 @@ module bhm_sched
     pick_wdb      = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       lead_op       = lead_op | ({3{col_pick[i]}} & first_op_q[i]);
-      next_op_pick  = next_op_pick | ({3{col_pick[i]}} & next_op[i]);
       last_op       = last_op | ({3{col_pick[i]}} & second_op_q[i]);
       lead_col_pick = lead_col_pick | ({COL_W{col_pick[i]}} & lead_col[i]);
-      next_col_pick = next_col_pick | ({COL_W{col_pick[i]}} & next_col[i]);
       pick_fill     = pick_fill | (col_pick[i] && fill[i]);
       pick_single   = pick_single | (col_pick[i] && single_q[i]);
       pick_alloc    = pick_alloc | (col_pick[i] && !chk_hit_i[i]);
@@ -423,8 +410,8 @@ module bhm_sched
         row: pick_row
     };
     next_burst = lead_burst;
-    next_burst.op = col_op_e'(next_op_pick);
-    next_burst.col = next_col_pick;
+    next_burst.op = col_op_e'(pick_fill ? lead_op : last_op);
+    next_burst.col = {pick_slot, !pick_fill};
     next_burst.half = !pick_fill;
     next_burst.last = !pick_fill;
     next_burst.first = 1'b0;
@@ -489,8 +476,8 @@ module bhm_sched
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       act_ready[i] = act_cand_q[i] && !ref_urgent_q &&
-          (bank_onehot[i] & act_ok_i & ~ref_hold_i & ~wk_hold_q) != '0;
-      pre_ready[i] = pre_cand_q[i] && (bank_onehot[i] & pre_ok_i & ~cont_bank) != '0;
+          (bank_onehot_q[i] & act_ok_i & ~ref_hold_i & ~wk_hold_q) != '0;
+      pre_ready[i] = pre_cand_q[i] && (bank_onehot_q[i] & pre_ok_i & ~cont_bank) != '0;
       row_req[i] = (act_ready[i] || pre_ready[i]) && run && !host_block_i;
     end
     starving_ready = (row_req & row_starving_q) != '0;

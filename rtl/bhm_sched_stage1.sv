@@ -24,24 +24,25 @@ module bhm_sched_stage1
     input logic       [NUM_ENTRIES-1:0]                  blocked_i,
 
     // per-bank candidates, one cycle behind the queue
-    output logic    [NUM_ENTRIES-1:0] rd_cand_o,
-    output logic    [NUM_ENTRIES-1:0] wr_cand_o,
-    output logic    [NUM_ENTRIES-1:0] act_cand_o,
-    output logic    [NUM_ENTRIES-1:0] pre_cand_o,
-    output logic    [NUM_ENTRIES-1:0] row_starving_o,
-    output col_op_e [NUM_ENTRIES-1:0] first_op_o,
-    output col_op_e [NUM_ENTRIES-1:0] second_op_o,
-    output logic    [NUM_ENTRIES-1:0] single_o,
-    output logic    [  NUM_BANKS-1:0] pre_want_o,
-    output logic    [  NUM_BANKS-1:0] bank_hits_o,
-    output logic    [  NUM_BANKS-1:0] bank_req_o,
-    output logic                      rd_ready_any_o,
-    output logic                      wr_ready_any_o,
-    output logic                      wb_ready_any_o,
-    output logic                      rd_hit_any_o,
-    output logic                      wr_hit_any_o,
-    output logic                      rd_head_starving_o,
-    output logic                      wr_head_starving_o
+    output logic    [NUM_ENTRIES-1:0]                rd_cand_o,
+    output logic    [NUM_ENTRIES-1:0]                wr_cand_o,
+    output logic    [NUM_ENTRIES-1:0]                act_cand_o,
+    output logic    [NUM_ENTRIES-1:0]                pre_cand_o,
+    output logic    [NUM_ENTRIES-1:0]                row_starving_o,
+    output logic    [NUM_ENTRIES-1:0][NUM_BANKS-1:0] bank_onehot_o,
+    output col_op_e [NUM_ENTRIES-1:0]                first_op_o,
+    output col_op_e [NUM_ENTRIES-1:0]                second_op_o,
+    output logic    [NUM_ENTRIES-1:0]                single_o,
+    output logic    [  NUM_BANKS-1:0]                pre_want_o,
+    output logic    [  NUM_BANKS-1:0]                bank_hits_o,
+    output logic    [  NUM_BANKS-1:0]                bank_req_o,
+    output logic                                     rd_ready_any_o,
+    output logic                                     wr_ready_any_o,
+    output logic                                     wb_ready_any_o,
+    output logic                                     rd_hit_any_o,
+    output logic                                     wr_hit_any_o,
+    output logic                                     rd_head_starving_o,
+    output logic                                     wr_head_starving_o
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
@@ -212,6 +213,7 @@ module bhm_sched_stage1
       act_cand_o         <= '0;
       pre_cand_o         <= '0;
       row_starving_o     <= '0;
+      bank_onehot_o      <= '0;
       first_op_o         <= {NUM_ENTRIES{COL_NOP}};
       second_op_o        <= {NUM_ENTRIES{COL_NOP}};
       single_o           <= '0;
@@ -231,6 +233,7 @@ module bhm_sched_stage1
       act_cand_o         <= act_cand;
       pre_cand_o         <= pre_cand;
       row_starving_o     <= starving & miss_first;
+      bank_onehot_o      <= bank_onehot;
       first_op_o         <= first_op;
       second_op_o        <= second_op;
       single_o           <= single;
