@@ -220,9 +220,11 @@ direction. A starving miss of the current direction is not blocked unless one
 of those hits is older. Stage 1 also prepares the opcodes of both bursts of
 each entry, with RDA or WRA when the entry may close its row, never for the
 read phase of an RMW or SCRUB entry or for a write-back. It marks the
-write-back entries and summarizes the banks with a PRE candidate, the banks
-with hits and the state of each direction, including whether a write-back is
-ready.
+write-back entries, registers each entry's bank as a one-hot vector, and
+summarizes the banks with a PRE candidate, the banks with hits and the state
+of each direction, including whether a write-back is ready. A candidate is
+still the same entry a cycle later, so the picks take its bank from that
+register and the bank decode of the queue entries stays off their paths.
 
 Stage 2 in ``bhm_sched`` makes the choice against the live readiness. The
 column pick takes the oldest candidate of the current direction whose bank is
