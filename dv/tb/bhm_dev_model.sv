@@ -101,6 +101,11 @@ module bhm_dev_model
   longint read_due[$];
   logic [BURST_W-1:0] read_data[$];
 
+  // read-path upsets, each applied to the next read of its burst only
+  logic [BURST_W-1:0] transient_flips[longint unsigned];
+  int unsigned transient_applied = 0;
+  int unsigned sticky_applied = 0;
+
   // refresh busy extension
   longint busy_until = -1;
   int unsigned busy_next = 0;
@@ -433,6 +438,25 @@ module bhm_dev_model
     endcase
   endfunction
 
+  function automatic longint unsigned flip_key(int unsigned bank, int unsigned row,
+                                               int unsigned col);
+    return (longint'(bank) << 32) | (longint'(row) << 8) | longint'(col);
+  endfunction
+
+  function automatic logic [BURST_W-1:0] read_burst(int unsigned bank, int unsigned row,
+                                                    int unsigned col);
+    logic [BURST_W-1:0] data;
+    longint unsigned key;
+    data = u_store.read(bank, row, col);
+    key  = flip_key(bank, row, col);
+    if (transient_flips.exists(key)) begin
+      data ^= transient_flips[key];
+      transient_flips.delete(key);
+      transient_applied++;
+    end
+    return data;
+  endfunction
+
   // column command execution
   function automatic void exec_col(col_cmd_t cmd, logic [BURST_W-1:0] data,
                                    logic [BURST_BYTES-1:0] enables);
@@ -471,7 +495,7 @@ module bhm_dev_model
     if (is_read) begin
       u_timing.check_rd(name, bank, now);
       read_due.push_back(now + longint'(u_timing.timing.rl));
-      read_data.push_back(u_store.read(bank, open_row[bank], int'(cmd.col)));
+      read_data.push_back(read_burst(bank, open_row[bank], int'(cmd.col)));
       u_timing.note_rd(bank, now);
     end else begin
       u_timing.check_wr(name, bank, now);
@@ -854,6 +878,45 @@ module bhm_dev_model
                             input logic [BURST_W-1:0] data);
     u_store.poke(bank, row, col, data, age);
   endtask
+
+  // without the check bytes that poke_burst keeps in step
+  task automatic poke_burst_raw(input int unsigned bank, input int unsigned row,
+                                input int unsigned col, input logic [BURST_W-1:0] data);
+    u_store.poke_raw(bank, row, col, data, age);
+  endtask
+
+  // bit flips on the read path: transient ones reach the next read of the burst only, sticky
+  // ones change the stored data until it is written again
+  task automatic flip_transient(input int unsigned bank, input int unsigned row,
+                                input int unsigned col, input logic [BURST_W-1:0] mask);
+    longint unsigned key;
+    key = flip_key(bank, row, col);
+    if (transient_flips.exists(key)) transient_flips[key] ^= mask;
+    else transient_flips[key] = mask;
+  endtask
+
+  task automatic flip_sticky(input int unsigned bank, input int unsigned row,
+                             input int unsigned col, input logic [BURST_W-1:0] mask);
+    u_store.flip(bank, row, col, mask);
+    sticky_applied++;
+  endtask
+
+  task automatic flip_cancel();
+    transient_flips.delete();
+  endtask
+
+  function automatic int unsigned transient_flips_applied();
+    return transient_applied;
+  endfunction
+
+  function automatic int unsigned transient_flips_pending();
+    return transient_flips.num();
+  endfunction
+
+  function automatic bit transient_flip_pending(input int unsigned bank, input int unsigned row,
+                                                input int unsigned col);
+    return transient_flips.exists(flip_key(bank, row, col));
+  endfunction
 
   function automatic logic [BURST_W-1:0] peek_burst(input int unsigned bank, input int unsigned row,
                                                     input int unsigned col);

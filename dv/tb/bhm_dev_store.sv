@@ -2,6 +2,7 @@
 
 module bhm_dev_store
   import bhm_pkg::*;
+  import bhm_ecc_ref_pkg::*;
 #(
     parameter int unsigned NUM_BANKS = 16,
     parameter int unsigned ROW_BITS  = 14,
@@ -112,14 +113,30 @@ module bhm_dev_store
 
   // unwritten bursts read as one 32-bit word per address:
   // {1, pc, bank[4:0], row[15:0], col[5:0], word[2:0]}
-  function automatic logic [BURST_W-1:0] fill_pattern(int unsigned bank, int unsigned row,
-                                                      int unsigned col);
+  function automatic logic [BURST_W-1:0] data_fill(int unsigned bank, int unsigned row,
+                                                   int unsigned col);
     logic [BURST_W-1:0] pattern;
-    if (unwritten_zero) return '0;
     for (int unsigned word = 0; word < BURST_W / 32; word++) begin
       pattern[word*32+:32] = {
         1'b1, 1'(PC), MAX_BANK_W'(bank), MAX_ROW_W'(row), COL_W'(col), 3'(word)
       };
+    end
+    return pattern;
+  endfunction
+
+  // an unwritten check burst holds the check bytes of its four unwritten lines, so those decode
+  // clean; all zeros is a code word, so the zero fill needs nothing more
+  function automatic logic [BURST_W-1:0] fill_pattern(int unsigned bank, int unsigned row,
+                                                      int unsigned col);
+    logic [BURST_W-1:0] pattern;
+    int unsigned slot;
+    if (unwritten_zero) return '0;
+    if (!is_check_col(col)) return data_fill(bank, row, col);
+    for (int unsigned quarter = 0; quarter < 4; quarter++) begin
+      slot = 4 * (col - CHECK_COL_FIRST) + quarter;
+      pattern[quarter*64+:64] = line_checks(
+          {data_fill(bank, row, 2 * slot + 1), data_fill(bank, row, 2 * slot)}
+      );
     end
     return pattern;
   endfunction
@@ -154,13 +171,39 @@ module bhm_dev_store
   endfunction
 
   // a poked row counts as freshly restored
-  function automatic void poke(int unsigned bank, int unsigned row, int unsigned col,
-                               logic [BURST_W-1:0] data, longint age);
+  function automatic void poke_raw(int unsigned bank, int unsigned row, int unsigned col,
+                                   logic [BURST_W-1:0] data, longint age);
     burst_key_t key;
     key = burst_key(bank, row, col);
     if (!bursts.exists(key)) add_burst(bank, row);
     bursts[key] = data;
     if (!(row_is_open[bank] && open_row[bank] == row)) row_closed[row_key(bank, row)] = age;
+  endfunction
+
+  // a poked data burst takes its check bytes along, as a controller write would
+  function automatic void poke(int unsigned bank, int unsigned row, int unsigned col,
+                               logic [BURST_W-1:0] data, longint age);
+    logic [BURST_W-1:0] checks;
+    int unsigned slot;
+    poke_raw(bank, row, col, data, age);
+    if (col >= CHECK_COL_FIRST) return;
+    slot   = col / 2;
+    checks = read(bank, row, check_col(slot));
+    for (int unsigned w = 0; w < 4; w++) begin
+      checks[check_byte(slot, 4*(col%2)+w)*8+:8] = encode(data[w*64+:64]);
+    end
+    poke_raw(bank, row, check_col(slot), checks, age);
+  endfunction
+
+  // stored bits flipped in place, as a cell upset
+  function automatic void flip(int unsigned bank, int unsigned row, int unsigned col,
+                               logic [BURST_W-1:0] mask);
+    burst_key_t key;
+    logic [BURST_W-1:0] data;
+    key  = burst_key(bank, row, col);
+    data = read(bank, row, col) ^ mask;
+    if (!bursts.exists(key)) add_burst(bank, row);
+    bursts[key] = data;
   endfunction
 
   function automatic void set_weak(int unsigned bank, int unsigned row);

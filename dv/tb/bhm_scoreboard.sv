@@ -91,6 +91,7 @@ module bhm_scoreboard
   longint          lines_written;
   longint          decerr_lines;
   longint          poison_unknown;
+  longint          poison_predicted;
 
   // set by a test that corrupts data on purpose, so a report is not a failure of the run
   bit              expect_errors = 1'b0;
@@ -190,6 +191,7 @@ module bhm_scoreboard
     line_kind_e kind;
     longint unsigned key;
     bit fully_known;
+    bit predicted_ue;
     string detail;
     kind = u_mem.decode(cfg_map_i, line_of(addr), key);
     if (kind != LINE_OK) begin
@@ -199,33 +201,30 @@ module bhm_scoreboard
     lines_read++;
     u_mem.fold(key, oldest_ar());
     if (!u_mem.check_read(
-            key, rd.seg_data, rd.seg_lanes, rd.t_ar, rd.t_seg, fully_known, detail
+            key,
+            rd.seg_data,
+            rd.seg_lanes,
+            rd.seg_slverr,
+            rd.t_ar,
+            rd.t_seg,
+            fully_known,
+            predicted_ue,
+            detail
         )) begin
-      if (!rd.seg_slverr) begin
-        fail($sformatf(
-             "R id %h addr %h line %h (AR at %0d) data mismatch:%s",
-             rd.cmd.id,
-             rd.cmd.addr,
-             line_of(
-                 addr
-             ),
-             rd.t_ar,
-             detail
-             ));
-      end
-    end
-    if (rd.seg_slverr) begin
-      if (fully_known) begin
-        fail($sformatf(
-             "R id %h line %h answered SLVERR although its data was written",
-             rd.cmd.id,
-             line_of(
-                 addr
-             )
-             ));
-      end else begin
-        poison_unknown++;
-      end
+      fail($sformatf(
+           "R id %h addr %h line %h (AR at %0d) %s:%s",
+           rd.cmd.id,
+           rd.cmd.addr,
+           line_of(
+               addr
+           ),
+           rd.t_ar,
+           rd.seg_slverr ? "response" : "data or response",
+           detail
+           ));
+    end else if (rd.seg_slverr) begin
+      if (predicted_ue) poison_predicted++;
+      else poison_unknown++;
     end
   endfunction
 
@@ -271,10 +270,20 @@ module bhm_scoreboard
              ));
       end
     end else if (rresp_i == AXI_RESP_SLVERR && ruser_i) begin
+      if (rd.seg_data.size() != 0 && !rd.seg_slverr) begin
+        fail($sformatf("R id %h addr %h: SLVERR after an OKAY beat of the same line", rid_i, addr));
+      end
       rd.seg_slverr = 1'b1;
     end else if (rresp_i != AXI_RESP_OKAY || ruser_i) begin
       fail($sformatf(
-           "R id %h addr %h resp %0d ruser %0b, expected OKAY", rid_i, addr, rresp_i, ruser_i));
+           "R id %h addr %h resp %0d ruser %0b, expected OKAY, or SLVERR with ruser",
+           rid_i,
+           addr,
+           rresp_i,
+           ruser_i
+           ));
+    end else if (rd.seg_slverr) begin
+      fail($sformatf("R id %h addr %h: OKAY after a SLVERR beat of the same line", rid_i, addr));
     end
     if (rd.seg_data.size() == 0) rd.t_seg = cycle;
     rd.seg_data.push_back(rdata_i);
@@ -363,8 +372,9 @@ module bhm_scoreboard
 
   function automatic void report();
     $display(
-        "scoreboard: %0d reads, %0d writes, %0d lines read, %0d lines written, %0d DECERR lines, %0d undefined lines poisoned, %0d errors",
-        reads_done, writes_done, lines_read, lines_written, decerr_lines, poison_unknown, errors);
+        "scoreboard: %0d reads, %0d writes, %0d lines read, %0d lines written, %0d DECERR lines, %0d poisoned lines predicted, %0d undefined lines poisoned, %0d errors",
+        reads_done, writes_done, lines_read, lines_written, decerr_lines, poison_predicted,
+        poison_unknown, errors);
   endfunction
 
   function automatic void dump();

@@ -3,6 +3,7 @@
 module tb_top
   import bhm_pkg::*;
   import bhm_tb_pkg::*;
+  import bhm_ecc_ref_pkg::*;
 #(
     parameter int unsigned NUM_BANKS   = 16,
     parameter int unsigned ROW_BITS    = 14,
@@ -365,6 +366,8 @@ module tb_top
   longint rd_count[NUM_PC];
   longint wr_count[NUM_PC];
   longint rvalid_count[NUM_PC];
+  longint check_rd_count[NUM_PC];
+  longint check_wr_count[NUM_PC];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -374,6 +377,10 @@ module tb_top
       if (phy_col_cmd[pc].op inside {COL_RD, COL_RDA}) rd_count[pc] <= rd_count[pc] + 1;
       if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) wr_count[pc] <= wr_count[pc] + 1;
       if (phy_rvalid[pc]) rvalid_count[pc] <= rvalid_count[pc] + 1;
+      if (is_check_col(int'(phy_col_cmd[pc].col))) begin
+        if (phy_col_cmd[pc].op inside {COL_RD, COL_RDA}) check_rd_count[pc] <= check_rd_count[pc] + 1;
+        if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) check_wr_count[pc] <= check_wr_count[pc] + 1;
+      end
     end
   end
 
@@ -385,6 +392,8 @@ module tb_top
       rd_count[pc] = 0;
       wr_count[pc] = 0;
       rvalid_count[pc] = 0;
+      check_rd_count[pc] = 0;
+      check_wr_count[pc] = 0;
     end
   end
 
@@ -852,6 +861,85 @@ module tb_top
       end
     end
   end
+
+  // scoreboard key of a location under the reset map
+  function automatic longint unsigned line_key(int unsigned pc, int unsigned bank, int unsigned row,
+                                               int unsigned slot);
+    longint unsigned key;
+    void'(u_sb.u_mem.decode(cfg_map, u_sb.u_mem.default_line(pc, bank, row, slot), key));
+    return key;
+  endfunction
+
+  // bit flips at a word of a line: data bits 0 to 63, or check bits 0 to 7; a second bit below
+  // zero makes a single flip
+  task automatic flip_burst(int unsigned pc, int unsigned bank, int unsigned row, int unsigned col,
+                            logic [BURST_W-1:0] mask, bit sticky);
+    if (pc == 0) begin
+      if (sticky) g_dev[0].u_dev.flip_sticky(bank, row, col, mask);
+      else g_dev[0].u_dev.flip_transient(bank, row, col, mask);
+    end else begin
+      if (sticky) g_dev[1].u_dev.flip_sticky(bank, row, col, mask);
+      else g_dev[1].u_dev.flip_transient(bank, row, col, mask);
+    end
+  endtask
+
+  task automatic flip_data(int unsigned pc, int unsigned bank, int unsigned row, int unsigned slot,
+                           int unsigned word, int first_bit, int second_bit, bit sticky);
+    logic [BURST_W-1:0] mask;
+    mask = '0;
+    mask[64*(word%4)+first_bit] = 1'b1;
+    if (second_bit >= 0) mask[64*(word%4)+second_bit] = 1'b1;
+    flip_burst(pc, bank, row, 2 * slot + word / 4, mask, sticky);
+  endtask
+
+  task automatic flip_check(int unsigned pc, int unsigned bank, int unsigned row, int unsigned slot,
+                            int unsigned word, int first_bit, int second_bit, bit sticky);
+    logic [BURST_W-1:0] mask;
+    mask = '0;
+    mask[8*check_byte(slot, word)+first_bit] = 1'b1;
+    if (second_bit >= 0) mask[8*check_byte(slot, word)+second_bit] = 1'b1;
+    flip_burst(pc, bank, row, check_col(slot), mask, sticky);
+  endtask
+
+  function automatic int unsigned transient_flips_applied();
+    return g_dev[0].u_dev.transient_flips_applied() + g_dev[1].u_dev.transient_flips_applied();
+  endfunction
+
+  function automatic int unsigned transient_flips_pending();
+    return g_dev[0].u_dev.transient_flips_pending() + g_dev[1].u_dev.transient_flips_pending();
+  endfunction
+
+  function automatic logic [BURST_W-1:0] peek_device(int unsigned pc, int unsigned bank,
+                                                     int unsigned row, int unsigned col);
+    return pc == 0 ? g_dev[0].u_dev.peek_burst(bank, row, col) :
+        g_dev[1].u_dev.peek_burst(bank, row, col);
+  endfunction
+
+  function automatic logic [LINE_W-1:0] peek_device_line(int unsigned pc, int unsigned bank,
+                                                         int unsigned row, int unsigned slot);
+    return {peek_device(pc, bank, row, 2 * slot + 1), peek_device(pc, bank, row, 2 * slot)};
+  endfunction
+
+  // check bytes of a line as the device holds them
+  function automatic logic [63:0] peek_device_checks(int unsigned pc, int unsigned bank,
+                                                     int unsigned row, int unsigned slot);
+    logic [BURST_W-1:0] burst;
+    burst = peek_device(pc, bank, row, check_col(slot));
+    return burst[64*(slot%4)+:64];
+  endfunction
+
+  // a line and its check bytes loaded behind the controller into a row it has not cached
+  task automatic preload_line(int unsigned pc, int unsigned bank, int unsigned row,
+                              int unsigned slot, logic [LINE_W-1:0] data);
+    if (pc == 0) begin
+      g_dev[0].u_dev.poke_burst(bank, row, 2 * slot, data[BURST_W-1:0]);
+      g_dev[0].u_dev.poke_burst(bank, row, 2 * slot + 1, data[LINE_W-1:BURST_W]);
+    end else begin
+      g_dev[1].u_dev.poke_burst(bank, row, 2 * slot, data[BURST_W-1:0]);
+      g_dev[1].u_dev.poke_burst(bank, row, 2 * slot + 1, data[LINE_W-1:BURST_W]);
+    end
+    u_sb.u_mem.preload(line_key(pc, bank, row, slot), data);
+  endtask
 
   `include "bhm_top_tests.svh"
   `include "bhm_replay_tests.svh"
