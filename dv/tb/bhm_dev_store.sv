@@ -131,10 +131,10 @@ module bhm_dev_store
     logic [BURST_W-1:0] pattern;
     int unsigned slot;
     if (unwritten_zero) return '0;
-    if (!is_check_col(col)) return data_fill(bank, row, col);
+    if (!is_check_column(col)) return data_fill(bank, row, col);
     for (int unsigned quarter = 0; quarter < 4; quarter++) begin
-      slot = 4 * (col - CHECK_COL_FIRST) + quarter;
-      pattern[quarter*64+:64] = line_checks(
+      slot = 4 * (col - HSIAO_CHECK_COL_FIRST) + quarter;
+      pattern[quarter*64+:64] = line_check_bytes(
           {data_fill(bank, row, 2 * slot + 1), data_fill(bank, row, 2 * slot)}
       );
     end
@@ -186,13 +186,13 @@ module bhm_dev_store
     logic [BURST_W-1:0] checks;
     int unsigned slot;
     poke_raw(bank, row, col, data, age);
-    if (col >= CHECK_COL_FIRST) return;
+    if (col >= HSIAO_CHECK_COL_FIRST) return;
     slot   = col / 2;
-    checks = read(bank, row, check_col(slot));
+    checks = read(bank, row, check_column_of(slot));
     for (int unsigned w = 0; w < 4; w++) begin
-      checks[check_byte(slot, 4*(col%2)+w)*8+:8] = encode(data[w*64+:64]);
+      checks[check_byte_of(slot, 4*(col%2)+w)*8+:8] = hsiao_encode(data[w*64+:64]);
     end
-    poke_raw(bank, row, check_col(slot), checks, age);
+    poke_raw(bank, row, check_column_of(slot), checks, age);
   endfunction
 
   // stored bits flipped in place, as a cell upset

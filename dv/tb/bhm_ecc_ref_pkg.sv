@@ -1,19 +1,19 @@
 package bhm_ecc_ref_pkg;
 
-  localparam int unsigned WORDS = 8;
-  localparam int unsigned CHECK_COL_FIRST = 56;
-  localparam int unsigned CHECK_COL_LAST = 62;
+  localparam int unsigned HSIAO_WORDS = 8;
+  localparam int unsigned HSIAO_CHECK_COL_FIRST = 56;
+  localparam int unsigned HSIAO_CHECK_COL_LAST = 62;
 
   typedef enum int {
-    DECODE_CLEAN,
-    DECODE_DATA_FIXED,
-    DECODE_CHECK_FIXED,
-    DECODE_UNCORRECTABLE
-  } decode_e;
+    HSIAO_CLEAN,
+    HSIAO_DATA_FIXED,
+    HSIAO_CHECK_FIXED,
+    HSIAO_UNCORRECTABLE
+  } hsiao_result_e;
 
   // parity-check column of data bit j: the weight-three sets in lexicographic order, then the
   // five-bit runs
-  function automatic logic [7:0] data_column(int unsigned j);
+  function automatic logic [7:0] hsiao_column(int unsigned j);
     int unsigned index;
     logic [7:0] column;
     if (j >= 56) begin
@@ -39,54 +39,54 @@ package bhm_ecc_ref_pkg;
     return '0;
   endfunction
 
-  function automatic logic [7:0] encode(logic [63:0] data);
+  function automatic logic [7:0] hsiao_encode(logic [63:0] data);
     logic [7:0] check;
     check = '0;
-    for (int unsigned j = 0; j < 64; j++) if (data[j]) check ^= data_column(j);
+    for (int unsigned j = 0; j < 64; j++) if (data[j]) check ^= hsiao_column(j);
     return check;
   endfunction
 
-  function automatic logic [7:0] poison(logic [63:0] data);
-    return encode(data) ^ 8'hff;
+  function automatic logic [7:0] hsiao_poison(logic [63:0] data);
+    return hsiao_encode(data) ^ 8'hff;
   endfunction
 
-  function automatic logic [7:0] syndrome(logic [63:0] data, logic [7:0] check);
-    return check ^ encode(data);
+  function automatic logic [7:0] hsiao_syndrome(logic [63:0] data, logic [7:0] check);
+    return check ^ hsiao_encode(data);
   endfunction
 
-  function automatic decode_e decode(logic [63:0] data, logic [7:0] check,
+  function automatic hsiao_result_e hsiao_decode(logic [63:0] data, logic [7:0] check,
                                      output logic [63:0] fixed, output logic [7:0] synd);
-    synd  = syndrome(data, check);
+    synd  = hsiao_syndrome(data, check);
     fixed = data;
-    if (synd == '0) return DECODE_CLEAN;
-    if ($countones(synd) == 1) return DECODE_CHECK_FIXED;
+    if (synd == '0) return HSIAO_CLEAN;
+    if ($countones(synd) == 1) return HSIAO_CHECK_FIXED;
     for (int unsigned j = 0; j < 64; j++) begin
-      if (data_column(j) == synd) begin
+      if (hsiao_column(j) == synd) begin
         fixed[j] = ~fixed[j];
-        return DECODE_DATA_FIXED;
+        return HSIAO_DATA_FIXED;
       end
     end
-    return DECODE_UNCORRECTABLE;
+    return HSIAO_UNCORRECTABLE;
   endfunction
 
   // the eight check bytes of a 64-byte line, word w at byte w
-  function automatic logic [63:0] line_checks(logic [511:0] line);
+  function automatic logic [63:0] line_check_bytes(logic [511:0] line);
     logic [63:0] checks;
-    for (int unsigned w = 0; w < WORDS; w++) checks[w*8+:8] = encode(line[w*64+:64]);
+    for (int unsigned w = 0; w < HSIAO_WORDS; w++) checks[w*8+:8] = hsiao_encode(line[w*64+:64]);
     return checks;
   endfunction
 
   // check burst column and byte offset of a slot
-  function automatic int unsigned check_col(int unsigned slot);
-    return CHECK_COL_FIRST + slot / 4;
+  function automatic int unsigned check_column_of(int unsigned slot);
+    return HSIAO_CHECK_COL_FIRST + slot / 4;
   endfunction
 
-  function automatic int unsigned check_byte(int unsigned slot, int unsigned word);
+  function automatic int unsigned check_byte_of(int unsigned slot, int unsigned word);
     return 8 * (slot % 4) + word;
   endfunction
 
-  function automatic bit is_check_col(int unsigned col);
-    return col >= CHECK_COL_FIRST && col <= CHECK_COL_LAST;
+  function automatic bit is_check_column(int unsigned col);
+    return col >= HSIAO_CHECK_COL_FIRST && col <= HSIAO_CHECK_COL_LAST;
   endfunction
 
 endpackage

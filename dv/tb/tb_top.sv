@@ -377,7 +377,7 @@ module tb_top
       if (phy_col_cmd[pc].op inside {COL_RD, COL_RDA}) rd_count[pc] <= rd_count[pc] + 1;
       if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) wr_count[pc] <= wr_count[pc] + 1;
       if (phy_rvalid[pc]) rvalid_count[pc] <= rvalid_count[pc] + 1;
-      if (is_check_col(int'(phy_col_cmd[pc].col))) begin
+      if (is_check_column(int'(phy_col_cmd[pc].col))) begin
         if (phy_col_cmd[pc].op inside {COL_RD, COL_RDA}) check_rd_count[pc] <= check_rd_count[pc] + 1;
         if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) check_wr_count[pc] <= check_wr_count[pc] + 1;
       end
@@ -896,9 +896,9 @@ module tb_top
                             int unsigned word, int first_bit, int second_bit, bit sticky);
     logic [BURST_W-1:0] mask;
     mask = '0;
-    mask[8*check_byte(slot, word)+first_bit] = 1'b1;
-    if (second_bit >= 0) mask[8*check_byte(slot, word)+second_bit] = 1'b1;
-    flip_burst(pc, bank, row, check_col(slot), mask, sticky);
+    mask[8*check_byte_of(slot, word)+first_bit] = 1'b1;
+    if (second_bit >= 0) mask[8*check_byte_of(slot, word)+second_bit] = 1'b1;
+    flip_burst(pc, bank, row, check_column_of(slot), mask, sticky);
   endtask
 
   function automatic int unsigned transient_flips_applied();
@@ -924,7 +924,7 @@ module tb_top
   function automatic logic [63:0] peek_device_checks(int unsigned pc, int unsigned bank,
                                                      int unsigned row, int unsigned slot);
     logic [BURST_W-1:0] burst;
-    burst = peek_device(pc, bank, row, check_col(slot));
+    burst = peek_device(pc, bank, row, check_column_of(slot));
     return burst[64*(slot%4)+:64];
   endfunction
 
@@ -945,6 +945,7 @@ module tb_top
   `include "bhm_replay_tests.svh"
   `include "bhm_power_tests.svh"
   `include "bhm_retention_tests.svh"
+  `include "bhm_ecc_tests.svh"
 
   // closing checks
   task automatic finish_test();
@@ -980,6 +981,7 @@ module tb_top
     begin
       bit found;
       run_retention_test(test_name, found);
+      if (!found) run_ecc_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();

@@ -636,11 +636,22 @@ task automatic measure_stream(int unsigned bursts, int unsigned ids, int unsigne
   wait_idle();
 endtask
 
+// targets of the budgets; a check burst per four lines bounds the stream at 8/9 of the slots
+localparam real SEQ_TARGET_PERCENT = 88.0;
+localparam real SEQ_BOUND_PERCENT = 800.0 / 9.0;
+localparam real RANDOM_TARGET_PERCENT = 90.0;
+localparam int LATENCY_TARGET = 14;
+
 task automatic test_perf_seq();
   real percent;
   real ready_percent;
   measure_stream(128, 8, 0, percent, ready_percent);
   figure("seq_read_bw", percent, "%", ">=88");
+  figure("seq_read_bw_of_check_burst_bound", 100.0 * percent / SEQ_BOUND_PERCENT, "%", "none");
+  if (percent < SEQ_TARGET_PERCENT) begin
+    test_fail($sformatf("sequential reads reach %0.1f %% of 64 bytes per cycle, target %0.1f %%",
+                        percent, SEQ_TARGET_PERCENT));
+  end
 endtask
 
 task automatic test_dr1();
@@ -679,6 +690,10 @@ task automatic test_perf_rand();
   real percent;
   measure_random(4000, percent);
   figure("random_read_tfaw", percent, "%_of_tfaw_bound", ">=90");
+  if (percent < RANDOM_TARGET_PERCENT) begin
+    test_fail($sformatf("random reads reach %0.1f %% of the tFAW bound, target %0.1f %%", percent,
+                        RANDOM_TARGET_PERCENT));
+  end
 endtask
 
 task automatic test_dr12();
@@ -689,44 +704,75 @@ task automatic test_dr12();
   figure("dr12_random_read_tfaw_32_banks_all_bank_refresh", percent, "%_of_tfaw_bound", "none");
 endtask
 
-// a read of an open row, issued with the controller idle
-task automatic test_perf_latency();
+// reads of an open row, issued with the controller idle: slot 0 opens the row, then either the
+// other slots of cached check groups or the first slot of each new group are read, and only
+// reads with no ACT and with the wanted check-burst access count
+task automatic measure_latency(bit check_cached, output int worst, output int reads);
   logic [AXI_ADDR_W-1:0] addr;
   longint ar_cycle;
   longint acts;
-  int best;
-  int hit_latency;
+  longint fills;
   int latency;
   int unsigned bank;
   int unsigned row;
+  int unsigned slots[$];
   u_axi.set_gaps(0, 0, 0, 0, 0);
   wait_init();
   set_open_page();
-  hit_latency = -1;
-  best = 1 << 30;
   bank = $urandom_range(NUM_BANKS - 1);
   row = $urandom_range((1 << ROW_BITS) - 1);
+  if (check_cached) slots = '{1, 2, 3, 5, 6, 7, 9, 10, 11};
+  else slots = '{4, 8, 12, 16, 20, 24};
+  if (check_cached) begin
+    for (int slot = 4; slot < 12; slot += 4) begin
+      read_line(16'h1, line_addr(0, bank, row, slot));
+    end
+  end
   read_line(16'h1, line_addr(0, bank, row, 0));
   wait_idle();
-  for (int slot = 1; slot < 12; slot++) begin
-    addr = line_addr(0, bank, row, slot);
+  worst = -1;
+  reads = 0;
+  foreach (slots[i]) begin
+    addr = line_addr(0, bank, row, slots[i]);
     acts = act_count[0];
+    fills = check_rd_count[0];
     read_line(16'h1, addr);
     while (!(arvalid && arready)) @(posedge clk);
     ar_cycle = cycle;
     while (!(rvalid && rready)) @(posedge clk);
     latency = int'(cycle - ar_cycle) - TIMING_DEFAULT.rl;
-    $display("latency: slot %0d %0d cycles plus RL, %0d ACTs", slot, latency, act_count[0] - acts);
-    if (latency < best) best = latency;
-    if (act_count[0] == acts && hit_latency < 0) hit_latency = latency;
+    $display("latency: slot %0d %0d cycles plus RL, %0d ACTs, %0d check-burst reads", slots[i],
+             latency, act_count[0] - acts, check_rd_count[0] - fills);
+    if (act_count[0] == acts && (check_rd_count[0] == fills) == check_cached) begin
+      reads++;
+      if (latency > worst) worst = latency;
+    end
     wait_idle();
     wait_cycles(2);
   end
-  if (hit_latency < 0) begin
-    $display("latency: no read found its row open, figure is the best miss");
-    hit_latency = best;
+endtask
+
+task automatic perf_latency_case(bit check_cached, string name);
+  int worst;
+  int reads;
+  measure_latency(check_cached, worst, reads);
+  if (reads == 0) begin
+    test_fail($sformatf("no idle row-hit read %s its check burst in the cache", check_cached ?
+                        "found" : "missed"));
+    return;
   end
-  figure("idle_row_hit_latency", real'(hit_latency), "cycles_plus_RL", "<=14");
+  figure(name, real'(worst), "cycles_plus_RL", "<=14");
+  if (worst > LATENCY_TARGET) begin
+    test_fail($sformatf("idle row-hit read takes RL + %0d, target RL + %0d", worst, LATENCY_TARGET));
+  end
+endtask
+
+task automatic test_perf_latency();
+  perf_latency_case(1'b1, "idle_row_hit_latency");
+endtask
+
+task automatic test_perf_latency_check_miss();
+  perf_latency_case(1'b0, "idle_row_hit_latency_check_burst_missing");
 endtask
 
 task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
@@ -871,6 +917,7 @@ task automatic run_test(string name);
     "perf_seq": test_perf_seq();
     "perf_rand": test_perf_rand();
     "perf_latency": test_perf_latency();
+    "perf_latency_check_miss": test_perf_latency_check_miss();
     "dr1": test_dr1();
     "dr12": test_dr12();
     "dr13": test_dr13();

@@ -1,0 +1,1533 @@
+// ECC error log and patrol scrub registers; ERR_BUCKET_ROW, SCRUB_COUNT and SCRUB_FIXED follow
+// the register map, because the header does not list them yet
+localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT = 12'h240;
+localparam logic [APB_ADDR_W-1:0] REG_ERR_BUCKET = 12'h244;
+localparam logic [APB_ADDR_W-1:0] REG_ERR_LEAK = 12'h248;
+localparam logic [APB_ADDR_W-1:0] REG_ERR_CLEAR = 12'h24c;
+localparam logic [APB_ADDR_W-1:0] REG_ERR_CE_FIRST_ADDR = 12'h250;
+localparam logic [APB_ADDR_W-1:0] REG_ERR_CE_LAST_ADDR = 12'h258;
+localparam logic [APB_ADDR_W-1:0] REG_ERR_UE_FIRST_ADDR = 12'h260;
+localparam logic [APB_ADDR_W-1:0] REG_ERR_UE_LAST_ADDR = 12'h268;
+localparam logic [APB_ADDR_W-1:0] REG_ERR_BUCKET_ROW = 12'h270;
+localparam logic [APB_ADDR_W-1:0] REG_SCRUB_CTRL = 12'h280;
+localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h284;
+localparam logic [APB_ADDR_W-1:0] REG_SCRUB_COUNT = 12'h288;
+localparam logic [APB_ADDR_W-1:0] REG_SCRUB_FIXED = 12'h28c;
+
+localparam logic [31:0] IRQ_ECC_CE = 32'h0000_0020;
+localparam logic [31:0] IRQ_ECC_UE = 32'h0000_0040;
+localparam logic [31:0] IRQ_ECC_BUCKET = 32'h0000_0080;
+localparam logic [31:0] ERR_ADDR_VALID = 32'h8000_0000;
+
+// the log is read this long after the R beat of the decode that fills it
+localparam int unsigned LOG_SETTLE = 40;
+
+// write-backs and held writes reach the device within the age cap
+localparam int unsigned DRAIN_CYCLES = 2000;
+
+typedef struct {
+  int unsigned pc;
+  int unsigned bank;
+  int unsigned row;
+  int unsigned slot;
+} ecc_line_t;
+
+int unsigned ecc_used_rows[longint unsigned];
+logic [AXI_ID_W-1:0] ecc_next_id = 16'h0e00;
+
+function automatic logic [AXI_ID_W-1:0] ecc_id();
+  ecc_next_id = (ecc_next_id == 16'h0eff) ? 16'h0e00 : ecc_next_id + 1;
+  return ecc_next_id;
+endfunction
+
+function automatic longint unsigned row_tag(int unsigned pc, int unsigned bank, int unsigned row);
+  return (longint'(pc) << 40) | (longint'(bank) << 20) | longint'(row);
+endfunction
+
+// a row no earlier step of the test used, so none of its check bursts is cached
+function automatic ecc_line_t fresh_line(int unsigned pc, int slot = -1);
+  ecc_line_t line;
+  line.pc = pc;
+  do begin
+    line.bank = $urandom_range(NUM_BANKS - 1);
+    line.row  = $urandom_range((1 << ROW_BITS) - 1, 1);
+  end while (ecc_used_rows.exists(row_tag(pc, line.bank, line.row)));
+  ecc_used_rows[row_tag(pc, line.bank, line.row)] = 1;
+  line.slot = (slot < 0) ? $urandom_range(DATA_SLOTS - 1) : slot;
+  return line;
+endfunction
+
+// another line of the same check group
+function automatic ecc_line_t group_mate(ecc_line_t line);
+  ecc_line_t mate;
+  mate = line;
+  mate.slot = (line.slot & ~32'd3) | ((line.slot + 1 + $urandom_range(2)) % 4);
+  return mate;
+endfunction
+
+function automatic logic [AXI_ADDR_W-1:0] addr_of(ecc_line_t line);
+  return line_addr(line.pc, line.bank, line.row, line.slot);
+endfunction
+
+function automatic longint unsigned key_of(ecc_line_t line);
+  return line_key(line.pc, line.bank, line.row, line.slot);
+endfunction
+
+function automatic logic [31:0] err_addr(ecc_line_t line, int unsigned word);
+  return ERR_ADDR_VALID | (32'(line.pc) << 29) | (32'(line.bank) << 24) | (32'(line.row) << 8) |
+      (32'(line.slot) << 3) | 32'(word);
+endfunction
+
+function automatic logic [31:0] bucket_row(ecc_line_t line);
+  return ERR_ADDR_VALID | (32'(line.pc) << 29) | (32'(line.bank) << 24) | (32'(line.row) << 8);
+endfunction
+
+function automatic string line_name(ecc_line_t line);
+  return $sformatf("pc%0d bank %0d row %0d slot %0d", line.pc, line.bank, line.row, line.slot);
+endfunction
+
+function automatic int unsigned data_reads(int unsigned pc);
+  return int'(rd_count[pc] - check_rd_count[pc]);
+endfunction
+
+function automatic int unsigned data_writes(int unsigned pc);
+  return int'(wr_count[pc] - check_wr_count[pc]);
+endfunction
+
+// steps
+task automatic ecc_drain();
+  wait_idle();
+  wait_cycles(DRAIN_CYCLES);
+endtask
+
+task automatic ecc_start();
+  u_axi.set_gaps(0, 0, 0, 0, 0);
+  wait_init();
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  reg_write(REG_IRQ_STATUS, 32'hffff_ffff);
+endtask
+
+task automatic ecc_preload(ecc_line_t line, output logic [LINE_W-1:0] data);
+  data = random_data();
+  preload_line(line.pc, line.bank, line.row, line.slot, data);
+endtask
+
+// one full-line read, its data and response taken off R
+task automatic ecc_read(ecc_line_t line, output logic [LINE_W-1:0] data, output logic [1:0] resp,
+                        output logic user);
+  logic [AXI_ID_W-1:0] id;
+  id = ecc_id();
+  read_line(id, addr_of(line));
+  do @(posedge clk); while (!(rvalid && rready && rid == id));
+  data = rdata;
+  resp = rresp;
+  user = ruser;
+endtask
+
+task automatic ecc_read_expect(ecc_line_t line, logic [LINE_W-1:0] expected, bit slverr,
+                               string what);
+  logic [LINE_W-1:0] data;
+  logic [1:0] resp;
+  logic user;
+  ecc_read(line, data, resp, user);
+  if (slverr) begin
+    if (resp !== AXI_RESP_SLVERR || user !== 1'b1) begin
+      test_fail($sformatf(
+                "%s: %s read resp %0d ruser %0b, expected SLVERR with ruser",
+                what,
+                line_name(
+                    line
+                ),
+                resp,
+                user
+                ));
+    end
+  end else if (resp !== AXI_RESP_OKAY || user !== 1'b0 || data !== expected) begin
+    test_fail($sformatf(
+              "%s: %s read resp %0d ruser %0b data %s, expected OKAY and the written data",
+              what,
+              line_name(
+                  line
+              ),
+              resp,
+              user,
+              data === expected ? "right" : "wrong"
+              ));
+  end
+endtask
+
+task automatic ecc_write(ecc_line_t line, logic [LINE_W-1:0] data, logic [LINE_BYTES-1:0] strb);
+  write_line_data(ecc_id(), addr_of(line), data, strb);
+endtask
+
+task automatic expect_counts(int unsigned ce, int unsigned ue, string what);
+  logic [31:0] value;
+  reg_read(REG_ERR_COUNT, value);
+  if (value[15:0] != ce || value[31:16] != ue) begin
+    test_fail($sformatf(
+              "%s: ERR_COUNT has %0d correctable and %0d uncorrectable, expected %0d and %0d",
+              what,
+              value[15:0],
+              value[31:16],
+              ce,
+              ue
+              ));
+  end
+endtask
+
+task automatic read_counts(output int unsigned ce, output int unsigned ue);
+  logic [31:0] value;
+  reg_read(REG_ERR_COUNT, value);
+  ce = value[15:0];
+  ue = value[31:16];
+endtask
+
+task automatic expect_record(logic [APB_ADDR_W-1:0] addr, logic [31:0] location,
+                             logic [7:0] synd, string what);
+  logic [31:0] seen_addr;
+  logic [31:0] seen_synd;
+  reg_read(addr, seen_addr);
+  reg_read(addr + 4, seen_synd);
+  if (seen_addr !== location || seen_synd !== {24'h0, synd}) begin
+    test_fail($sformatf(
+              "%s: record at %h reads %h syndrome %h, expected %h syndrome %02h",
+              what,
+              addr,
+              seen_addr,
+              seen_synd,
+              location,
+              synd
+              ));
+  end
+endtask
+
+task automatic expect_irq(logic [31:0] mask, logic [31:0] expected, string what);
+  logic [31:0] status;
+  reg_read(REG_IRQ_STATUS, status);
+  if ((status & mask) !== expected) begin
+    test_fail($sformatf(
+              "%s: IRQ_STATUS %h, expected %h under mask %h", what, status, expected, mask));
+  end
+endtask
+
+// the device holds the line and the check bytes of the reference code
+task automatic expect_device_line(ecc_line_t line, logic [LINE_W-1:0] expected, string what);
+  logic [LINE_W-1:0] data;
+  logic [63:0] checks;
+  data   = peek_device_line(line.pc, line.bank, line.row, line.slot);
+  checks = peek_device_checks(line.pc, line.bank, line.row, line.slot);
+  if (data !== expected) test_fail($sformatf("%s: %s data differs on the device", what, line_name(
+                                   line)));
+  if (checks !== line_check_bytes(expected)) begin
+    test_fail($sformatf(
+              "%s: %s check bytes %h on the device, expected %h",
+              what,
+              line_name(
+                  line
+              ),
+              checks,
+              line_check_bytes(
+                  expected
+              )
+              ));
+  end
+endtask
+
+task automatic mark_ue(ecc_line_t line, logic [7:0] words);
+  if (!u_sb.u_mem.quiet(key_of(line), u_sb.oldest_ar())) begin
+    test_fail($sformatf("%s has writes in flight and cannot take a sticky double flip", line_name(
+              line)));
+  end
+  u_sb.u_mem.mark_ue(key_of(line), words);
+endtask
+
+function automatic logic [LINE_BYTES-1:0] word_strobes(logic [7:0] words);
+  logic [LINE_BYTES-1:0] strb;
+  for (int w = 0; w < 8; w++) strb[w*8+:8] = {8{words[w]}};
+  return strb;
+endfunction
+
+// strobes of one class: 0 whole words, 1 partial words, 2 none, 3 mixed
+function automatic logic [LINE_BYTES-1:0] class_strobes(int unsigned kind);
+  logic [LINE_BYTES-1:0] strb;
+  logic [7:0] bytes;
+  int unsigned full;
+  int unsigned part;
+  strb = '0;
+  case (kind)
+    0: begin
+      strb = word_strobes(8'($urandom()) | (8'h1 << $urandom_range(7)));
+    end
+    1: begin
+      for (int w = 0; w < 8; w++) begin
+        do bytes = 8'($urandom()); while (bytes == 8'hff);
+        strb[w*8+:8] = bytes;
+      end
+      do bytes = 8'($urandom()); while (bytes == 8'hff || bytes == 8'h00);
+      strb[$urandom_range(7)*8+:8] = bytes;
+    end
+    2: strb = '0;
+    default: begin
+      full = $urandom_range(7);
+      do part = $urandom_range(7); while (part == full);
+      for (int w = 0; w < 8; w++) begin
+        case ($urandom_range(2))
+          0: strb[w*8+:8] = 8'hff;
+          1: strb[w*8+:8] = 8'($urandom());
+          default: strb[w*8+:8] = 8'h00;
+        endcase
+      end
+      strb[full*8+:8] = 8'hff;
+      do bytes = 8'($urandom()); while (bytes == 8'hff || bytes == 8'h00);
+      strb[part*8+:8] = bytes;
+    end
+  endcase
+  return strb;
+endfunction
+
+function automatic bit has_partial_word(logic [LINE_BYTES-1:0] strb);
+  for (int w = 0; w < 8; w++) if (strb[w*8+:8] != 8'h00 && strb[w*8+:8] != 8'hff) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic logic [7:0] two_columns(int unsigned first, int unsigned second);
+  return hsiao_column(first) ^ hsiao_column(second);
+endfunction
+
+// the reference code against the examples and rules of the code's definition
+task automatic test_ecc_code();
+  logic [7:0] columns[72];
+  logic [63:0] data;
+  logic [63:0] fixed;
+  logic [7:0] synd;
+  hsiao_result_e kind;
+  ecc_line_t line;
+  logic [LINE_W-1:0] written;
+  int unsigned weight_five;
+  if (hsiao_column(0) !== 8'h07 || hsiao_column(1) !== 8'h0b || hsiao_column(5) !== 8'h83 ||
+      hsiao_column(6) !== 8'h0d || hsiao_column(55) !== 8'he0 || hsiao_column(56) !== 8'h1f ||
+      hsiao_column(63) !== 8'h8f) begin
+    test_fail("reference code: a data column differs from the examples of the code");
+  end
+  weight_five = 0;
+  for (int j = 0; j < 64; j++) begin
+    columns[j] = hsiao_column(j);
+    if ($countones(columns[j]) == 5) weight_five++;
+  end
+  for (int i = 0; i < 8; i++) columns[64+i] = 8'h1 << i;
+  if (weight_five != 8) test_fail("reference code: expected eight columns of weight five");
+  for (int a = 0; a < 72; a++) begin
+    for (int b = a + 1; b < 72; b++) begin
+      if (columns[a] == columns[b]) test_fail($sformatf("reference code: columns %0d and %0d", a, b
+                                              ));
+    end
+  end
+
+  // every single flip is corrected and every double flip detected
+  for (int trial = 0; trial < 40; trial++) begin
+    data = {$urandom(), $urandom()};
+    if (hsiao_decode(data, hsiao_encode(data), fixed, synd) != HSIAO_CLEAN || synd != 0)
+      test_fail("reference code: a code word does not decode clean");
+    for (int a = 0; a < 72; a++) begin
+      logic [63:0] bad;
+      logic [7:0] check;
+      bad   = data;
+      check = hsiao_encode(data);
+      if (a < 64) bad[a] = ~bad[a];
+      else check[a-64] = ~check[a-64];
+      kind = hsiao_decode(bad, check, fixed, synd);
+      if (fixed !== data || synd !== columns[a] ||
+          kind != (a < 64 ? HSIAO_DATA_FIXED : HSIAO_CHECK_FIXED)) begin
+        test_fail($sformatf("reference code: single flip of bit %0d not corrected", a));
+      end
+      if (trial < 4) begin
+        for (int b = a + 1; b < 72; b++) begin
+          logic [63:0] worse;
+          logic [7:0] check2;
+          worse  = bad;
+          check2 = check;
+          if (b < 64) worse[b] = ~worse[b];
+          else check2[b-64] = ~check2[b-64];
+          if (hsiao_decode(worse, check2, fixed, synd) != HSIAO_UNCORRECTABLE) begin
+            test_fail($sformatf("reference code: double flip of bits %0d and %0d not detected", a,
+                                b));
+          end
+        end
+      end
+    end
+    if (hsiao_decode(data, hsiao_poison(data), fixed, synd) != HSIAO_UNCORRECTABLE || synd != 8'hff)
+      test_fail("reference code: a poisoned check byte is not uncorrectable");
+  end
+  if (hsiao_encode('0) !== 8'h00) test_fail("reference code: zero is not a code word");
+
+  // the controller writes the same check bytes
+  ecc_start();
+  for (int n = 0; n < 16; n++) begin
+    line = fresh_line(n % 2);
+    written = random_data();
+    ecc_write(line, written, '1);
+    ecc_drain();
+    expect_device_line(line, written, "check bytes written by the controller");
+    ecc_read_expect(line, written, 1'b0, "read of a written line");
+  end
+  expect_counts(0, 0, "clean lines");
+endtask
+
+// every class of strobes over known old data, then the whole line read back and the device checked
+task automatic test_ecc_strobes();
+  ecc_line_t line;
+  logic [LINE_W-1:0] old_data;
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_W-1:0] expected;
+  logic [LINE_BYTES-1:0] strb;
+  int unsigned reads_before;
+  int unsigned writes_before;
+  int unsigned reads_seen;
+  int unsigned writes_seen;
+  string names[4] = '{"whole words", "partial words", "no strobes", "mixed"};
+  ecc_start();
+  for (int round = 0; round < 48; round++) begin
+    int unsigned kind;
+    kind = round % 4;
+    line = fresh_line(round / 4 % 2);
+    ecc_preload(line, old_data);
+    new_data = random_data();
+    strb = class_strobes(kind);
+    expected = merge_line(old_data, new_data, strb);
+    reads_before = data_reads(line.pc);
+    writes_before = data_writes(line.pc);
+    ecc_write(line, new_data, strb);
+    ecc_drain();
+    reads_seen  = data_reads(line.pc) - reads_before;
+    writes_seen = data_writes(line.pc) - writes_before;
+    if (!has_partial_word(strb) && reads_seen != 0) begin
+      test_fail($sformatf(
+                "%s: %s write read the line %0d times, expected no read",
+                names[kind],
+                line_name(
+                    line
+                ),
+                reads_seen
+                ));
+    end
+    if (has_partial_word(strb) && reads_seen < 2) begin
+      test_fail($sformatf(
+                "%s: %s partial write issued %0d data reads, expected a read of the line",
+                names[kind],
+                line_name(
+                    line
+                ),
+                reads_seen
+                ));
+    end
+    if (strb == '0 && writes_seen != 0) begin
+      test_fail($sformatf(
+                "%s: %s write without strobes issued %0d data writes", names[kind], line_name(
+                line), writes_seen));
+    end
+    expect_device_line(line, expected, names[kind]);
+    ecc_read_expect(line, expected, 1'b0, names[kind]);
+  end
+
+  // all classes back to back on lines of one group, read while the writes are queued
+  for (int round = 0; round < 8; round++) begin
+    ecc_line_t group[4];
+    logic [LINE_W-1:0] expect_group[4];
+    group[0] = fresh_line(round % 2, 4 * $urandom_range(6));
+    for (int s = 1; s < 4; s++) begin
+      group[s] = group[0];
+      group[s].slot = group[0].slot + s;
+    end
+    for (int s = 0; s < 4; s++) ecc_preload(group[s], expect_group[s]);
+    for (int s = 0; s < 4; s++) begin
+      new_data = random_data();
+      strb = class_strobes((s + round) % 4);
+      expect_group[s] = merge_line(expect_group[s], new_data, strb);
+      ecc_write(group[s], new_data, strb);
+      read_line(ecc_id(), addr_of(group[(s+1)%4]));
+    end
+    for (int s = 0; s < 4; s++) read_line(ecc_id(), addr_of(group[s]));
+    ecc_drain();
+    for (int s = 0; s < 4; s++) expect_device_line(group[s], expect_group[s], "one group");
+  end
+  wait_cycles(LOG_SETTLE);
+  expect_counts(0, 0, "strobe classes");
+endtask
+
+// correctable flips of data and check bits, sticky and transient, with their records
+task automatic test_ecc_correctable();
+  ecc_line_t line;
+  ecc_line_t first_line;
+  logic [LINE_W-1:0] data;
+  int unsigned word;
+  int unsigned bit_index;
+  int unsigned first_word;
+  logic [7:0] first_synd;
+  int unsigned events;
+  int unsigned applied;
+  ecc_start();
+  events = 0;
+  for (int round = 0; round < 24; round++) begin
+    bit sticky;
+    bit on_check;
+    logic [7:0] synd;
+    line = fresh_line(round % 2);
+    ecc_preload(line, data);
+    word = $urandom_range(7);
+    sticky = round % 3 != 2;
+    on_check = round % 4 == 1;
+    applied = transient_flips_applied();
+    if (on_check) begin
+      bit_index = $urandom_range(7);
+      flip_check(line.pc, line.bank, line.row, line.slot, word, bit_index, -1, sticky);
+      synd = 8'h1 << bit_index;
+    end else begin
+      bit_index = (round < 8) ? (round * 8 + $urandom_range(7)) : $urandom_range(63);
+      flip_data(line.pc, line.bank, line.row, line.slot, word, bit_index, -1, sticky);
+      synd = hsiao_column(bit_index);
+    end
+    ecc_read_expect(line, data, 1'b0, "correctable flip");
+    wait_cycles(LOG_SETTLE);
+    events++;
+    if (!sticky && transient_flips_applied() != applied + 1) begin
+      test_fail($sformatf("%s: the transient flip was not read", line_name(line)));
+    end
+    if (events == 1) begin
+      first_line = line;
+      first_word = word;
+      first_synd = synd;
+    end
+    expect_counts(events, 0, $sformatf("%s flip of %s bit %0d", sticky ? "sticky" : "transient",
+                                       on_check ? "check" : "data", bit_index));
+    expect_record(REG_ERR_CE_LAST_ADDR, err_addr(line, word), synd, "last correctable record");
+    expect_record(REG_ERR_CE_FIRST_ADDR, err_addr(first_line, first_word), first_synd,
+                  "first correctable record");
+    expect_irq(IRQ_ECC_CE | IRQ_ECC_UE, IRQ_ECC_CE, "after a correctable error");
+    reg_write(REG_IRQ_STATUS, IRQ_ECC_CE);
+    expect_irq(IRQ_ECC_CE, 32'h0, "ECC_CE cleared");
+
+    // a sticky flip is seen again and a transient data flip is gone; a transient check flip
+    // stays in the cached check burst, so its count is taken as found
+    ecc_read_expect(line, data, 1'b0, "second read");
+    wait_cycles(LOG_SETTLE);
+    if (sticky) events++;
+    if (!sticky && on_check) begin
+      int unsigned ue;
+      read_counts(events, ue);
+    end
+    expect_counts(events, 0, "second read");
+  end
+
+  // two corrected words name the lower one
+  line = fresh_line(1);
+  ecc_preload(line, data);
+  flip_data(line.pc, line.bank, line.row, line.slot, 6, 17, -1, 1'b1);
+  flip_data(line.pc, line.bank, line.row, line.slot, 2, 40, -1, 1'b1);
+  ecc_read_expect(line, data, 1'b0, "two corrected words");
+  wait_cycles(LOG_SETTLE);
+  events++;
+  expect_counts(events, 0, "two corrected words give one event");
+  expect_record(REG_ERR_CE_LAST_ADDR, err_addr(line, 2), hsiao_column(40), "lowest corrected word");
+  expect_record(REG_ERR_UE_FIRST_ADDR, 32'h0, 8'h0, "no uncorrectable record");
+
+  // the clear empties counts and records
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  expect_counts(0, 0, "after ERR_CLEAR");
+  expect_record(REG_ERR_CE_FIRST_ADDR, 32'h0, 8'h0, "first record after ERR_CLEAR");
+  expect_record(REG_ERR_CE_LAST_ADDR, 32'h0, 8'h0, "last record after ERR_CLEAR");
+  ecc_read_expect(line, data, 1'b0, "after ERR_CLEAR");
+  wait_cycles(LOG_SETTLE);
+  expect_counts(1, 0, "first event after ERR_CLEAR");
+  expect_record(REG_ERR_CE_FIRST_ADDR, err_addr(line, 2), hsiao_column(40),
+                "first record after ERR_CLEAR");
+endtask
+
+// uncorrectable flips: SLVERR with ruser on every beat, a record, and clean after a full write
+task automatic test_ecc_uncorrectable();
+  ecc_line_t line;
+  ecc_line_t first_line;
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] new_data;
+  int unsigned word;
+  int unsigned first_word;
+  int unsigned a;
+  int unsigned b;
+  logic [7:0] synd;
+  logic [7:0] first_synd;
+  int unsigned events;
+  ecc_start();
+  events = 0;
+  for (int round = 0; round < 16; round++) begin
+    bit on_check;
+    line = fresh_line(round % 2);
+    ecc_preload(line, data);
+    word = $urandom_range(7);
+    on_check = round % 4 == 3;
+    a = on_check ? $urandom_range(7) : $urandom_range(63);
+    do b = on_check ? $urandom_range(7) : $urandom_range(63); while (b == a);
+    if (on_check) begin
+      flip_check(line.pc, line.bank, line.row, line.slot, word, a, b, 1'b1);
+      synd = (8'h1 << a) | (8'h1 << b);
+    end else begin
+      flip_data(line.pc, line.bank, line.row, line.slot, word, a, b, 1'b1);
+      synd = two_columns(a, b);
+    end
+    mark_ue(line, 8'h1 << word);
+    ecc_read_expect(line, data, 1'b1, "sticky double flip");
+
+    // a narrow burst over the line answers SLVERR on each beat; the scoreboard checks them
+    u_axi.push_ar(make_cmd(ecc_id(), addr_of(line) + AXI_ADDR_W'(8 * $urandom_range(3)), 3, 3,
+                           AXI_BURST_INCR));
+    wait_idle();
+    wait_cycles(LOG_SETTLE);
+    events += 2;
+    if (events == 2) begin
+      first_line = line;
+      first_word = word;
+      first_synd = synd;
+    end
+    expect_counts(0, events, "one event per uncorrectable read");
+    expect_record(REG_ERR_UE_LAST_ADDR, err_addr(line, word), synd, "last uncorrectable record");
+    expect_record(REG_ERR_UE_FIRST_ADDR, err_addr(first_line, first_word), first_synd,
+                  "first uncorrectable record");
+    expect_irq(IRQ_ECC_CE | IRQ_ECC_UE, IRQ_ECC_UE, "after an uncorrectable error");
+    reg_write(REG_IRQ_STATUS, IRQ_ECC_UE);
+
+    // a write of the whole word makes the line clean again
+    new_data = random_data();
+    if (round % 2 == 0) begin
+      ecc_write(line, new_data, word_strobes(8'h1 << word));
+      data = merge_line(data, new_data, word_strobes(8'h1 << word));
+    end else begin
+      ecc_write(line, new_data, '1);
+      data = new_data;
+    end
+    wait_idle();
+    ecc_read_expect(line, data, 1'b0, "after a full write of the word");
+    ecc_drain();
+    expect_device_line(line, data, "after a full write of the word");
+    expect_counts(0, events, "clean after the write");
+  end
+  if (u_sb.poison_predicted < 16) begin
+    test_fail($sformatf("scoreboard saw %0d poisoned lines, expected at least 16",
+                        u_sb.poison_predicted));
+  end
+endtask
+
+// a transient double flip is uncorrectable once and clean on the re-read by the same entry
+task automatic test_ecc_retry();
+  ecc_line_t line;
+  logic [LINE_W-1:0] data;
+  int unsigned word;
+  int unsigned applied;
+  int unsigned reads_before;
+  int unsigned check_before;
+  int unsigned ce;
+  int unsigned ue;
+  ecc_start();
+  for (int round = 0; round < 16; round++) begin
+    line = fresh_line(round % 2);
+    ecc_preload(line, data);
+    word = $urandom_range(7);
+    applied = transient_flips_applied();
+    reads_before = data_reads(line.pc);
+    check_before = int'(check_rd_count[line.pc]);
+    if (round % 4 == 3) begin
+      flip_check(line.pc, line.bank, line.row, line.slot, word, 1, 6, 1'b0);
+    end else begin
+      flip_data(line.pc, line.bank, line.row, line.slot, word, $urandom_range(31),
+                32 + $urandom_range(31), 1'b0);
+    end
+
+    // a sticky single flip in another word is corrected on the re-read
+    if (round % 2 == 1) begin
+      flip_data(line.pc, line.bank, line.row, line.slot, (word + 3) % 8, 9, -1, 1'b1);
+    end
+    ecc_read_expect(line, data, 1'b0, "transient double flip");
+    wait_cycles(LOG_SETTLE);
+    if (transient_flips_applied() != applied + 1) begin
+      test_fail($sformatf("%s: the transient flip was not read", line_name(line)));
+    end
+    if (data_reads(line.pc) - reads_before < 4) begin
+      test_fail($sformatf(
+                "%s: %0d data reads, expected the line read twice",
+                line_name(
+                    line
+                ),
+                data_reads(
+                    line.pc
+                ) - reads_before
+                ));
+    end
+    if (int'(check_rd_count[line.pc]) - check_before < 2) begin
+      test_fail($sformatf(
+                "%s: check burst read %0d times, expected again for the re-read",
+                line_name(
+                    line
+                ),
+                int'(check_rd_count[line.pc]) - check_before
+                ));
+    end
+    read_counts(ce, ue);
+    if (ue != 0) test_fail($sformatf("%s: the first read of a retried line was logged", line_name(
+                           line)));
+    if (ce != (round + 1) / 2) begin
+      test_fail($sformatf(
+                "%s: %0d correctable events, expected %0d from the re-reads alone",
+                line_name(
+                    line
+                ),
+                ce,
+                (round + 1) / 2
+                ));
+    end
+    if (round % 2 == 1) begin
+      expect_record(REG_ERR_CE_LAST_ADDR, err_addr(line, (word + 3) % 8), hsiao_column(9),
+                    "re-read correctable record");
+    end
+  end
+endtask
+
+// DR-7: an uncorrectable read-modify-write answers B with OKAY, poisons what it cannot correct
+// and raises ECC_UE; a retried read keeps its place ahead of a later write to its line
+task automatic test_ecc_dr7();
+  ecc_line_t line;
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_W-1:0] device;
+  logic [LINE_BYTES-1:0] strb;
+  logic [63:0] checks;
+  int unsigned word;
+  int unsigned other;
+  int unsigned events;
+  logic [7:0] synd;
+  ecc_start();
+  events = 0;
+  for (int round = 0; round < 12; round++) begin
+    line = fresh_line(round % 2);
+    ecc_preload(line, data);
+    word = $urandom_range(7);
+    flip_data(line.pc, line.bank, line.row, line.slot, word, 3, 44, 1'b1);
+    synd = two_columns(3, 44);
+    mark_ue(line, 8'h1 << word);
+
+    // partial strobes in the flipped word, or in another word only
+    new_data = random_data();
+    strb = '0;
+    if (round % 2 == 0) begin
+      strb[word*8+$urandom_range(7)] = 1'b1;
+    end else begin
+      other = (word + 1 + $urandom_range(6)) % 8;
+      strb[other*8+:8] = 8'h0f;
+    end
+    ecc_write(line, new_data, strb);
+    wait_idle();
+    ecc_drain();
+    events++;
+    expect_counts(0, events, "read-modify-write over uncorrectable data");
+    expect_record(REG_ERR_UE_LAST_ADDR, err_addr(line, word), synd, "read-modify-write record");
+    expect_irq(IRQ_ECC_UE, IRQ_ECC_UE, "read-modify-write over uncorrectable data");
+    reg_write(REG_IRQ_STATUS, IRQ_ECC_UE);
+
+    // the word is stored poisoned, the others are written with their own check bytes
+    device = peek_device_line(line.pc, line.bank, line.row, line.slot);
+    checks = peek_device_checks(line.pc, line.bank, line.row, line.slot);
+    if (checks[word*8+:8] !== hsiao_poison(device[word*64+:64])) begin
+      test_fail($sformatf(
+                "%s: word %0d check byte %02h, expected poisoned %02h",
+                line_name(
+                    line
+                ),
+                word,
+                checks[word*8+:8],
+                hsiao_poison(
+                    device[word*64+:64]
+                )
+                ));
+    end
+    data = merge_line(data, new_data, strb);
+    for (int w = 0; w < 8; w++) begin
+      if (w != word && (device[w*64+:64] !== data[w*64+:64] ||
+                        checks[w*8+:8] !== hsiao_encode(data[w*64+:64]))) begin
+        test_fail($sformatf("%s: word %0d not written back with its check byte", line_name(line), w
+                  ));
+      end
+    end
+
+    // reads stay SLVERR until the word is written whole
+    ecc_read_expect(line, data, 1'b1, "poisoned word");
+    wait_cycles(LOG_SETTLE);
+    events++;
+    expect_record(REG_ERR_UE_LAST_ADDR, err_addr(line, word), 8'hff, "read of a poisoned word");
+    new_data = random_data();
+    strb = word_strobes(8'h1 << word);
+    if (round % 3 == 0) begin
+      // a partial write of the poisoned word keeps it poisoned
+      ecc_write(line, new_data, word_strobes(8'h1 << word) & {8{8'h7f}});
+      wait_idle();
+      ecc_read_expect(line, data, 1'b1, "poisoned word after a partial write");
+      wait_cycles(LOG_SETTLE);
+      events += 2;
+    end
+    ecc_write(line, new_data, strb);
+    data = merge_line(data, new_data, strb);
+    wait_idle();
+    ecc_read_expect(line, data, 1'b0, "after the whole word was written");
+    wait_cycles(LOG_SETTLE);
+    expect_counts(0, events, "poisoned words");
+  end
+
+  // a retried read executes before a write to its line inserted after it
+  for (int round = 0; round < 16; round++) begin
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:0] seen[$];
+    line = fresh_line(round % 2);
+    ecc_preload(line, data);
+    word = $urandom_range(7);
+    flip_data(line.pc, line.bank, line.row, line.slot, word, 5, 50, 1'b0);
+    id = ecc_id();
+    read_line(id, addr_of(line));
+    do @(posedge clk);
+    while (!(phy_col_cmd[line.pc].op inside {COL_RD, COL_RDA} &&
+             phy_col_cmd[line.pc].bank == line.bank &&
+             phy_col_cmd[line.pc].col == 2 * line.slot));
+    new_data = random_data();
+    ecc_write(line, new_data, '1);
+    collect_r(id, 1, seen);
+    if (seen[0] !== data) begin
+      test_fail($sformatf(
+                "%s: a retried read returned data of a write inserted after it", line_name(line)));
+    end
+    wait_idle();
+    ecc_read_expect(line, new_data, 1'b0, "after the write");
+  end
+endtask
+
+// DR-3: a write to a line whose read is in flight must not reach the read's decode
+task automatic test_ecc_dr3();
+  ecc_line_t line;
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_BYTES-1:0] strb;
+  ecc_start();
+  set_open_page();
+  for (int round = 0; round < 48; round++) begin
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:0] seen[$];
+    int unsigned delay;
+    line = fresh_line(round % 2);
+    ecc_preload(line, data);
+
+    // open the row first in half the rounds, so the write can follow at once
+    if (round % 2 == 1) begin
+      ecc_line_t mate;
+      mate = line;
+      mate.slot = (line.slot + 4) % DATA_SLOTS;
+      ecc_read_expect(mate, '0, 1'b0, "row opener");
+    end
+    id = ecc_id();
+    read_line(id, addr_of(line));
+    do @(posedge clk);
+    while (!(phy_col_cmd[line.pc].op inside {COL_RD, COL_RDA} &&
+             phy_col_cmd[line.pc].bank == line.bank &&
+             phy_col_cmd[line.pc].col inside {2 * line.slot, 2 * line.slot + 1}));
+    delay = $urandom_range(3);
+    wait_cycles(delay);
+    new_data = random_data();
+    strb = (round % 3 == 0) ? word_strobes(8'($urandom()) | 8'h1) : '1;
+    ecc_write(line, new_data, strb);
+    collect_r(id, 1, seen);
+    if (seen[0] !== data) begin
+      test_fail($sformatf(
+                "%s: a read in flight returned %s instead of the old line",
+                line_name(
+                    line
+                ),
+                seen[0] === merge_line(
+                    data, new_data, strb
+                ) ? "the later write" : "neither line"
+                ));
+    end
+    wait_idle();
+    data = merge_line(data, new_data, strb);
+    ecc_read_expect(line, data, 1'b0, "after the write");
+  end
+  wait_cycles(LOG_SETTLE);
+  expect_counts(0, 0, "no read decoded against newer check bytes");
+endtask
+
+// DR-4: a write of whole words deposits and writes back only the check bytes of those words
+task automatic test_ecc_dr4();
+  ecc_line_t line;
+  ecc_line_t mate;
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] mate_data;
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_W-1:0] device;
+  logic [LINE_BYTES-1:0] strb;
+  logic [7:0] words;
+  int unsigned flipped;
+  int unsigned events;
+  ecc_start();
+  events = 0;
+  for (int round = 0; round < 32; round++) begin
+    line = fresh_line(round % 2);
+    mate = group_mate(line);
+    ecc_preload(line, data);
+    ecc_preload(mate, mate_data);
+    words = (round < 8) ? 8'h1 << round : 8'($urandom()) | (8'h1 << $urandom_range(7));
+    if (words == 8'hff) words = 8'h7f;
+    do flipped = $urandom_range(7); while (words[flipped]);
+
+    // a word that is not written keeps a sticky flip and its old check byte
+    flip_data(line.pc, line.bank, line.row, line.slot, flipped, 21, -1, 1'b1);
+    new_data = random_data();
+    strb = word_strobes(words);
+    ecc_write(line, new_data, strb);
+    data = merge_line(data, new_data, strb);
+    if (round % 2 == 0) read_line(ecc_id(), addr_of(line));
+    read_line(ecc_id(), addr_of(mate));
+    ecc_drain();
+    events += (round % 2 == 0) ? 1 : 0;
+    device = peek_device_line(line.pc, line.bank, line.row, line.slot);
+    if (device[flipped*64+:64] !== (data[flipped*64+:64] ^ (64'h1 << 21))) begin
+      test_fail($sformatf("%s: word %0d without strobes was written", line_name(line), flipped));
+    end
+    device[flipped*64+21] = ~device[flipped*64+21];
+    if (device !== data) test_fail($sformatf("%s: written words differ on the device", line_name(
+                                   line)));
+    if (peek_device_checks(line.pc, line.bank, line.row, line.slot) !== line_check_bytes(data)) begin
+      test_fail($sformatf(
+                "%s: check bytes %h on the device after writing words %b, expected %h",
+                line_name(
+                    line
+                ),
+                peek_device_checks(
+                    line.pc, line.bank, line.row, line.slot
+                ),
+                words,
+                line_check_bytes(
+                    data
+                )
+                ));
+    end
+    expect_device_line(mate, mate_data, "line of the same group");
+    ecc_read_expect(line, data, 1'b0, "after a write of whole words");
+    ecc_read_expect(mate, mate_data, 1'b0, "line of the same group");
+    events++;
+    wait_cycles(LOG_SETTLE);
+    expect_counts(events, 0, "only the sticky flips are corrected");
+  end
+endtask
+
+// DR-5: a line whose dirty check burst is being written back is read while other groups press
+// on the cache
+task automatic test_ecc_dr5();
+  ecc_line_t line;
+  ecc_line_t others[$];
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] scratch;
+  ecc_start();
+  for (int round = 0; round < 12; round++) begin
+    line = fresh_line(round % 2);
+    ecc_preload(line, data);
+    others.delete();
+    for (int g = 0; g < 20; g++) begin
+      others.push_back(fresh_line(line.pc, 4 * $urandom_range(6)));
+      ecc_preload(others[g], scratch);
+    end
+
+    // writes held by the watermark keep the entry dirty until the pressure starts
+    reg_write(REG_SCHED_WM, (round % 2 == 0) ? 32'h0008_3c3e : 32'h0008_0818);
+    data = random_data();
+    ecc_write(line, data, '1);
+    for (int g = 0; g < 20; g++) begin
+      if (g % 3 == 0) ecc_write(others[g], random_data(), word_strobes(8'($urandom()) | 8'h1));
+      else read_line(ecc_id(), addr_of(others[g]));
+      if (g % 5 == 4) read_line(ecc_id(), addr_of(line));
+    end
+    read_line(ecc_id(), addr_of(line));
+    wait_idle();
+    reg_write(REG_SCHED_WM, 32'h0008_0818);
+    for (int d = 0; d < 4; d++) begin
+      wait_cycles($urandom_range(60));
+      read_line(ecc_id(), addr_of(line));
+    end
+    ecc_drain();
+    expect_device_line(line, data, "after eviction");
+    ecc_read_expect(line, data, 1'b0, "after eviction");
+  end
+  wait_cycles(LOG_SETTLE);
+  expect_counts(0, 0, "no stale check bytes");
+endtask
+
+// MC-1: a write allocates an entry without a fill, and a read of another line of the group needs
+// the bytes it did not write
+task automatic test_ecc_mc1();
+  ecc_line_t line;
+  ecc_line_t mate;
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] mate_data;
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_BYTES-1:0] strb;
+  ecc_start();
+  for (int round = 0; round < 48; round++) begin
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:0] seen[$];
+    line = fresh_line(round % 2);
+    mate = group_mate(line);
+    ecc_preload(line, data);
+    ecc_preload(mate, mate_data);
+    new_data = random_data();
+    strb = (round % 3 == 0) ? word_strobes(8'($urandom()) | 8'h1) : '1;
+    ecc_write(line, new_data, strb);
+    data = merge_line(data, new_data, strb);
+    wait_cycles(round % 16);
+    id = ecc_id();
+    read_line(id, addr_of(mate));
+    collect_r(id, 1, seen);
+    if (seen[0] !== mate_data || rresp !== AXI_RESP_OKAY) begin
+      test_fail($sformatf(
+                "%s: read after a write to its group's line returned resp %0d and %s data",
+                line_name(
+                    mate
+                ),
+                rresp,
+                seen[0] === mate_data ? "right" : "wrong"
+                ));
+    end
+    wait_idle();
+    ecc_read_expect(line, data, 1'b0, "written line");
+  end
+  wait_cycles(LOG_SETTLE);
+  expect_counts(0, 0, "no decode against bytes never filled");
+endtask
+
+// MC-2: a fill issued before a write-back's write must not bring back the old bytes
+task automatic test_ecc_mc2();
+  ecc_line_t line;
+  ecc_line_t mate;
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] mate_data;
+  ecc_start();
+  for (int round = 0; round < 64; round++) begin
+    line = fresh_line(round % 2);
+    mate = group_mate(line);
+    ecc_preload(line, data);
+    ecc_preload(mate, mate_data);
+
+    // write, fill race, then the written line again while the fill may still be out
+    for (int step = 0; step < 3; step++) begin
+      data = random_data();
+      ecc_write(line, data, '1);
+      wait_cycles($urandom_range(24));
+      read_line(ecc_id(), addr_of(mate));
+      wait_cycles($urandom_range(12));
+      read_line(ecc_id(), addr_of(line));
+    end
+    wait_idle();
+    for (int d = 0; d < 3; d++) begin
+      wait_cycles($urandom_range(40));
+      ecc_read_expect(line, data, 1'b0, "written line after fills");
+      ecc_read_expect(mate, mate_data, 1'b0, "filled line");
+    end
+    ecc_drain();
+    expect_device_line(line, data, "after the write-back");
+  end
+  wait_cycles(LOG_SETTLE);
+  expect_counts(0, 0, "no fill overwrote a newer check byte");
+endtask
+
+// patrol scrub: sticky flips are corrected and written back while the host works on the lines
+task automatic test_ecc_scrub();
+  ecc_line_t fixed_lines[$];
+  ecc_line_t poisoned_line;
+  ecc_line_t ue_line;
+  logic [LINE_W-1:0] data[$];
+  logic [LINE_W-1:0] poisoned_data;
+  logic [LINE_W-1:0] ue_data;
+  logic [LINE_W-1:0] untouched;
+  logic [LINE_W-1:0] device;
+  logic [63:0] checks;
+  logic [31:0] value;
+  longint start;
+  longint elapsed;
+  int unsigned interval;
+  int unsigned ce;
+  int unsigned ue;
+  int unsigned passes;
+  ecc_start();
+
+  // the walk starts at slot 0 of bank 0, row 0, so the lines sit in the first two banks
+  interval = 6;
+  for (int n = 0; n < 6; n++) begin
+    ecc_line_t line;
+    logic [LINE_W-1:0] line_data;
+    line.pc = n % 2;
+    line.bank = n / 4;
+    line.row = 0;
+    line.slot = 3 + 5 * n;
+    line.slot = line.slot % DATA_SLOTS;
+    ecc_preload(line, line_data);
+    flip_data(line.pc, line.bank, line.row, line.slot, n, 7 * n + 2, -1, 1'b1);
+    fixed_lines.push_back(line);
+    data.push_back(line_data);
+  end
+
+  // one word stays uncorrectable beside a corrected one, and a line with only that
+  poisoned_line = '{pc: 1, bank: 1, row: 0, slot: 22};
+  ecc_preload(poisoned_line, poisoned_data);
+  flip_data(1, 1, 0, 22, 2, 10, 11, 1'b1);
+  flip_data(1, 1, 0, 22, 5, 60, -1, 1'b1);
+  mark_ue(poisoned_line, 8'h04);
+  ue_line = '{pc: 0, bank: 1, row: 0, slot: 25};
+  ecc_preload(ue_line, ue_data);
+  flip_data(0, 1, 0, 25, 7, 0, 63, 1'b1);
+  mark_ue(ue_line, 8'h80);
+  untouched = peek_device_line(0, 1, 0, 25);
+  reg_expect(REG_SCRUB_INTERVAL, 32'h0000_0400, "SCRUB_INTERVAL reset value");
+  reg_expect(REG_SCRUB_COUNT, 32'h0, "SCRUB_COUNT reset value");
+  reg_expect(REG_SCRUB_FIXED, 32'h0, "SCRUB_FIXED reset value");
+  reg_write(REG_SCRUB_INTERVAL, interval);
+  reg_write(REG_SCRUB_CTRL, 32'h1);
+  start = cycle;
+
+  // host reads of every flipped line, and whole-word writes to their other words
+  for (int pass = 0; pass < 3; pass++) begin
+    foreach (fixed_lines[n]) begin
+      logic [LINE_W-1:0] new_data;
+      logic [7:0] words;
+      read_line(ecc_id(), addr_of(fixed_lines[n]));
+      words = 8'($urandom()) & ~(8'h1 << n);
+      new_data = random_data();
+      ecc_write(fixed_lines[n], new_data, word_strobes(words));
+      data[n] = merge_line(data[n], new_data, word_strobes(words));
+      read_line(ecc_id(), addr_of(fixed_lines[n]));
+      wait_cycles($urandom_range(40));
+    end
+  end
+  passes = 0;
+  do begin
+    wait_cycles(200);
+    reg_read(REG_SCRUB_COUNT, value);
+  end while (value < 4 * DATA_SLOTS + 8 && cycle - start < 200000);
+  reg_write(REG_SCRUB_CTRL, 32'h0);
+  elapsed = cycle - start;
+  reg_read(REG_SCRUB_COUNT, value);
+  if (value < 4 * DATA_SLOTS) begin
+    test_fail($sformatf("only %0d scrub entries queued in %0d cycles", value, elapsed));
+  end
+  if (longint'(value) > elapsed / interval + 2) begin
+    test_fail($sformatf(
+              "%0d scrub entries queued in %0d cycles at an interval of %0d", value, elapsed,
+              interval));
+  end
+  ecc_drain();
+  reg_expect(REG_SCRUB_FIXED, fixed_lines.size() + 1, "SCRUB_FIXED");
+  foreach (fixed_lines[n]) expect_device_line(fixed_lines[n], data[n], "scrubbed line");
+
+  // the uncorrectable word is written back poisoned, the corrected one clean
+  device = peek_device_line(1, 1, 0, 22);
+  checks = peek_device_checks(1, 1, 0, 22);
+  if (checks[2*8+:8] !== hsiao_poison(device[2*64+:64])) begin
+    test_fail("scrub: the uncorrectable word was not written back poisoned");
+  end
+  if (device[5*64+:64] !== poisoned_data[5*64+:64] || checks[5*8+:8] !== hsiao_encode(
+          poisoned_data[5*64+:64]
+      )) begin
+    test_fail("scrub: the corrected word beside an uncorrectable one was not written back");
+  end
+  if (peek_device_line(0, 1, 0, 25) !== untouched) test_fail(
+        "scrub: a line with only an uncorrectable word was written");
+
+  // reads after the scrub find the lines clean
+  read_counts(ce, ue);
+  if (ue < 2) test_fail($sformatf("scrub: %0d uncorrectable events logged, expected two", ue));
+  foreach (fixed_lines[n]) ecc_read_expect(fixed_lines[n], data[n], 1'b0, "after the scrub");
+  ecc_read_expect(poisoned_line, poisoned_data, 1'b1, "poisoned by the scrub");
+  ecc_read_expect(ue_line, ue_data, 1'b1, "left by the scrub");
+  wait_cycles(LOG_SETTLE);
+  expect_counts(ce, ue + 2, "reads after the scrub");
+endtask
+
+// leaky buckets: threshold, leak, replacement, a threshold of zero and the clear
+task automatic bucket_events(ecc_line_t line, logic [LINE_W-1:0] data, int unsigned count);
+  for (int n = 0; n < count; n++) ecc_read_expect(line, data, 1'b0, "bucket event");
+  wait_cycles(LOG_SETTLE);
+endtask
+
+task automatic test_ecc_bucket();
+  ecc_line_t line;
+  ecc_line_t neighbour;
+  ecc_line_t rows[$];
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] neighbour_data;
+  logic [LINE_W-1:0] row_data[$];
+  ecc_start();
+  reg_expect(REG_ERR_BUCKET, 32'h8, "ERR_BUCKET reset value");
+  reg_expect(REG_ERR_LEAK, 32'h17d7_8400, "ERR_LEAK reset value");
+  reg_expect(REG_ERR_BUCKET_ROW, 32'h0, "ERR_BUCKET_ROW reset value");
+  reg_write(REG_ERR_LEAK, 32'h0);
+  reg_write(REG_ERR_BUCKET, 32'h3);
+
+  // two lines of one row share a bucket
+  line = fresh_line(1);
+  neighbour = line;
+  neighbour.slot = (line.slot + 9) % DATA_SLOTS;
+  ecc_preload(line, data);
+  ecc_preload(neighbour, neighbour_data);
+  flip_data(line.pc, line.bank, line.row, line.slot, 1, 30, -1, 1'b1);
+  flip_data(line.pc, line.bank, line.row, neighbour.slot, 4, 2, -1, 1'b1);
+  bucket_events(line, data, 1);
+  bucket_events(neighbour, neighbour_data, 1);
+  expect_irq(IRQ_ECC_BUCKET, 32'h0, "two events under a threshold of three");
+  reg_expect(REG_ERR_BUCKET_ROW, 32'h0, "ERR_BUCKET_ROW below the threshold");
+  bucket_events(neighbour, neighbour_data, 1);
+  expect_irq(IRQ_ECC_BUCKET, IRQ_ECC_BUCKET, "third event of the row");
+  reg_expect(REG_ERR_BUCKET_ROW, bucket_row(line), "ERR_BUCKET_ROW");
+  reg_write(REG_IRQ_STATUS, IRQ_ECC_BUCKET);
+
+  // the clear empties the table
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  expect_counts(0, 0, "after ERR_CLEAR");
+  bucket_events(line, data, 2);
+  expect_irq(IRQ_ECC_BUCKET, 32'h0, "two events after ERR_CLEAR");
+  bucket_events(line, data, 1);
+  expect_irq(IRQ_ECC_BUCKET, IRQ_ECC_BUCKET, "third event after ERR_CLEAR");
+  reg_write(REG_IRQ_STATUS, IRQ_ECC_BUCKET);
+
+  // a leak every 3000 cycles: two events leak away before two more
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  reg_write(REG_ERR_LEAK, 32'd3000);
+  bucket_events(line, data, 2);
+  wait_cycles(2 * 3000 + 200);
+  bucket_events(line, data, 2);
+  expect_irq(IRQ_ECC_BUCKET, 32'h0, "events that leaked away");
+
+  // four events in well under one interval reach three whatever the leak phase
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  bucket_events(line, data, 4);
+  expect_irq(IRQ_ECC_BUCKET, IRQ_ECC_BUCKET, "four quick events with the leak on");
+  reg_write(REG_IRQ_STATUS, IRQ_ECC_BUCKET);
+
+  // sixteen rows fill the table, a seventeenth replaces one and starts from zero
+  reg_write(REG_ERR_LEAK, 32'h0);
+  reg_write(REG_ERR_BUCKET, 32'h2);
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  for (int n = 0; n < 17; n++) begin
+    ecc_line_t other;
+    logic [LINE_W-1:0] other_data;
+    other = fresh_line(n % 2);
+    ecc_preload(other, other_data);
+    flip_data(other.pc, other.bank, other.row, other.slot, n % 8, n, -1, 1'b1);
+    rows.push_back(other);
+    row_data.push_back(other_data);
+  end
+  for (int n = 0; n < 16; n++) bucket_events(rows[n], row_data[n], 1);
+  expect_irq(IRQ_ECC_BUCKET, 32'h0, "sixteen rows with one event each");
+  bucket_events(rows[16], row_data[16], 1);
+  expect_irq(IRQ_ECC_BUCKET, 32'h0, "first event of a seventeenth row");
+  bucket_events(rows[16], row_data[16], 1);
+  expect_irq(IRQ_ECC_BUCKET, IRQ_ECC_BUCKET, "second event of the seventeenth row");
+  reg_expect(REG_ERR_BUCKET_ROW, bucket_row(rows[16]), "ERR_BUCKET_ROW of the seventeenth row");
+  reg_write(REG_IRQ_STATUS, IRQ_ECC_BUCKET);
+
+  // a threshold of zero never raises the interrupt
+  reg_write(REG_ERR_BUCKET, 32'h0);
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  bucket_events(line, data, 10);
+  expect_irq(IRQ_ECC_BUCKET, 32'h0, "threshold of zero");
+  reg_expect(REG_ERR_BUCKET_ROW, 32'h0, "ERR_BUCKET_ROW with a threshold of zero");
+  expect_counts(10, 0, "events under a threshold of zero");
+endtask
+
+// records of both classes, both pseudo channels and a line with both classes
+task automatic test_ecc_records();
+  ecc_line_t lines[$];
+  ecc_line_t both;
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] both_data;
+  ecc_start();
+  reg_write(REG_IRQ_ENABLE, IRQ_ECC_CE | IRQ_ECC_UE);
+  expect_record(REG_ERR_CE_FIRST_ADDR, 32'h0, 8'h0, "empty first record");
+  expect_record(REG_ERR_UE_LAST_ADDR, 32'h0, 8'h0, "empty last record");
+  for (int n = 0; n < 4; n++) begin
+    ecc_line_t line;
+    line = fresh_line(n % 2);
+    ecc_preload(line, data);
+    flip_data(line.pc, line.bank, line.row, line.slot, 7 - n, 63 - n, -1, 1'b1);
+    ecc_read_expect(line, data, 1'b0, "record");
+    wait_cycles(LOG_SETTLE);
+    if (!irq) test_fail("irq_o low with ECC_CE pending and enabled");
+    expect_record(REG_ERR_CE_FIRST_ADDR, err_addr(lines.size() ? lines[0] : line, lines.size() ?
+                                                  7 : 7 - n), hsiao_column(
+                  lines.size() ? 63 : 63 - n), "first record");
+    expect_record(REG_ERR_CE_LAST_ADDR, err_addr(line, 7 - n), hsiao_column(63 - n),
+                  "last record");
+    lines.push_back(line);
+  end
+  reg_write(REG_IRQ_STATUS, IRQ_ECC_CE);
+  wait_cycles(2);
+  if (irq) test_fail("irq_o high after ECC_CE was cleared");
+
+  // a line with an uncorrectable and a correctable word gives one event of each class
+  both = fresh_line(1);
+  ecc_preload(both, both_data);
+  flip_data(1, both.bank, both.row, both.slot, 6, 12, 13, 1'b1);
+  flip_data(1, both.bank, both.row, both.slot, 3, 33, -1, 1'b1);
+  flip_data(1, both.bank, both.row, both.slot, 4, 8, -1, 1'b1);
+  mark_ue(both, 8'h40);
+  ecc_read_expect(both, both_data, 1'b1, "both classes");
+  wait_cycles(LOG_SETTLE);
+  expect_counts(5, 1, "a line with both classes");
+  expect_record(REG_ERR_CE_LAST_ADDR, err_addr(both, 3), hsiao_column(33), "corrected word");
+  expect_record(REG_ERR_UE_FIRST_ADDR, err_addr(both, 6), two_columns(12, 13),
+                "uncorrectable word");
+  expect_record(REG_ERR_UE_LAST_ADDR, err_addr(both, 6), two_columns(12, 13),
+                "uncorrectable word");
+  expect_irq(IRQ_ECC_CE | IRQ_ECC_UE, IRQ_ECC_CE | IRQ_ECC_UE, "both classes");
+  reg_write(REG_IRQ_STATUS, IRQ_ECC_CE | IRQ_ECC_UE);
+
+  // events of both pseudo channels in one burst of reads keep their classes apart
+  for (int n = 0; n < 4; n++) read_line(ecc_id(), addr_of(lines[n]));
+  wait_idle();
+  wait_cycles(LOG_SETTLE);
+  expect_counts(9, 1, "four more events");
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  expect_counts(0, 0, "after ERR_CLEAR");
+  expect_record(REG_ERR_UE_FIRST_ADDR, 32'h0, 8'h0, "first record after ERR_CLEAR");
+  expect_record(REG_ERR_CE_LAST_ADDR, 32'h0, 8'h0, "last record after ERR_CLEAR");
+endtask
+
+// more groups than the cache holds, with dirty entries held by the watermark and entries pinned
+// by reads whose R is held
+task automatic test_ecc_cache_full();
+  ecc_line_t lines[$];
+  logic [LINE_W-1:0] data[$];
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_BYTES-1:0] strb;
+  ecc_start();
+  for (int n = 0; n < 96; n++) begin
+    logic [LINE_W-1:0] line_data;
+    lines.push_back(fresh_line(n % 2));
+    ecc_preload(lines[n], line_data);
+    data.push_back(line_data);
+  end
+  for (int round = 0; round < 3; round++) begin
+    reg_write(REG_SCHED_WM, 32'h0008_3c3e);
+    u_axi.hold_r = (round != 1);
+    for (int n = 0; n < 48; n++) begin
+      new_data = random_data();
+      strb = class_strobes(n % 4);
+      if (round == 2) strb = '1;
+      ecc_write(lines[n], new_data, strb);
+      data[n] = merge_line(data[n], new_data, strb);
+      read_line(ecc_id(), addr_of(lines[48+n]));
+      if (n % 4 == 0) read_line(ecc_id(), addr_of(lines[n]));
+    end
+    wait_cycles(3000);
+    u_axi.hold_r = 1'b0;
+    wait_idle();
+    reg_write(REG_SCHED_WM, 32'h0008_0818);
+    for (int n = 0; n < 96; n++) read_line(ecc_id(), addr_of(lines[n]));
+    wait_idle();
+  end
+  ecc_drain();
+  foreach (lines[n]) expect_device_line(lines[n], data[n], "after the cache overflowed");
+  if (check_wr_count[0] == 0 || check_wr_count[1] == 0) begin
+    test_fail("no check burst was written back");
+  end
+  wait_cycles(LOG_SETTLE);
+  expect_counts(0, 0, "cache overflow");
+endtask
+
+// random traffic with transient and sticky flips, backpressure and a reset under traffic; a
+// transient check flip can stay in the cache, so its group takes no further flips, which keeps
+// every word below three flips
+bit ecc_flipped_line[longint unsigned];
+bit ecc_flipped_group[longint unsigned];
+
+function automatic longint unsigned group_tag(ecc_line_t line);
+  return (row_tag(line.pc, line.bank, line.row) << 3) | longint'(line.slot / 4);
+endfunction
+
+function automatic bit group_quiet_for_flip(ecc_line_t line);
+  int unsigned first;
+  first = line.slot & ~32'd3;
+  if (line.pc == 0) begin
+    if (g_dev[0].u_dev.transient_flip_pending(line.bank, line.row, check_column_of(line.slot))) return 0;
+    for (int s = first; s < first + 4; s++) begin
+      if (g_dev[0].u_dev.transient_flip_pending(line.bank, line.row, 2 * s) ||
+          g_dev[0].u_dev.transient_flip_pending(line.bank, line.row, 2 * s + 1))
+        return 0;
+    end
+  end else begin
+    if (g_dev[1].u_dev.transient_flip_pending(line.bank, line.row, check_column_of(line.slot))) return 0;
+    for (int s = first; s < first + 4; s++) begin
+      if (g_dev[1].u_dev.transient_flip_pending(line.bank, line.row, 2 * s) ||
+          g_dev[1].u_dev.transient_flip_pending(line.bank, line.row, 2 * s + 1))
+        return 0;
+    end
+  end
+  return 1;
+endfunction
+
+function automatic ecc_line_t line_at(logic [AXI_ADDR_W-1:0] addr);
+  ecc_line_t line;
+  logic [LINE_ADDR_W-1:0] la;
+  la = line_of(addr);
+  line.pc = la[0];
+  line.slot = {la[3+BANK_W+ROW_BITS+:3], la[2:1]};
+  line.bank = 0;
+  line.row = 0;
+  for (int i = 0; i < BANK_W; i++) line.bank[i] = la[3+i];
+  for (int j = 0; j < ROW_BITS; j++) line.row[j] = la[3+BANK_W+j];
+  return line;
+endfunction
+
+// a line of a page whose slot holds data, or none when the page falls in the holes
+function automatic bit pick_line(logic [AXI_ADDR_W-1:0] page, output ecc_line_t line);
+  line = line_at(page + AXI_ADDR_W'(64 * $urandom_range(63)));
+  return line.slot < DATA_SLOTS;
+endfunction
+
+// transient flips anywhere in a line with no sticky flips, at most one pending per group
+task automatic random_transient(logic [AXI_ADDR_W-1:0] page);
+  ecc_line_t line;
+  int unsigned kind;
+  int unsigned word;
+  int unsigned a;
+  int unsigned b;
+  if (!pick_line(page, line) || ecc_flipped_line.exists(key_of(line))) return;
+  if (!group_quiet_for_flip(line) || ecc_flipped_group.exists(group_tag(line))) return;
+  word = $urandom_range(7);
+  a = $urandom_range(63);
+  do b = $urandom_range(63); while (b == a);
+  kind = $urandom_range(3);
+  if (kind >= 2) ecc_flipped_group[group_tag(line)] = 1;
+  case (kind)
+    0: flip_data(line.pc, line.bank, line.row, line.slot, word, a, -1, 1'b0);
+    1: flip_data(line.pc, line.bank, line.row, line.slot, word, a, b, 1'b0);
+    2: flip_check(line.pc, line.bank, line.row, line.slot, word, a % 8, -1, 1'b0);
+    default: flip_check(line.pc, line.bank, line.row, line.slot, word, a % 8, (a + 1) % 8, 1'b0);
+  endcase
+endtask
+
+// a sticky single flip, in a line that has none yet and no transient pending in its group
+task automatic random_sticky(logic [AXI_ADDR_W-1:0] page);
+  ecc_line_t line;
+  if (!pick_line(page, line) || ecc_flipped_line.exists(key_of(line))) return;
+  if (!group_quiet_for_flip(line) || ecc_flipped_group.exists(group_tag(line))) return;
+  ecc_flipped_line[key_of(line)] = 1;
+  flip_data(line.pc, line.bank, line.row, line.slot, $urandom_range(7), $urandom_range(63), -1,
+            1'b1);
+endtask
+
+// a sticky double flip needs the line quiet in the model and its last write on the device
+task automatic random_double(logic [AXI_ADDR_W-1:0] page);
+  ecc_line_t line;
+  longint unsigned key;
+  logic [LINE_W-1:0] model;
+  logic [LINE_BYTES-1:0] known;
+  logic [7:0] ue;
+  logic [7:0] unknown;
+  logic [LINE_W-1:0] device;
+  int unsigned word;
+  if (!pick_line(page, line)) return;
+  key = key_of(line);
+  if (ecc_flipped_line.exists(key) || !group_quiet_for_flip(line)) return;
+  if (ecc_flipped_group.exists(group_tag(line))) return;
+  if (!u_sb.u_mem.quiet(key, u_sb.oldest_ar())) return;
+  u_sb.u_mem.newest(key, model, known, ue, unknown);
+  device = peek_device_line(line.pc, line.bank, line.row, line.slot);
+  for (int b = 0; b < LINE_BYTES; b++) if (known[b] && device[b*8+:8] !== model[b*8+:8]) return;
+  ecc_flipped_line[key] = 1;
+  word = $urandom_range(7);
+  flip_data(line.pc, line.bank, line.row, line.slot, word, 0, 1 + $urandom_range(62), 1'b1);
+  u_sb.u_mem.mark_ue(key, 8'h1 << word);
+endtask
+
+task automatic ecc_random_phase(int unsigned count, logic [AXI_ADDR_W-1:0] hot[$]);
+  for (int n = 0; n < count; n++) begin
+    throttle(24);
+    issue_random(random_id(32), ($urandom_range(9) == 0) ? random_page() :
+                 hot[$urandom_range(hot.size()-1)], 6, 50);
+    case ($urandom_range(9))
+      0, 1: random_transient(hot[$urandom_range(hot.size()-1)]);
+      2: random_sticky(hot[$urandom_range(hot.size()-1)]);
+      default: ;
+    endcase
+  end
+endtask
+
+task automatic ecc_random_setup();
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  reg_write(REG_SCRUB_INTERVAL, 32'd40);
+  reg_write(REG_SCRUB_CTRL, 32'h1);
+endtask
+
+task automatic test_ecc_random();
+  logic [AXI_ADDR_W-1:0] hot[$];
+  int unsigned ce;
+  int unsigned ue;
+  if ($urandom_range(1) == 0) begin
+    g_dev[0].u_dev.set_unwritten_zero(1'b0);
+    g_dev[1].u_dev.set_unwritten_zero(1'b0);
+  end
+  wait_init();
+  ecc_random_setup();
+  for (int i = 0; i < 4; i++) hot.push_back(random_page());
+  for (int round = 0; round < 3; round++) begin
+    u_axi.set_gaps(10, 10, 10, 20 + 20 * round, 20 + 20 * round);
+    ecc_random_phase(500, hot);
+    ecc_drain();
+    for (int n = 0; n < 12; n++) random_double(hot[$urandom_range(hot.size()-1)]);
+    ecc_random_phase(300, hot);
+    wait_idle();
+  end
+
+  // a reset in mid-traffic, then traffic again
+  fork
+    ecc_random_phase(400, hot);
+    wait_cycles($urandom_range(2500, 400));
+  join_any
+  disable fork;
+  apply_reset($urandom_range(20, 2));
+  wait_init();
+  ecc_random_setup();
+  u_axi.set_gaps(10, 10, 10, 30, 30);
+  ecc_random_phase(500, hot);
+  wait_idle();
+
+  // every line of the hot pages read back whole
+  foreach (hot[i]) u_axi.push_ar(make_cmd(random_id(8), hot[i], 63, 6, AXI_BURST_INCR));
+  wait_idle();
+  reg_write(REG_SCRUB_CTRL, 32'h0);
+  read_counts(ce, ue);
+  $display("ecc random: %0d transient flips read, %0d correctable and %0d uncorrectable events",
+           transient_flips_applied(), ce, ue);
+  if (transient_flips_applied() == 0) test_fail("no transient flip was read");
+endtask
+
+task automatic run_ecc_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "ecc_code": test_ecc_code();
+    "ecc_strobes": test_ecc_strobes();
+    "ecc_correctable": test_ecc_correctable();
+    "ecc_uncorrectable": test_ecc_uncorrectable();
+    "ecc_retry": test_ecc_retry();
+    "ecc_dr3": test_ecc_dr3();
+    "ecc_dr4": test_ecc_dr4();
+    "ecc_dr5": test_ecc_dr5();
+    "ecc_dr7": test_ecc_dr7();
+    "ecc_mc1": test_ecc_mc1();
+    "ecc_mc2": test_ecc_mc2();
+    "ecc_scrub": test_ecc_scrub();
+    "ecc_bucket": test_ecc_bucket();
+    "ecc_records": test_ecc_records();
+    "ecc_cache_full": test_ecc_cache_full();
+    "ecc_random": test_ecc_random();
+    default: found = 1'b0;
+  endcase
+endtask
