@@ -134,9 +134,8 @@ module bhm_dev_store
     if (!is_check_column(col)) return data_fill(bank, row, col);
     for (int unsigned quarter = 0; quarter < 4; quarter++) begin
       slot = 4 * (col - HSIAO_CHECK_COL_FIRST) + quarter;
-      pattern[quarter*64+:64] = line_check_bytes(
-          {data_fill(bank, row, 2 * slot + 1), data_fill(bank, row, 2 * slot)}
-      );
+      pattern[quarter*64+:64] =
+          line_check_bytes({data_fill(bank, row, 2 * slot + 1), data_fill(bank, row, 2 * slot)});
     end
     return pattern;
   endfunction

@@ -54,8 +54,8 @@ package bhm_ecc_ref_pkg;
     return check ^ hsiao_encode(data);
   endfunction
 
-  function automatic hsiao_result_e hsiao_decode(logic [63:0] data, logic [7:0] check,
-                                     output logic [63:0] fixed, output logic [7:0] synd);
+  function automatic hsiao_result_e hsiao_decode(
+      logic [63:0] data, logic [7:0] check, output logic [63:0] fixed, output logic [7:0] synd);
     synd  = hsiao_syndrome(data, check);
     fixed = data;
     if (synd == '0) return HSIAO_CLEAN;

@@ -139,10 +139,9 @@ module bhm_mem_model
   endfunction
 
   // line contents after the first count writes still in the history
-  function automatic void state_after(longint unsigned key, int count,
-                                      output logic [LINE_W-1:0] data,
-                                      output logic [LINE_BYTES-1:0] mask, output logic [7:0] ue,
-                                      output logic [7:0] unknown);
+  function automatic void state_after(
+      longint unsigned key, int count, output logic [LINE_W-1:0] data,
+      output logic [LINE_BYTES-1:0] mask, output logic [7:0] ue, output logic [7:0] unknown);
     logic [7:0] full;
     data = base_data.exists(key) ? base_data[key] : '0;
     mask = base_mask.exists(key) ? base_mask[key] : '0;
@@ -196,9 +195,9 @@ module bhm_mem_model
   // uncorrectable word answers SLVERR, whose data is not checked, and one with an unknown word may
   // answer either way
   function automatic bit check_read(longint unsigned key, logic [LINE_W-1:0] beat_data[$],
-                                    logic [LINE_BYTES-1:0] beat_lanes[$], bit slverr,
-                                    longint t_ar, longint t_read, output bit fully_known,
-                                    output bit predicted_ue, output string detail);
+                                    logic [LINE_BYTES-1:0] beat_lanes[$], bit slverr, longint t_ar,
+                                    longint t_read, output bit fully_known, output bit predicted_ue,
+                                    output string detail);
     int lowest;
     int highest;
     logic [LINE_W-1:0] data;
@@ -236,8 +235,8 @@ module bhm_mem_model
     state_after(key, highest, data, known, ue, unknown);
     detail = "";
     if (slverr) begin
-      detail = $sformatf(" SLVERR where every word decodes (uncorrectable %b unknown %b)", ue,
-                         unknown);
+      detail =
+          $sformatf(" SLVERR where every word decodes (uncorrectable %b unknown %b)", ue, unknown);
     end else if (ue != '0) begin
       detail = $sformatf(" OKAY where words %b are uncorrectable", ue);
     end else begin

@@ -378,8 +378,10 @@ module tb_top
       if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) wr_count[pc] <= wr_count[pc] + 1;
       if (phy_rvalid[pc]) rvalid_count[pc] <= rvalid_count[pc] + 1;
       if (is_check_column(int'(phy_col_cmd[pc].col))) begin
-        if (phy_col_cmd[pc].op inside {COL_RD, COL_RDA}) check_rd_count[pc] <= check_rd_count[pc] + 1;
-        if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) check_wr_count[pc] <= check_wr_count[pc] + 1;
+        if (phy_col_cmd[pc].op inside {COL_RD, COL_RDA})
+          check_rd_count[pc] <= check_rd_count[pc] + 1;
+        if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA})
+          check_wr_count[pc] <= check_wr_count[pc] + 1;
       end
     end
   end

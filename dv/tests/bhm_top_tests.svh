@@ -649,8 +649,11 @@ task automatic test_perf_seq();
   figure("seq_read_bw", percent, "%", ">=88");
   figure("seq_read_bw_of_check_burst_bound", 100.0 * percent / SEQ_BOUND_PERCENT, "%", "none");
   if (percent < SEQ_TARGET_PERCENT) begin
-    test_fail($sformatf("sequential reads reach %0.1f %% of 64 bytes per cycle, target %0.1f %%",
-                        percent, SEQ_TARGET_PERCENT));
+    test_fail($sformatf(
+              "sequential reads reach %0.1f %% of 64 bytes per cycle, target %0.1f %%",
+              percent,
+              SEQ_TARGET_PERCENT
+              ));
   end
 endtask
 
@@ -691,8 +694,11 @@ task automatic test_perf_rand();
   measure_random(4000, percent);
   figure("random_read_tfaw", percent, "%_of_tfaw_bound", ">=90");
   if (percent < RANDOM_TARGET_PERCENT) begin
-    test_fail($sformatf("random reads reach %0.1f %% of the tFAW bound, target %0.1f %%", percent,
-                        RANDOM_TARGET_PERCENT));
+    test_fail($sformatf(
+              "random reads reach %0.1f %% of the tFAW bound, target %0.1f %%",
+              percent,
+              RANDOM_TARGET_PERCENT
+              ));
   end
 endtask
 
@@ -720,7 +726,7 @@ task automatic measure_latency(bit check_cached, output int worst, output int re
   wait_init();
   set_open_page();
   bank = $urandom_range(NUM_BANKS - 1);
-  row = $urandom_range((1 << ROW_BITS) - 1);
+  row  = $urandom_range((1 << ROW_BITS) - 1);
   if (check_cached) slots = '{1, 2, 3, 5, 6, 7, 9, 10, 11};
   else slots = '{4, 8, 12, 16, 20, 24};
   if (check_cached) begin
@@ -733,8 +739,8 @@ task automatic measure_latency(bit check_cached, output int worst, output int re
   worst = -1;
   reads = 0;
   foreach (slots[i]) begin
-    addr = line_addr(0, bank, row, slots[i]);
-    acts = act_count[0];
+    addr  = line_addr(0, bank, row, slots[i]);
+    acts  = act_count[0];
     fills = check_rd_count[0];
     read_line(16'h1, addr);
     while (!(arvalid && arready)) @(posedge clk);
@@ -757,13 +763,15 @@ task automatic perf_latency_case(bit check_cached, string name);
   int reads;
   measure_latency(check_cached, worst, reads);
   if (reads == 0) begin
-    test_fail($sformatf("no idle row-hit read %s its check burst in the cache", check_cached ?
-                        "found" : "missed"));
+    test_fail(
+        $sformatf(
+        "no idle row-hit read %s its check burst in the cache", check_cached ? "found" : "missed"));
     return;
   end
   figure(name, real'(worst), "cycles_plus_RL", "<=14");
   if (worst > LATENCY_TARGET) begin
-    test_fail($sformatf("idle row-hit read takes RL + %0d, target RL + %0d", worst, LATENCY_TARGET));
+    test_fail($sformatf("idle row-hit read takes RL + %0d, target RL + %0d", worst, LATENCY_TARGET
+              ));
   end
 endtask
 
