@@ -33,6 +33,12 @@ module bhm_base_die
   int unsigned idle_max = 0;
   bit self_refresh = 1'b0;
 
+  // the refresh mode last seen and the bucket of age last served in message mode; the row ages,
+  // the sweep's counters and the allowance are read from the store of the device model around
+  // the base die
+  bit per_bank_seen = 1'b0;
+  longint served_bucket = -1;
+
   // weak rows by the age at which they next need service, keyed {bank, age / BUCKET}
   weak_row_t calendar[longint][$];
   longint last_frame[weak_row_t];
@@ -102,8 +108,8 @@ module bhm_base_die
   endfunction
 
   // every row of the banks whose need falls at or before horizon, removed from the calendar
-  function automatic void take_due(int unsigned first_bank, int unsigned last_bank, longint horizon,
-                                   ref weak_row_t rows[$]);
+  function automatic void take_rows(int unsigned first_bank, int unsigned last_bank,
+                                    longint horizon, ref weak_row_t rows[$]);
     longint key;
     longint stop;
     longint found[$];
@@ -115,6 +121,75 @@ module bhm_base_die
       foreach (found[i]) begin
         rows = {rows, calendar[found[i]]};
         calendar.delete(found[i]);
+      end
+    end
+  endfunction
+
+  // the rows that the device serves at a REF or REFpb of those banks; in message mode the base
+  // die announces rows as they come due, whatever the refresh commands, so none are given
+  function automatic void take_due(int unsigned first_bank, int unsigned last_bank, longint horizon,
+                                   ref weak_row_t rows[$]);
+    per_bank_seen = first_bank == last_bank;
+    if (method == RET_MSG) return;
+    take_rows(first_bank, last_bank, horizon, rows);
+  endfunction
+
+  // The sweep is one of a weak row's four refreshes in a nominal retention. The controller
+  // leaves no row unrefreshed for longer than the nominal retention plus the allowance, and
+  // postpones a sweep refresh by no more than the allowance, by which every row may exceed its
+  // retention. The row's next sweep refresh is therefore due at the earlier of its last one plus
+  // the nominal retention and one interval per counter position up to the row's, one more in
+  // per-bank mode, where the bank's place in the round is not known. The row needs no frame
+  // when that refresh is due by the time it reaches its retention.
+  function automatic bit sweep_serves(weak_row_t row, longint age);
+    int unsigned bank;
+    int unsigned ahead;
+    longint      restored;
+    longint      due;
+    longint      by_counter;
+    bank = int'(row.bank);
+    ahead = ((int'(row.row) >> u_store.group_shift) + u_store.positions -
+             u_store.refresh_pointer[bank]) % u_store.positions;
+    restored = age - u_store.row_age(bank, int'(row.row), age);
+    due = u_store.visit[u_store.group_index(bank, int'(row.row))] + u_store.nominal_limit;
+    by_counter = age + longint'(ahead + 1 + (per_bank_seen ? 1 : 0)) *
+        longint'(u_store.refresh_interval);
+    if (by_counter < due) due = by_counter;
+    return due <= restored + u_store.weak_limit;
+  endfunction
+
+  // message mode, once per bucket of age: every weak row that has come due is announced unless
+  // the sweep serves it in time or its frame is still unserved; the others are looked at again
+  // when they come due, at the lead of the highest rate in case the temperature rises
+  function automatic void serve_messages(longint age, int unsigned rate);
+    weak_row_t rows     [$];
+    weak_row_t row;
+    longint    restored;
+    longint    need;
+    longint    worst;
+    longint    lead;
+    take_rows(0, NUM_BANKS - 1, age, rows);
+
+    // the calendar yields rows bank by bank; rows that come due together, as the weak rows of a
+    // counter position do after its sweep refresh, are announced in random order instead
+    rows.shuffle();
+    worst = u_store.weak_limit - lead_age(4, u_store.refresh_interval, 1'b1);
+    lead  = lead_age(rate, u_store.refresh_interval, 1'b1);
+    foreach (rows[i]) begin
+      row = rows[i];
+      restored = age - u_store.row_age(int'(row.bank), int'(row.row), age);
+      need = restored + u_store.weak_limit - lead;
+      if (need > age) begin
+        schedule(row, restored + worst > age ? restored + worst : need);
+      end else if (sweep_serves(row, age)) begin
+        schedule(row, age + 4 * BUCKET);
+      end else begin
+        // a row already announced and not yet restored is not announced again
+        if (!(last_frame.exists(row) && last_frame[row] >= restored)) begin
+          send(row);
+          last_frame[row] = age;
+        end
+        schedule(row, age + 4 * BUCKET);
       end
     end
   endfunction
@@ -133,14 +208,22 @@ module bhm_base_die
     return longint'(FRAME_CYCLES + idle_max) * longint'(queued() + 2) + 16;
   endfunction
 
-  // age a row may reach before it is served, for the method in effect; the next REF or REFpb
-  // of the row's bank follows within one interval, and a row left over in busy mode waits for
-  // the one after
+  // Age short of its retention at which a row is announced or served, for the method in
+  // effect. In busy mode the next REF or REFpb of the row's bank follows within one interval,
+  // and a row left over waits for the one after. In message mode rows are looked at once per
+  // bucket of age, and a frame's row is restored at most a bucket, the transit and the window
+  // after it comes due. The allowance by which a row may exceed its retention covers that delay,
+  // so a frame is sent when the row reaches its retention, and earlier only by what the
+  // allowance does not cover. A weak row is then announced once per weak retention from the
+  // sweep refresh that restored it, three times in a nominal retention (Device rules; Retention,
+  // Deadlines).
   function automatic longint lead_age(int unsigned rate, int unsigned trefi, bit message);
     int unsigned plan_rate;
+    longint      late;
     plan_rate = rate > guard_rate ? rate : guard_rate;
     if (!message) return 2 * longint'(trefi) + longint'(plan_rate) * margin();
-    return longint'(trefi) + longint'(plan_rate) * (margin() + longint'(window));
+    late = BUCKET + longint'(plan_rate) * (margin() + longint'(window));
+    return late > u_store.allowance() ? late - u_store.allowance() : 0;
   endfunction
 
   function automatic void send(weak_row_t row);
@@ -226,6 +309,14 @@ module bhm_base_die
     nibble = 0;
     next_start = now + FRAME_CYCLES + (gap_at >= 0 ? gap_left : 0) + $urandom_range(idle_max);
   endfunction
+
+  // message mode, with the age and temperature rate of the device model around the base die
+  always @(posedge clk_i) begin
+    if (method == RET_MSG && !self_refresh && bhm_dev_model.age / BUCKET != served_bucket) begin
+      served_bucket = bhm_dev_model.age / BUCKET;
+      serve_messages(bhm_dev_model.age, bhm_dev_model.temp_rate);
+    end
+  end
 
   always @(posedge clk_i) begin
     if (nibble < 0) start_frame();

@@ -1218,17 +1218,82 @@ task automatic test_ret_changes();
   wait_idle();
 endtask
 
-// DR-10: message mode at the largest geometry with 10 % weak rows, the window under its bound
+// A population in the steady state of message mode: each row was refreshed by the sweep and
+// since then announced once per weak retention, three times at most before the sweep comes back
+// (Device rules; Retention, Deadlines). The sweep must have passed every counter position at the
+// temperature rate, so that the time since each row's sweep refresh is spread over a sweep.
+task automatic ret_add_steady_population(int unsigned permille);
+  longint     target;
+  longint     since;
+  longint     retention;
+  longint     served;
+  bit         taken     [longint];
+  ret_entry_t entry;
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    target = longint'(NUM_BANKS) * longint'(1 << ROW_BITS) * longint'(permille) / 1000 /
+        longint'(ret_scale);
+    retention = (pc == 0) ? g_dev[0].u_dev.weak_retention() : g_dev[1].u_dev.weak_retention();
+    taken.delete();
+    for (longint added = 0; added < target;) begin
+      entry.pc   = pc;
+      entry.bank = $urandom_range(NUM_BANKS - 1);
+      entry.row  = random_row();
+      entry.slot = $urandom_range(WHEEL_SLOTS - 1);
+      if (taken.exists(longint'(entry.bank) * 65536 + longint'(entry.row))) continue;
+      taken[longint'(entry.bank)*65536+longint'(entry.row)] = 1'b1;
+      since = dev_row_age(pc, entry.bank, entry.row);
+      served = since / retention;
+      if (served > 3) served = 3;
+      dev_add_weak_row(pc, entry.bank, entry.row, since - served * retention);
+      ret_rows.push_back(entry);
+      added++;
+    end
+  end
+  $display("retention: %0d weak rows (%0d permille, scale %0d) in the steady state at cycle %0d",
+           ret_rows.size(), permille, ret_scale, cycle);
+endtask
+
+// DR-10: message mode at the largest geometry with 10 % weak rows, the window under its bound.
+// The bound holds at the steady message rate, 3 * p * NUM_BANKS * rows / 8192 frames per tREFI
+// (Retention, Deadlines), so the population is placed in the steady state after a whole sweep at
+// 1X. Right after a 4X sweep every weak row comes due within one weak retention and the rate is
+// a third higher for three weak retentions, above the bound's rate. The base die must send the
+// specification's rate, neither more nor less.
 task automatic test_ret_dr10();
+  int unsigned frames[NUM_PC];
+  int unsigned sent;
+  longint start;
+  longint cycles;
+  real expected;
+  real rate;
   if (NUM_BANKS != 32 || ROW_BITS != 16) test_fail("dr10 runs at 32 banks of 65,536 rows");
   if (!$value$plusargs("PERMILLE=%d", ret_permille)) ret_permille = 100;
   wait_init();
   set_all_bank_refresh();
   ret_configure(128, 1000, 300, 11, 2);
-  ret_change(RET_MSG, 1'b1);
+  ret_change(RET_MSG);
+
+  // a sweep at 1X, and the 16 intervals that the reset limits of pull-in and postponement add
+  wait_cycles(longint'(SWEEP_REFRESHES / ret_scale + 16) * longint'(TIMING_DEFAULT.trefi));
+  ret_add_steady_population(ret_permille);
+  for (int pc = 0; pc < NUM_PC; pc++) frames[pc] = dev_frames_sent(pc);
+  start = cycle;
   ret_run(3 * weak_cycles());
+  cycles = cycle - start;
+  expected = 3.0 * real'(ret_permille) / 1000.0 * real'(NUM_BANKS) * real'(1 << ROW_BITS) /
+      real'(SWEEP_REFRESHES);
   for (int pc = 0; pc < NUM_PC; pc++) begin
-    $display("dr10: pc%0d %0d frames in %0d cycles", pc, dev_frames_sent(pc), 3 * weak_cycles());
+    sent = dev_frames_sent(pc) - frames[pc];
+    rate = real'(sent) * real'(TIMING_DEFAULT.trefi) / real'(cycles);
+    $display("dr10: pc%0d %0d frames in %0d cycles, %0.4f a cycle, %0.1f a tREFI", pc, sent,
+             cycles, real'(sent) / real'(cycles), rate);
+    figure($sformatf("ret_dr10_rate_pc%0d", pc), rate, "frames_per_tREFI", $sformatf(
+           "%0.1f", expected));
+    if (rate < 0.9 * expected || rate > 1.1 * expected) begin
+      test_fail(
+          $sformatf(
+          "dr10: pc%0d %0.1f frames per tREFI, the specification gives %0.1f", pc, rate, expected));
+    end
   end
   ret_expect_dlq_peak(1'b1, "dr10");
   ret_expect_clean(RET_MSG, "dr10");
