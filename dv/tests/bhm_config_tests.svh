@@ -653,68 +653,70 @@ endtask
 // wire extends every refresh that is running, so with overlapping REFpb commands one busy can
 // extend several and time out the earlier ones. Refreshes that end in the same cycle make one
 // event, an extension with the longest length among them and a timeout if any of them reached
-// the limit.
+// the limit. By the Device rules a busy extends a refresh only if it was raised no later than
+// tRFC - 4 (tRFCpb - 4) cycles after the record; a busy raised later than that but before the
+// refresh would end may extend it or not.
 typedef struct {
   longint index;
   longint due;
+  bit     late;
 } busy_refresh_t;
 
 typedef struct {
+  longint      index;
   longint      cycle;
-  int unsigned refreshes;
   int unsigned length;
   bit          timeout;
-} busy_event_t;
+  bit          late;
+} busy_end_t;
+
+typedef struct {
+  int unsigned extensions;
+  int unsigned timeouts;
+  int unsigned refreshes;
+  int unsigned longest;
+} busy_counts_t;
 
 // busy sampled in the cycle in which tRFC has passed counts as the first cycle of extension; a
 // busy held for n cycles from a refresh of base b extends it by n + 1 - b cycles
 localparam int BUSY_DUE_OFFSET = 0;
+localparam int BUSY_RAISE_LEAD = 4;
 
 int unsigned busy_watch_limit = 0;
 busy_refresh_t busy_running[NUM_PC][$];
-busy_event_t busy_events[NUM_PC][$];
+busy_end_t busy_ends[NUM_PC][$];
 longint busy_refresh_index[NUM_PC];
-int unsigned busy_length_of[NUM_PC][longint];
-bit busy_timeout_of[NUM_PC][longint];
 
 initial begin
   for (int pc = 0; pc < NUM_PC; pc++) busy_refresh_index[pc] = 0;
 end
 
 always @(posedge clk) begin
-  busy_refresh_t kept      [$];
+  busy_refresh_t kept    [$];
   busy_refresh_t running;
-  busy_event_t   event_now;
   longint        past;
-  bit            ended;
   if (rst_n && busy_watch_limit != 0) begin
     for (int pc = 0; pc < NUM_PC; pc++) begin
       kept.delete();
-      event_now = '{cycle: cycle, refreshes: 0, length: 0, timeout: 1'b0};
-      ended = 1'b0;
       foreach (busy_running[pc][i]) begin
         running = busy_running[pc][i];
         past = cycle - running.due;
         if (past < 0) begin
+          if (past >= -BUSY_RAISE_LEAD && dev_busy[pc] !== 1'b1) running.late = 1'b1;
           kept.push_back(running);
         end else if (dev_busy[pc] !== 1'b1 || past >= busy_watch_limit) begin
-          busy_timeout_of[pc][running.index] = dev_busy[pc] === 1'b1;
-          busy_length_of[pc][running.index]  = dev_busy[pc] === 1'b1 ? int'(past) + 1 : int'(past);
-          if (busy_length_of[pc][running.index] != 0) begin
-            ended = 1'b1;
-            event_now.refreshes++;
-            event_now.timeout |= busy_timeout_of[pc][running.index];
-            if (busy_length_of[pc][running.index] > event_now.length)
-              event_now.length = busy_length_of[pc][running.index];
+          if (past != 0 || dev_busy[pc] === 1'b1) begin
+            busy_ends[pc].push_back('{index: running.index, cycle: cycle, length: int'(past),
+                                    timeout: dev_busy[pc] === 1'b1, late: running.late});
           end
         end else begin
           kept.push_back(running);
         end
       end
-      if (ended) busy_events[pc].push_back(event_now);
       busy_running[pc] = kept;
       if (phy_row_cmd[pc].op inside {ROW_REF, ROW_REFPB}) begin
         running.index = busy_refresh_index[pc];
+        running.late = 1'b0;
         running.due = cycle + BUSY_DUE_OFFSET +
             longint'(phy_row_cmd[pc].op == ROW_REF ? TIMING_DEFAULT.trfc : TIMING_DEFAULT.trfcpb);
         busy_running[pc].push_back(running);
@@ -724,11 +726,34 @@ always @(posedge clk) begin
   end
 end
 
+// the counts of a lane's extended refreshes from the first given, with or without those whose
+// busy was raised late
+function automatic busy_counts_t busy_counts(int unsigned pc, int unsigned first, bit with_late);
+  busy_counts_t counts;
+  bit           timeout_at[longint];
+  counts = '{default: 0};
+  for (int i = first; i < busy_ends[pc].size(); i++) begin
+    if (busy_ends[pc][i].late && !with_late) continue;
+    counts.refreshes++;
+    if (!timeout_at.exists(busy_ends[pc][i].cycle)) begin
+      counts.extensions++;
+      timeout_at[busy_ends[pc][i].cycle] = 1'b0;
+    end
+    if (busy_ends[pc][i].timeout && !timeout_at[busy_ends[pc][i].cycle]) begin
+      counts.timeouts++;
+      timeout_at[busy_ends[pc][i].cycle] = 1'b1;
+    end
+    if (busy_ends[pc][i].length > counts.longest) counts.longest = busy_ends[pc][i].length;
+  end
+  return counts;
+endfunction
+
 // One busy extension on a lane, attached to its next refresh: below the limit, at it or past
-// it. The expected counts are derived from every refresh the wire covered, and the extension of
-// the refresh it was attached to must be the one the device held.
+// it. The expected counts are derived from every refresh the wire extended, and the extension of
+// the refresh it was attached to must be the one the device held. A refresh whose busy was
+// raised late may count either way.
 task automatic busy_round(int unsigned pc, int unsigned held, int unsigned base, int unsigned limit,
-                          inout int unsigned expected_max, inout bit timed_out);
+                          inout int unsigned expected_max);
   logic [31:0] stat1;
   logic [31:0] stat2;
   logic [31:0] after1;
@@ -737,19 +762,20 @@ task automatic busy_round(int unsigned pc, int unsigned held, int unsigned base,
   longint refreshes;
   longint attached;
   longint start;
-  int unsigned first_event;
-  int unsigned extensions;
-  int unsigned timeouts;
-  int unsigned covered;
+  int unsigned first_end;
   int unsigned overruns;
+  int found;
+  busy_counts_t strict;
+  busy_counts_t lenient;
+  busy_counts_t seen;
   bit timeout;
   timeout = held + 1 > base + limit;
   reg_read(ref_stat(pc, 1), stat1);
   reg_read(ref_stat(pc, 2), stat2);
-  overruns = device_busy_overruns(pc);
+  overruns  = device_busy_overruns(pc);
   refreshes = config_refresh_count[pc];
-  attached = busy_refresh_index[pc];
-  first_event = busy_events[pc].size();
+  attached  = busy_refresh_index[pc];
+  first_end = busy_ends[pc].size();
   device_extend_busy(pc, held);
   start = cycle;
   while (config_refresh_count[pc] == refreshes && cycle - start < 40000) @(posedge clk);
@@ -761,33 +787,34 @@ task automatic busy_round(int unsigned pc, int unsigned held, int unsigned base,
   reg_read(ref_stat(pc, 1), after1);
   reg_read(ref_stat(pc, 2), after2);
 
-  // the events of this round, and the refreshes the wire extended
-  extensions = 0;
-  timeouts = 0;
-  covered = 0;
-  for (int i = first_event; i < busy_events[pc].size(); i++) begin
-    extensions++;
-    covered += busy_events[pc][i].refreshes;
-    if (busy_events[pc][i].timeout) timeouts++;
-    else if (!timed_out && busy_events[pc][i].length > expected_max)
-      expected_max = busy_events[pc][i].length;
-  end
+  // the counts with and without the refreshes whose busy came late, and the pair the registers
+  // match
+  strict = busy_counts(pc, first_end, 1'b0);
+  lenient = busy_counts(pc, first_end, 1'b1);
+  seen = (after1[15:0] == stat1[15:0] + 16'(lenient.extensions) &&
+          after2[15:0] == stat2[15:0] + 16'(lenient.timeouts)) ? lenient : strict;
   $display(
-      "busy: pc%0d held %0d cycles at cycle %0d, %0d refreshes extended, %0d events, %0d timeouts, REF_STAT1 %h to %h, REF_STAT2 %h to %h",
-      pc, held, start, covered, extensions, timeouts, stat1, after1, stat2, after2);
+      "busy: pc%0d held %0d cycles at cycle %0d, %0d refreshes extended in %0d events with %0d timeouts (%0d, %0d and %0d counting those whose busy was raised late), REF_STAT1 %h to %h, REF_STAT2 %h to %h",
+      pc, held, start, strict.refreshes, strict.extensions, strict.timeouts, lenient.refreshes,
+      lenient.extensions, lenient.timeouts, stat1, after1, stat2, after2);
 
   // the monitor's rule, checked on the refresh the device extended
-  if (!busy_length_of[pc].exists(attached)) begin
-    test_fail($sformatf("busy: pc%0d refresh %0d did not end", pc, attached));
-  end else if (busy_timeout_of[pc][attached] != timeout ||
-               (!timeout && busy_length_of[pc][attached] != (held + 1 > base ? held + 1 - base : 0)))
-      begin
+  found = -1;
+  for (int i = first_end; i < busy_ends[pc].size(); i++) begin
+    if (busy_ends[pc][i].index == attached) found = i;
+  end
+  if (found < 0) begin
+    if (held + 1 > base)
+      test_fail($sformatf("busy: pc%0d refresh held %0d cycles not extended", pc, held));
+  end else if (busy_ends[pc][found].late || busy_ends[pc][found].timeout != timeout ||
+               (!timeout && busy_ends[pc][found].length != held + 1 - base)) begin
     test_fail($sformatf(
-              "busy: pc%0d refresh held %0d cycles seen extended by %0d, timeout %0b",
+              "busy: pc%0d refresh held %0d cycles seen extended by %0d, timeout %0b, late %0b",
               pc,
               held,
-              busy_length_of[pc][attached],
-              busy_timeout_of[pc][attached]
+              busy_ends[pc][found].length,
+              busy_ends[pc][found].timeout,
+              busy_ends[pc][found].late
               ));
   end
   if (device_busy_overruns(pc) != overruns + 32'(timeout)) begin
@@ -796,46 +823,46 @@ task automatic busy_round(int unsigned pc, int unsigned held, int unsigned base,
         "busy: device saw %0d overruns, expected %0d", device_busy_overruns(pc) - overruns, timeout
         ));
   end
-  if (after1[15:0] != stat1[15:0] + 16'(extensions)) begin
+  if (after1[15:0] != stat1[15:0] + 16'(seen.extensions)) begin
     test_fail($sformatf(
               "busy: pc%0d BUSY_EXT_COUNT went from %0d to %0d, %0d extensions expected",
               pc,
               stat1[15:0],
               after1[15:0],
-              extensions
+              seen.extensions
               ));
   end
-  if (after2[15:0] != stat2[15:0] + 16'(timeouts)) begin
+  if (after2[15:0] != stat2[15:0] + 16'(seen.timeouts)) begin
     test_fail($sformatf(
               "busy: pc%0d BUSY_TIMEOUT_COUNT went from %0d to %0d, %0d timeouts expected",
               pc,
               stat2[15:0],
               after2[15:0],
-              timeouts
+              seen.timeouts
               ));
   end
 
-  // the longest extension, until a timeout has ended one of them
-  if (!timed_out && (int'(after1[31:16]) > int'(expected_max) + 1 ||
-                     int'(after1[31:16]) < int'(expected_max) - 1)) begin
+  // the longest extension, a timeout's counted up to the limit
+  if (seen.longest > expected_max) expected_max = seen.longest;
+  if (int'(after1[31:16]) > int'(expected_max) + 1 || int'(after1[31:16]) < int'(expected_max) - 1)
+      begin
     test_fail($sformatf(
               "busy: pc%0d BUSY_EXT_MAX %0d, longest extension %0d", pc, after1[31:16], expected_max
               ));
   end
-  if (timeouts != 0) timed_out = 1'b1;
 
   // the interrupt of a timeout, then its clear
   reg_read(REG_IRQ_STATUS, status);
-  if (status[2+pc] != (timeouts != 0)) begin
+  if (status[2+pc] != (seen.timeouts != 0)) begin
     test_fail($sformatf(
               "busy: IRQ_STATUS %h after pc%0d busy of %0d cycles with %0d timeouts",
               status,
               pc,
               held,
-              timeouts
+              seen.timeouts
               ));
   end
-  if (timeouts != 0) begin
+  if (seen.timeouts != 0) begin
     @(negedge clk);
     if (irq !== 1'b1) test_fail("busy: irq_o low with BUSY_TIMEOUT set and enabled");
   end
@@ -849,7 +876,6 @@ task automatic test_busy(bit all_bank);
   int unsigned limit;
   int unsigned base;
   int unsigned expected_max[NUM_PC];
-  bit timed_out[NUM_PC];
   int unsigned pc;
   if (!$value$plusargs("BUSY_LIMIT=%d", limit)) limit = $urandom_range(80, 40);
   $display("busy: BUSY_LIMIT %0d, per-bank %0b", limit, !all_bank);
@@ -862,7 +888,6 @@ task automatic test_busy(bit all_bank);
   wait_init();
   busy_watch_limit = limit;
   expected_max = '{default: 0};
-  timed_out = '{default: 1'b0};
   u_axi.set_gaps(20, 20, 20, 10, 10);
   config_traffic_on = 1'b1;
   fork
@@ -871,19 +896,16 @@ task automatic test_busy(bit all_bank);
       // up to the limit, then exactly at it
       for (int short_by = 4; short_by >= 0; short_by--) begin
         for (int pc_index = 0; pc_index < NUM_PC; pc_index++) begin
-          busy_round(pc_index, base + limit - short_by, base, limit, expected_max[pc_index],
-                     timed_out[pc_index]);
+          busy_round(pc_index, base + limit - short_by, base, limit, expected_max[pc_index]);
         end
       end
       for (int round = 0; round < 12; round++) begin
         pc = $urandom_range(1);
-        busy_round(pc, base + $urandom_range(limit - 2, 1), base, limit, expected_max[pc],
-                   timed_out[pc]);
+        busy_round(pc, base + $urandom_range(limit - 2, 1), base, limit, expected_max[pc]);
       end
       for (int round = 0; round < 4; round++) begin
         pc = $urandom_range(1);
-        busy_round(pc, base + limit + $urandom_range(60, 2), base, limit, expected_max[pc],
-                   timed_out[pc]);
+        busy_round(pc, base + limit + $urandom_range(60, 2), base, limit, expected_max[pc]);
       end
       config_traffic_on = 1'b0;
     end
