@@ -647,23 +647,135 @@ task automatic test_refresh_limit_phase();
   wait_idle();
 endtask
 
-// busy extensions below the limit, then past it, in all-bank mode where every refresh is a REF
+// Refreshes on each lane and how the pseudo channel's one busy wire ends them, by the rule of
+// Refresh, Temperature and busy: a refresh ends once its tRFC or tRFCpb has passed and busy is
+// low, and a busy still high busy_limit cycles after that is a busy timeout, which ends it. The
+// wire extends every refresh that is running, so with overlapping REFpb commands one busy can
+// extend several and time out the earlier ones. Refreshes that end in the same cycle make one
+// event, an extension with the longest length among them and a timeout if any of them reached
+// the limit. By the Device rules a busy extends a refresh only if it was raised no later than
+// tRFC - 4 (tRFCpb - 4) cycles after the record; a busy raised later than that but before the
+// refresh would end may extend it or not.
+typedef struct {
+  longint index;
+  longint due;
+  bit     late;
+} busy_refresh_t;
+
+typedef struct {
+  longint      index;
+  longint      cycle;
+  int unsigned length;
+  bit          timeout;
+  bit          late;
+} busy_end_t;
+
+typedef struct {
+  int unsigned extensions;
+  int unsigned timeouts;
+  int unsigned refreshes;
+  int unsigned longest;
+} busy_counts_t;
+
+// busy sampled in the cycle in which tRFC has passed counts as the first cycle of extension; a
+// busy held for n cycles from a refresh of base b extends it by n + 1 - b cycles
+localparam int BUSY_DUE_OFFSET = 0;
+localparam int BUSY_RAISE_LEAD = 4;
+
+int unsigned busy_watch_limit = 0;
+busy_refresh_t busy_running[NUM_PC][$];
+busy_end_t busy_ends[NUM_PC][$];
+longint busy_refresh_index[NUM_PC];
+
+initial begin
+  for (int pc = 0; pc < NUM_PC; pc++) busy_refresh_index[pc] = 0;
+end
+
+always @(posedge clk) begin
+  busy_refresh_t kept    [$];
+  busy_refresh_t running;
+  longint        past;
+  if (rst_n && busy_watch_limit != 0) begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      kept.delete();
+      foreach (busy_running[pc][i]) begin
+        running = busy_running[pc][i];
+        past = cycle - running.due;
+        if (past < 0) begin
+          if (past >= -BUSY_RAISE_LEAD && dev_busy[pc] !== 1'b1) running.late = 1'b1;
+          kept.push_back(running);
+        end else if (dev_busy[pc] !== 1'b1 || past >= busy_watch_limit) begin
+          if (past != 0 || dev_busy[pc] === 1'b1) begin
+            busy_ends[pc].push_back('{index: running.index, cycle: cycle, length: int'(past),
+                                    timeout: dev_busy[pc] === 1'b1, late: running.late});
+          end
+        end else begin
+          kept.push_back(running);
+        end
+      end
+      busy_running[pc] = kept;
+      if (phy_row_cmd[pc].op inside {ROW_REF, ROW_REFPB}) begin
+        running.index = busy_refresh_index[pc];
+        running.late = 1'b0;
+        running.due = cycle + BUSY_DUE_OFFSET +
+            longint'(phy_row_cmd[pc].op == ROW_REF ? TIMING_DEFAULT.trfc : TIMING_DEFAULT.trfcpb);
+        busy_running[pc].push_back(running);
+        busy_refresh_index[pc]++;
+      end
+    end
+  end
+end
+
+// the counts of a lane's extended refreshes from the first given, with or without those whose
+// busy was raised late
+function automatic busy_counts_t busy_counts(int unsigned pc, int unsigned first, bit with_late);
+  busy_counts_t counts;
+  bit           timeout_at[longint];
+  counts = '{default: 0};
+  for (int i = first; i < busy_ends[pc].size(); i++) begin
+    if (busy_ends[pc][i].late && !with_late) continue;
+    counts.refreshes++;
+    if (!timeout_at.exists(busy_ends[pc][i].cycle)) begin
+      counts.extensions++;
+      timeout_at[busy_ends[pc][i].cycle] = 1'b0;
+    end
+    if (busy_ends[pc][i].timeout && !timeout_at[busy_ends[pc][i].cycle]) begin
+      counts.timeouts++;
+      timeout_at[busy_ends[pc][i].cycle] = 1'b1;
+    end
+    if (busy_ends[pc][i].length > counts.longest) counts.longest = busy_ends[pc][i].length;
+  end
+  return counts;
+endfunction
+
+// One busy extension on a lane, attached to its next refresh: below the limit, at it or past
+// it. The expected counts are derived from every refresh the wire extended, and the extension of
+// the refresh it was attached to must be the one the device held. A refresh whose busy was
+// raised late may count either way.
 task automatic busy_round(int unsigned pc, int unsigned held, int unsigned base, int unsigned limit,
-                          bit exact, inout int unsigned expected_max);
+                          inout int unsigned expected_max);
   logic [31:0] stat1;
   logic [31:0] stat2;
   logic [31:0] after1;
   logic [31:0] after2;
   logic [31:0] status;
   longint refreshes;
+  longint attached;
   longint start;
+  int unsigned first_end;
   int unsigned overruns;
+  int found;
+  busy_counts_t strict;
+  busy_counts_t lenient;
+  busy_counts_t seen;
   bit timeout;
   timeout = held + 1 > base + limit;
   reg_read(ref_stat(pc, 1), stat1);
   reg_read(ref_stat(pc, 2), stat2);
   overruns  = device_busy_overruns(pc);
   refreshes = config_refresh_count[pc];
+  attached  = busy_refresh_index[pc];
+  first_end = busy_ends[pc].size();
   device_extend_busy(pc, held);
   start = cycle;
   while (config_refresh_count[pc] == refreshes && cycle - start < 40000) @(posedge clk);
@@ -674,47 +786,83 @@ task automatic busy_round(int unsigned pc, int unsigned held, int unsigned base,
   wait_cycles(held + limit + 20);
   reg_read(ref_stat(pc, 1), after1);
   reg_read(ref_stat(pc, 2), after2);
-  $display("busy: pc%0d held %0d cycles at cycle %0d, REF_STAT1 %h to %h, REF_STAT2 %h to %h", pc,
-           held, start, stat1, after1, stat2, after2);
+
+  // the counts with and without the refreshes whose busy came late, and the pair the registers
+  // match
+  strict = busy_counts(pc, first_end, 1'b0);
+  lenient = busy_counts(pc, first_end, 1'b1);
+  seen = (after1[15:0] == stat1[15:0] + 16'(lenient.extensions) &&
+          after2[15:0] == stat2[15:0] + 16'(lenient.timeouts)) ? lenient : strict;
+  $display(
+      "busy: pc%0d held %0d cycles at cycle %0d, %0d refreshes extended in %0d events with %0d timeouts (%0d, %0d and %0d counting those whose busy was raised late), REF_STAT1 %h to %h, REF_STAT2 %h to %h",
+      pc, held, start, strict.refreshes, strict.extensions, strict.timeouts, lenient.refreshes,
+      lenient.extensions, lenient.timeouts, stat1, after1, stat2, after2);
+
+  // the monitor's rule, checked on the refresh the device extended
+  found = -1;
+  for (int i = first_end; i < busy_ends[pc].size(); i++) begin
+    if (busy_ends[pc][i].index == attached) found = i;
+  end
+  if (found < 0) begin
+    if (held + 1 > base)
+      test_fail($sformatf("busy: pc%0d refresh held %0d cycles not extended", pc, held));
+  end else if (busy_ends[pc][found].late || busy_ends[pc][found].timeout != timeout ||
+               (!timeout && busy_ends[pc][found].length != held + 1 - base)) begin
+    test_fail($sformatf(
+              "busy: pc%0d refresh held %0d cycles seen extended by %0d, timeout %0b, late %0b",
+              pc,
+              held,
+              busy_ends[pc][found].length,
+              busy_ends[pc][found].timeout,
+              busy_ends[pc][found].late
+              ));
+  end
   if (device_busy_overruns(pc) != overruns + 32'(timeout)) begin
     test_fail(
         $sformatf(
         "busy: device saw %0d overruns, expected %0d", device_busy_overruns(pc) - overruns, timeout
         ));
   end
-  if (exact && after2[15:0] != stat2[15:0] + 16'(timeout)) begin
+  if (after1[15:0] != stat1[15:0] + 16'(seen.extensions)) begin
     test_fail($sformatf(
-              "busy: pc%0d BUSY_TIMEOUT_COUNT went from %0d to %0d, timeout %0b",
+              "busy: pc%0d BUSY_EXT_COUNT went from %0d to %0d, %0d extensions expected",
+              pc,
+              stat1[15:0],
+              after1[15:0],
+              seen.extensions
+              ));
+  end
+  if (after2[15:0] != stat2[15:0] + 16'(seen.timeouts)) begin
+    test_fail($sformatf(
+              "busy: pc%0d BUSY_TIMEOUT_COUNT went from %0d to %0d, %0d timeouts expected",
               pc,
               stat2[15:0],
               after2[15:0],
-              timeout
+              seen.timeouts
               ));
   end
-  if (exact && !timeout && held + 1 > base) begin
-    if (after1[15:0] != stat1[15:0] + 16'd1) begin
-      test_fail($sformatf(
-                "busy: pc%0d BUSY_EXT_COUNT went from %0d to %0d after one extension",
-                pc,
-                stat1[15:0],
-                after1[15:0]
-                ));
-    end
-    if (held + 1 - base > expected_max) expected_max = held + 1 - base;
-    if ((int'(after1[31:16]) > int'(expected_max) + 1 ||
-                  int'(after1[31:16]) < int'(expected_max) - 1)) begin
-      test_fail(
-          $sformatf(
-          "busy: pc%0d BUSY_EXT_MAX %0d, longest extension %0d", pc, after1[31:16], expected_max));
-    end
+
+  // the longest extension, a timeout's counted up to the limit
+  if (seen.longest > expected_max) expected_max = seen.longest;
+  if (int'(after1[31:16]) > int'(expected_max) + 1 || int'(after1[31:16]) < int'(expected_max) - 1)
+      begin
+    test_fail($sformatf(
+              "busy: pc%0d BUSY_EXT_MAX %0d, longest extension %0d", pc, after1[31:16], expected_max
+              ));
   end
 
   // the interrupt of a timeout, then its clear
   reg_read(REG_IRQ_STATUS, status);
-  if (status[2+pc] != timeout) begin
-    test_fail($sformatf("busy: IRQ_STATUS %h after pc%0d busy of %0d cycles", status, pc, held));
+  if (status[2+pc] != (seen.timeouts != 0)) begin
+    test_fail($sformatf(
+              "busy: IRQ_STATUS %h after pc%0d busy of %0d cycles with %0d timeouts",
+              status,
+              pc,
+              held,
+              seen.timeouts
+              ));
   end
-  if (timeout) begin
+  if (seen.timeouts != 0) begin
     @(negedge clk);
     if (irq !== 1'b1) test_fail("busy: irq_o low with BUSY_TIMEOUT set and enabled");
   end
@@ -738,6 +886,7 @@ task automatic test_busy(bit all_bank);
   if (all_bank) set_all_bank_refresh();
   base = all_bank ? TIMING_DEFAULT.trfc : TIMING_DEFAULT.trfcpb;
   wait_init();
+  busy_watch_limit = limit;
   expected_max = '{default: 0};
   u_axi.set_gaps(20, 20, 20, 10, 10);
   config_traffic_on = 1'b1;
@@ -747,24 +896,22 @@ task automatic test_busy(bit all_bank);
       // up to the limit, then exactly at it
       for (int short_by = 4; short_by >= 0; short_by--) begin
         for (int pc_index = 0; pc_index < NUM_PC; pc_index++) begin
-          busy_round(pc_index, base + limit - short_by, base, limit, all_bank,
-                     expected_max[pc_index]);
+          busy_round(pc_index, base + limit - short_by, base, limit, expected_max[pc_index]);
         end
       end
       for (int round = 0; round < 12; round++) begin
         pc = $urandom_range(1);
-        busy_round(pc, base + $urandom_range(limit - 2, 1), base, limit, all_bank,
-                   expected_max[pc]);
+        busy_round(pc, base + $urandom_range(limit - 2, 1), base, limit, expected_max[pc]);
       end
       for (int round = 0; round < 4; round++) begin
         pc = $urandom_range(1);
-        busy_round(pc, base + limit + $urandom_range(60, 2), base, limit, all_bank,
-                   expected_max[pc]);
+        busy_round(pc, base + limit + $urandom_range(60, 2), base, limit, expected_max[pc]);
       end
       config_traffic_on = 1'b0;
     end
   join
   wait_idle();
+  busy_watch_limit = 0;
 endtask
 
 // interrupt status, enable, set and clear, and the one-cycle delay of irq_o
