@@ -1,0 +1,3 @@
+rtl/bhm_pkg.sv
+rtl/bhm_ecc_pkg.sv
+rtl/bhm_cbc.sv

@@ -1,0 +1,2 @@
+-f dv/unit/cbc/rtl.f
+dv/unit/cbc/tb_cbc.sv
