@@ -507,6 +507,7 @@ module tb_cbc #(
   int unsigned dep_unpin_pairs;
   int unsigned dep_fill_same;
   int unsigned fwd_picks;
+  int unsigned uncovered_fills;
   bit gid_used[GID_COUNT];
   int unsigned gids_cached;
 
@@ -527,6 +528,7 @@ module tb_cbc #(
   bit prev_valid[NUM_ENTRIES];
   logic [1:0] stall_history;
   bit wb_seen;
+  int wb_late;
   int_req_t wb_seen_req;
   logic [BURST_BYTES-1:0] fill_flip;
   bit look_used;
@@ -562,6 +564,7 @@ module tb_cbc #(
     end
     clear_pipeline();
     wb_seen = 1'b0;
+    wb_late = 0;
     exp_ready = 1'b0;
     fills_since_reset = 0;
     wbs_since_reset = 0;
@@ -711,7 +714,10 @@ module tb_cbc #(
         else if (k < 0) exp_fill[i] = 1'b1;
         else begin
           int pos = 8 * int'(e.slot[1:0]);
-          exp_fill[i] = model[k].known[pos+:8] != 8'hFF && fill_skip[k].size() == 0;
+          logic [7:0] covered = model[k].known[pos+:8];
+          foreach (fill_skip[k][f]) covered |= ~fill_skip[k][f][pos+:8];
+          exp_fill[i] = covered != 8'hFF;
+          if (exp_fill[i] && fill_skip[k].size() != 0 && !e.fwd) uncovered_fills++;
         end
       end
       if (exp_block[i]) begin
@@ -1448,6 +1454,36 @@ module tb_cbc #(
     return k;
   endfunction
 
+  // a dirty entry with no write of its group waiting, or any dirty entry under stall,
+  // must be requested within a few cycles
+  function automatic void check_wb_due();
+    int due = -1;
+    for (int k = 0; k < CBC_ENTRIES && due < 0; k++) begin
+      bit waiting = 1'b0;
+      if (!model[k].valid || model[k].dirty == '0 || model[k].queued || model[k].flight) continue;
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        if (cbc_valid[i] && waiting_write(
+                cbc_entries[i], model[k].bank, model[k].row, model[k].group
+            ))
+          waiting = 1'b1;
+      end
+      if (!waiting || cbc_stall === 1'b1) due = k;
+    end
+    if (due < 0 || wb_valid === 1'b1) begin
+      wb_late = 0;
+      return;
+    end
+    wb_late++;
+    if (wb_late == 8)
+      fail($sformatf(
+           "entry %0d dirty (%h) for %0d cycles without a write-back request (stall %b)",
+           due,
+           model[due].dirty,
+           wb_late,
+           cbc_stall
+           ));
+  endfunction
+
   function automatic void insert_write_back(int k);
     for (int i = QUEUE_DEPTH; i < NUM_ENTRIES; i++) begin
       if (q[i].valid) continue;
@@ -1506,6 +1542,7 @@ module tb_cbc #(
     if (look_used) check_look();
     else check_probe();
     take_idx = check_wb_request();
+    check_wb_due();
     compute_expected();
     apply_updates(take_idx >= 0, take_idx);
     if (take_idx >= 0) insert_write_back(take_idx);
@@ -1817,6 +1854,39 @@ module tb_cbc #(
     if (data_replays == data_earlier) fail("directed replay: no data burst replayed");
   endtask
 
+  // a retry invalidates a line whose bytes a pending fill skips, because they were dirty
+  // when that fill was issued and have been written back since, so the retry needs a
+  // fill of its own
+  task automatic directed_retry_skipped_fill();
+    int gid = fresh_gid();
+    int reader;
+    int other;
+    int earlier = uncovered_fills;
+    drain();
+    wb_ready_pct = 0;
+    replay_pct   = 0;
+    void'(add_request(REQ_WRITE, gid, 0, '1, 1'b0));
+    wait_idle();
+    rl_min = 40;
+    rl_max = 40;
+    ack_min = 2;
+    ack_max = 3;
+    reader = add_request(REQ_READ, gid, 0, '0, 1'b0);
+    q[reader].inject = 1;
+    while (q[reader].valid && !q[reader].busy) @(posedge clk);
+    repeat (4) @(posedge clk);
+    rl_min = 70;
+    rl_max = 70;
+    other = add_request(REQ_READ, gid, 1, '0, 1'b0);
+    q[other].inject = 0;
+    while (q[other].valid && !q[other].busy) @(posedge clk);
+    wb_ready_pct = 100;
+    wait_idle();
+    default_knobs();
+    if (uncovered_fills == earlier)
+      fail("directed retry_skipped_fill: no read met bytes that a pending fill skips");
+  endtask
+
   initial begin
     string name;
     trace = $test$plusargs("trace");
@@ -1833,11 +1903,19 @@ module tb_cbc #(
     while (reset_left > 0 || !rst_n) @(posedge clk);
     repeat (2) @(posedge clk);
 
+    note("directed write_alloc");
     directed_write_alloc();
+    note("directed fill_after_write_back");
     directed_fill_after_write_back();
+    note("directed stall_dirty");
     directed_stall_dirty();
+    note("directed stall_pinned");
     directed_stall_pinned();
+    note("directed retry");
     directed_retry();
+    note("directed retry_skipped_fill");
+    directed_retry_skipped_fill();
+    note("directed replay");
     directed_replay();
 
     // hot groups, many hits
