@@ -508,6 +508,7 @@ module tb_cbc #(
   int unsigned dep_fill_same;
   int unsigned fwd_picks;
   int unsigned uncovered_fills;
+  int model_pins_max;
   bit gid_used[GID_COUNT];
   int unsigned gids_cached;
 
@@ -621,6 +622,7 @@ module tb_cbc #(
   // a line request waits for every older request to its line
   function automatic bit line_blocked(int i);
     if (q[i].fwd || q[i].etype == ENTRY_CHECK_WB) return 1'b0;
+    // two reads of one line run one after the other too, as in the queue
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
       if (j != i && q[j].valid && !q[j].fwd && q[j].bank == q[i].bank && q[j].row == q[i].row &&
           q[j].slot == q[i].slot && q[j].order < q[i].order)
@@ -774,6 +776,7 @@ module tb_cbc #(
       if (pick.op inside {COL_RD, COL_RDA} || !pick.check) begin
         if (pick.alloc) take_entry(k, int'(pick.bank), int'(pick.row), burst_group(pick));
         model[k].pins++;
+        if (model[k].pins > model_pins_max) model_pins_max = model[k].pins;
         if (pick.op inside {COL_RD, COL_RDA} && pick.check) begin
           fill_skip[k].push_back(model[k].dirty);
           fills_since_reset++;
@@ -1186,13 +1189,15 @@ module tb_cbc #(
       q[i].rcorrupt[word] = model[k].corrupt[p];
       if (!model[k].known[p]) begin
         fail($sformatf(
-             "decode of bank %0d row %0d slot %0d word %0d with check byte %0d of entry %0d not valid",
+             "decode of bank %0d row %0d slot %0d word %0d with check byte %0d of entry %0d not valid (look_check_o %h, newest %h)",
              q[i].bank,
              q[i].row,
              q[i].slot,
              word,
              p,
-             k
+             k,
+             look_check[w],
+             want_check[lkey][word*8+:8]
              ));
         continue;
       end
@@ -1987,6 +1992,7 @@ module tb_cbc #(
     if (dep_fill_same == 0) fail("no fill and deposit to one entry in one cycle");
     if (resets_in_traffic == 0) fail("no reset under traffic");
     if (fwd_picks == 0) fail("no forwarded read");
+    if (model_pins_max < 4) fail($sformatf("at most %0d pins on one entry", model_pins_max));
 
     $display("cbc: %0d cycles, %0d retired, %0d decodes, %0d probes", cycle, retired, decodes,
              probes);
@@ -2000,6 +2006,8 @@ module tb_cbc #(
              wb_acks, wb_replays, data_replays);
     $display("cbc: groups cached since reset %0d, unpin pairs %0d, fill with deposit %0d",
              gids_cached, dep_unpin_pairs, dep_fill_same);
+    $display("cbc: most pins on one entry %0d, fills not covered by a pending fill %0d",
+             model_pins_max, uncovered_fills);
     name = $sformatf("tb_cbc NUM_BANKS=%0d ROW_BITS=%0d QUEUE_DEPTH=%0d", NUM_BANKS, ROW_BITS,
                      QUEUE_DEPTH);
     if (error_count != 0) $fatal(1, "FAIL %s: %0d errors", name, error_count);
