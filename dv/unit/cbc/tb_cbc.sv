@@ -509,6 +509,9 @@ module tb_cbc #(
   int unsigned fwd_picks;
   int unsigned uncovered_fills;
   int model_pins_max;
+  int unsigned scrub_fixed;
+  int unsigned stall_compared;
+  int unsigned scrub_pct;
   bit gid_used[GID_COUNT];
   int unsigned gids_cached;
 
@@ -623,8 +626,9 @@ module tb_cbc #(
   function automatic bit line_blocked(int i);
     if (q[i].fwd || q[i].etype == ENTRY_CHECK_WB) return 1'b0;
     // two reads of one line run one after the other too, as in the queue
-    for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      if (j != i && q[j].valid && !q[j].fwd && q[j].bank == q[i].bank && q[j].row == q[i].row &&
+    for (int j = 0; j < NUM_ENTRIES; j++) begin
+      if (j != i && q[j].valid && !q[j].fwd && q[j].etype != ENTRY_CHECK_WB &&
+          q[j].bank == q[i].bank && q[j].row == q[i].row &&
           q[j].slot == q[i].slot && q[j].order < q[i].order)
         return 1'b1;
     end
@@ -682,6 +686,7 @@ module tb_cbc #(
       if (exp_cmp_fill[i] && cbc_fill[i] !== exp_fill[i])
         fail($sformatf("entry %0d: fill_o %b, model %b", i, cbc_fill[i], exp_fill[i]));
     end
+    if (exp_stall_known && exp_stall) stall_compared++;
     if (exp_stall_known && cbc_stall !== exp_stall)
       fail($sformatf("stall_o %b, model %b", cbc_stall, exp_stall));
   endfunction
@@ -1185,7 +1190,7 @@ module tb_cbc #(
       int p = int'(look_pos) + w;
       int word = 4 * look_half + w;
       logic [CHECK_W-1:0] value = model[k].value[p*8+:8];
-      q[i].rcheck[word*8+:8] = value;
+      q[i].rcheck[word*8+:8] = $isunknown(look_check[w]) ? value : look_check[w];
       q[i].rcorrupt[word] = model[k].corrupt[p];
       if (!model[k].known[p]) begin
         fail($sformatf(
@@ -1248,14 +1253,15 @@ module tb_cbc #(
   function automatic void process_line_ends();
     int i;
     logic [WORDS_PER_LINE-1:0] ue = '0;
+    logic [WORDS_PER_LINE-1:0] ce = '0;
     logic [LINE_W-1:0] fixed;
     if (line_ends.size() == 0 || line_ends[0].due > longint'(cycle)) return;
     i = line_ends[0].qidx;
     for (int w = 0; w < WORDS_PER_LINE; w++) begin
       word_result_t result = decode(q[i].rdata[w*64+:64], q[i].rcheck[w*8+:8]);
       ue[w] = result.ue;
+      ce[w] = result.ce;
       fixed[w*64+:64] = result.data;
-      if (result.ce) corrected++;
     end
     if (ue != '0 && !q[i].retried) begin
       int k = q[i].cidx;
@@ -1273,6 +1279,7 @@ module tb_cbc #(
       return;
     end
     void'(line_ends.pop_front());
+    corrected += $countones(ce);
     unpin_valid = 1'b1;
     unpin_idx   = CBC_IDX_W'(q[i].cidx);
     begin
@@ -1302,10 +1309,11 @@ module tb_cbc #(
         end
       end
     end
-    if (q[i].etype == ENTRY_READ) begin
+    if (q[i].etype == ENTRY_READ || (q[i].etype == ENTRY_SCRUB && ce == '0)) begin
       retire(i);
       return;
     end
+    if (q[i].etype == ENTRY_SCRUB) scrub_fixed++;
     for (int w = 0; w < WORDS_PER_LINE; w++) begin
       logic [7:0] strobes = q[i].strobe[w*8+:8];
       for (int b = 0; b < 8; b++) begin
@@ -1599,6 +1607,20 @@ module tb_cbc #(
     for (int n = 0; n < size && n < GID_COUNT; n++) span.push_back(all[n]);
   endfunction
 
+  // one scrub entry at a time, and only with a second internal entry free
+  function automatic int free_scrub();
+    int free = -1;
+    int count = 0;
+    for (int i = QUEUE_DEPTH; i < NUM_ENTRIES; i++) begin
+      if (q[i].valid && q[i].etype == ENTRY_SCRUB) return -1;
+      if (!q[i].valid) begin
+        count++;
+        free = i;
+      end
+    end
+    return count >= 2 ? free : -1;
+  endfunction
+
   function automatic int free_host();
     for (int i = 0; i < QUEUE_DEPTH; i++) if (!q[i].valid) return i;
     return -1;
@@ -1608,12 +1630,13 @@ module tb_cbc #(
     REQ_READ,
     REQ_WRITE,
     REQ_RMW,
-    REQ_FWD
+    REQ_FWD,
+    REQ_SCRUB
   } req_kind_e;
 
   function automatic int add_request(req_kind_e kind, int gid, int line,
                                      logic [LINE_BYTES-1:0] strobe, bit hold);
-    int i = free_host();
+    int i = kind == REQ_SCRUB ? free_scrub() : free_host();
     if (i < 0) return -1;
     blank_entry(i);
     q[i].valid = 1'b1;
@@ -1639,6 +1662,12 @@ module tb_cbc #(
         q[i].full  = strobe == '1;
         for (int w = 0; w < WORDS_PER_LINE; w++)
         q[i].poison[w] = strobe[w*8+:8] == 8'hFF && $urandom_range(99) < poison_pct;
+      end
+      REQ_SCRUB: begin
+        q[i].etype = ENTRY_SCRUB;
+        q[i].rmw = RMW_READ;
+        q[i].strobe = '0;
+        if ($urandom_range(99) < inject_pct) q[i].inject = $urandom_range(3) == 0 ? 1 : 2;
       end
       REQ_RMW: begin
         q[i].etype = ENTRY_RMW;
@@ -1677,6 +1706,11 @@ module tb_cbc #(
     end
     roll -= write_pct;
     if (roll < rmw_pct) return add_request(REQ_RMW, gid, line, partial_strobes(), 1'b0);
+    roll -= rmw_pct;
+
+    // a scrub that finds its internal entries taken gives way to a host read
+    if (roll < scrub_pct && free_scrub() >= 0) return add_request(REQ_SCRUB, gid, line, '0, 1'b0);
+    if (roll < scrub_pct) return add_request(REQ_READ, gid, line, '0, 1'b0);
     return add_request(REQ_FWD, gid, line, '0, 1'b0);
   endfunction
 
@@ -1746,7 +1780,8 @@ module tb_cbc #(
     linger_max = 3;
     read_pct = 45;
     write_pct = 28;
-    rmw_pct = 20;
+    rmw_pct = 18;
+    scrub_pct = 4;
     max_live = 16;
   endfunction
 
@@ -1834,6 +1869,7 @@ module tb_cbc #(
   task automatic directed_retry();
     int earlier = retries;
     inject_pct = 100;
+    scrub_pct  = 25;
     set_span(3);
     run_random(30, 40);
     wait_idle();
@@ -1992,6 +2028,8 @@ module tb_cbc #(
     if (dep_fill_same == 0) fail("no fill and deposit to one entry in one cycle");
     if (resets_in_traffic == 0) fail("no reset under traffic");
     if (fwd_picks == 0) fail("no forwarded read");
+    if (scrub_fixed == 0) fail("no scrub wrote a corrected line back");
+    if (stall_compared == 0) fail("stall_o never compared while the model expects it high");
     if (model_pins_max < 4) fail($sformatf("at most %0d pins on one entry", model_pins_max));
 
     $display("cbc: %0d cycles, %0d retired, %0d decodes, %0d probes", cycle, retired, decodes,
@@ -2008,6 +2046,8 @@ module tb_cbc #(
              gids_cached, dep_unpin_pairs, dep_fill_same);
     $display("cbc: most pins on one entry %0d, fills not covered by a pending fill %0d",
              model_pins_max, uncovered_fills);
+    $display("cbc: scrub lines written back %0d, stall_o compared high %0d times", scrub_fixed,
+             stall_compared);
     name = $sformatf("tb_cbc NUM_BANKS=%0d ROW_BITS=%0d QUEUE_DEPTH=%0d", NUM_BANKS, ROW_BITS,
                      QUEUE_DEPTH);
     if (error_count != 0) $fatal(1, "FAIL %s: %0d errors", name, error_count);
