@@ -511,6 +511,8 @@ module tb_cbc #(
   int model_pins_max;
   int unsigned scrub_fixed;
   int unsigned stall_compared;
+  int unsigned busy_lookups;
+  int unsigned wb_pick_with_dep;
   int unsigned scrub_pct;
   bit gid_used[GID_COUNT];
   int unsigned gids_cached;
@@ -713,6 +715,7 @@ module tb_cbc #(
       k = find_entry(int'(e.bank), int'(e.row), int'(e.slot[4:2]));
       exp_hit[i] = k >= 0;
       exp_hidx[i] = k;
+      if (k >= 0 && (model[k].queued || model[k].flight)) busy_lookups++;
       exp_block[i] = k < 0 && exp_cands == '0;
       if (!e.fwd && e.phase == BURST_DATA0) exp_cmp_block[i] = 1'b1;
       if (e.phase == BURST_DATA0 && !e.write && (e.etype == ENTRY_READ || e.rmw == RMW_READ)) begin
@@ -787,6 +790,7 @@ module tb_cbc #(
           fills_since_reset++;
         end
       end else begin
+        if (dep_valid && dep_idx == pick.cidx) wb_pick_with_dep++;
         model[k].back   = model[k].dirty;
         model[k].dirty  = '0;
         model[k].flight = 1'b1;
@@ -2029,6 +2033,7 @@ module tb_cbc #(
     if (resets_in_traffic == 0) fail("no reset under traffic");
     if (fwd_picks == 0) fail("no forwarded read");
     if (scrub_fixed == 0) fail("no scrub wrote a corrected line back");
+    if (busy_lookups == 0) fail("no lookup met an entry being written back");
     if (stall_compared == 0) fail("stall_o never compared while the model expects it high");
     if (model_pins_max < 4) fail($sformatf("at most %0d pins on one entry", model_pins_max));
 
@@ -2048,6 +2053,8 @@ module tb_cbc #(
              model_pins_max, uncovered_fills);
     $display("cbc: scrub lines written back %0d, stall_o compared high %0d times", scrub_fixed,
              stall_compared);
+    $display("cbc: lookups of entries being written back %0d, write-back picks with a deposit %0d",
+             busy_lookups, wb_pick_with_dep);
     name = $sformatf("tb_cbc NUM_BANKS=%0d ROW_BITS=%0d QUEUE_DEPTH=%0d", NUM_BANKS, ROW_BITS,
                      QUEUE_DEPTH);
     if (error_count != 0) $fatal(1, "FAIL %s: %0d errors", name, error_count);
