@@ -1877,6 +1877,11 @@ module tb_cbc #(
     set_span(3);
     run_random(30, 40);
     wait_idle();
+    for (int n = 0; n < 3; n++) begin
+      int i = add_request(REQ_SCRUB, span[n], n, '0, 1'b0);
+      if (i >= 0) q[i].inject = 2;
+      wait_idle();
+    end
     default_knobs();
     if (retries == earlier) fail("directed retry: no retry");
   endtask
