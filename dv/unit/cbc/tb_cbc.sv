@@ -121,7 +121,7 @@ module tb_cbc #(
     if (error_count >= MAX_ERRORS) $fatal(1, "FAIL tb_cbc: stopping after %0d errors", error_count);
   endfunction
 
-  // hsiao (72,64) code, built from the column rule of the specification
+  // hsiao (72,64) encoder and decoder of the testbench
   logic [CHECK_W-1:0] column[WORD_W];
 
   function automatic void build_columns();
