@@ -482,6 +482,7 @@ module tb_cbc #(
   int unsigned write_pct;
   int unsigned rmw_pct;
   int unsigned max_live;
+  bit wb_lazy;
 
   // statistics and coverage
   longint last_progress;
@@ -1027,6 +1028,10 @@ module tb_cbc #(
       if (cbc_block[j] !== 1'b0 || cbc_hit[j] === 1'bx || ^cbc_idx[j] === 1'bx) continue;
       if (read_direction(j) && !q[j].fwd && cbc_fill[j] === 1'bx) continue;
       if (q[j].etype == ENTRY_CHECK_WB && !cbc_hit[j]) continue;
+
+      // write-backs held as by the write watermarks, until a read or write waits for an entry
+      if (q[j].etype == ENTRY_CHECK_WB && wb_lazy && cbc_stall !== 1'b1 && host_live() > 0)
+        continue;
       if (line_blocked(j)) continue;
       cands.push_back(j);
       if (q[j].etype == ENTRY_CHECK_WB) wbs.push_back(j);
@@ -1787,6 +1792,7 @@ module tb_cbc #(
     rmw_pct = 18;
     scrub_pct = 4;
     max_live = 16;
+    wb_lazy = 1'b0;
   endfunction
 
   // directed sequences
@@ -1992,6 +1998,24 @@ module tb_cbc #(
       end
     join
     wait_idle();
+
+    // write-backs go out only under stall
+    set_span(24);
+    wb_lazy   = 1'b1;
+    read_pct  = 40;
+    write_pct = 40;
+    max_live  = 24;
+    run_random(400, 80);
+    default_knobs();
+
+    // few groups, uncorrectable reads and long latencies, so fills overlap
+    set_span(3);
+    inject_pct = 30;
+    rl_min = 20;
+    rl_max = 60;
+    ack_max = 10;
+    run_random(300, 60);
+    default_knobs();
 
     // write-heavy, the whole working set
     set_span(GID_COUNT);
