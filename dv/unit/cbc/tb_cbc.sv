@@ -1768,11 +1768,15 @@ module tb_cbc #(
   endtask
 
   task automatic reset_in_traffic(int cycles_low);
+    int dirty = 0;
     @(posedge clk);
+    for (int k = 0; k < CBC_ENTRIES; k++) if (model[k].valid && model[k].dirty != '0) dirty++;
+    $display("cbc: reset at cycle %0d with %0d queue entries, %0d returns and %0d dirty entries",
+             cycle, queue_live(), returns.size(), dirty);
+    if (queue_live() != 0 && returns.size() != 0) resets_in_traffic++;
     reset_left = cycles_low;
     while (reset_left > 0 || !rst_n) @(posedge clk);
     init_device(1'b0);
-    resets_in_traffic++;
     @(posedge clk);
   endtask
 
