@@ -536,6 +536,7 @@ module tb_cbc #(
   logic [1:0] stall_history;
   bit wb_seen;
   int wb_late;
+  int due_age[CBC_ENTRIES];
   int_req_t wb_seen_req;
   logic [BURST_BYTES-1:0] fill_flip;
   bit look_used;
@@ -572,6 +573,7 @@ module tb_cbc #(
     clear_pipeline();
     wb_seen = 1'b0;
     wb_late = 0;
+    foreach (due_age[k]) due_age[k] = 0;
     exp_ready = 1'b0;
     fills_since_reset = 0;
     wbs_since_reset = 0;
@@ -1419,6 +1421,7 @@ module tb_cbc #(
       return -1;
     end
     k = find_entry(int'(wb_req.bank), int'(wb_req.row), int'(wb_req.slot[4:2]));
+    note($sformatf("wb request e%0d ready %b", k, wb_ready));
     if (wb_req.etype != ENTRY_CHECK_WB || wb_req.slot[1:0] != 2'b00 || wb_req.wdb_idx != '0)
       fail($sformatf(
            "write-back request fields: etype %0d slot %0d wdb %0d",
@@ -1451,6 +1454,15 @@ module tb_cbc #(
     end
     wb_seen = wb_ready !== 1'b1;
     wb_seen_req = wb_req;
+    for (int lower = 0; lower < k; lower++) begin
+      if (due_age[lower] >= 3 && entry_due(lower))
+        fail($sformatf(
+             "write-back request for entry %0d while entry %0d is due since %0d cycles",
+             k,
+             lower,
+             due_age[lower]
+             ));
+    end
 
     // a new request may lag the queue by a cycle or two, so only a write waiting since
     // three cycles and no stall in that time make it wrong
@@ -1478,18 +1490,23 @@ module tb_cbc #(
 
   // a dirty entry with no write of its group waiting, or any dirty entry under stall,
   // must be requested within a few cycles
+  function automatic bit entry_due(int k);
+    bit waiting = 1'b0;
+    if (!model[k].valid || model[k].dirty == '0 || model[k].queued || model[k].flight) return 0;
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (cbc_valid[i] && waiting_write(
+              cbc_entries[i], model[k].bank, model[k].row, model[k].group
+          ))
+        waiting = 1'b1;
+    end
+    return !waiting || cbc_stall === 1'b1;
+  endfunction
+
   function automatic void check_wb_due();
     int due = -1;
-    for (int k = 0; k < CBC_ENTRIES && due < 0; k++) begin
-      bit waiting = 1'b0;
-      if (!model[k].valid || model[k].dirty == '0 || model[k].queued || model[k].flight) continue;
-      for (int i = 0; i < NUM_ENTRIES; i++) begin
-        if (cbc_valid[i] && waiting_write(
-                cbc_entries[i], model[k].bank, model[k].row, model[k].group
-            ))
-          waiting = 1'b1;
-      end
-      if (!waiting || cbc_stall === 1'b1) due = k;
+    for (int k = 0; k < CBC_ENTRIES; k++) begin
+      due_age[k] = entry_due(k) ? due_age[k] + 1 : 0;
+      if (due < 0 && due_age[k] > 0) due = k;
     end
     if (due < 0 || wb_valid === 1'b1) begin
       wb_late = 0;
