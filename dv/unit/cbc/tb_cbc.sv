@@ -2056,6 +2056,19 @@ module tb_cbc #(
         fail($sformatf("entry %0d still pinned (%0d) or filling at the end", k, model[k].pins));
     end
     if (wb_valid !== 1'b0) fail("write-back requested with every entry clean");
+
+    // every valid byte of the cache against the model, with the traffic stopped
+    @(posedge clk);
+    running = 1'b0;
+    for (int k = 0; k < CBC_ENTRIES; k++) begin
+      for (int pos = 0; pos < BURST_BYTES; pos += WORDS_PER_BURST) begin
+        look_idx = CBC_IDX_W'(k);
+        look_pos = 5'(pos);
+        #0.1;
+        check_probe();
+      end
+    end
+    @(negedge clk);
     foreach (want_check[key]) begin
       automatic int group = (key & 31) / 4;
       automatic int gkey = (key & ~31) | group;
