@@ -48,14 +48,16 @@ it. A row whose unit is not built yet names the test that it will get.
        check bytes from stale buffer contents.
      - high
      - Only the check bytes of written words are deposited and written back.
-     - pipeline model; top-level test with ECC not built yet
+     - pipeline model; ``unit_cbc_*`` (step ``write_alloc``); top-level test
+       with ECC not built yet
    * - DR-5
      - A dirty check burst evicted into a queued write-back is invisible to
        lookups, and a later read refills it with old bytes.
      - high
      - The entry stays in the cache until its write-back is acknowledged, and
        write-backs are not held by the watermark while a read waits.
-     - pipeline model; top-level test with ECC not built yet
+     - pipeline model; ``unit_cbc_*`` (lookups of entries being written back,
+       step ``stall_dirty``); top-level test with ECC not built yet
    * - DR-6
      - Commands issued after a parity error are ignored by the device, but
        their clean reports would acknowledge them, so they are never replayed.
@@ -181,11 +183,12 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - A hit whose check bytes are not valid issues a fill, which never
        overwrites a dirty byte.
-     - pipeline model; ECC datapath not built yet
+     - pipeline model; ``unit_cbc_*`` (step ``write_alloc``)
    * - MC-2
      - A fill issued before a write-back's write returns after the write-back
        was acknowledged and overwrites the now-clean bytes with their old
        values.
      - high
      - A fill also skips every byte that was dirty when the fill was issued.
-     - pipeline model; ECC datapath not built yet
+     - pipeline model; ``unit_cbc_*`` (steps ``fill_after_write_back`` and
+       ``retry_skipped_fill``)

@@ -51,6 +51,16 @@ Unit tests
        every cycle of a stream, rows opened ahead, watermarks and batches, page
        closing, the age cap, a starving miss and a precharge on a bank with
        queued hits (DR-2), at four parameter sets
+   * - ``unit_cbc_*``
+     - check-burst cache and the ECC code
+     - every lookup output of every cycle (hit and index, fill, block, stall)
+       against a reference model of the cache, every check byte a decode sees
+       against the newest data of its line, every valid byte through the
+       lookup port, write-back requests with their byte enables and data,
+       progress with every entry pinned or dirty, MC-1, MC-2, a retry that
+       meets a fill skipping its bytes, parity replays of writes and
+       write-backs, scrub entries, reset under traffic, and the code functions
+       against an encoder of the testbench's own, at three parameter sets
    * - ``unit_refresh_*``
      - tracker, refresh engine, temperature filter
      - readiness against a reference model of every timing rule each cycle,
