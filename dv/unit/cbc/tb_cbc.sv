@@ -1619,9 +1619,15 @@ module tb_cbc #(
   int span[$];
   int next_fresh;
 
+  // a group that no cache entry holds now
   function automatic int fresh_gid();
-    int gid = next_fresh;
-    next_fresh = (next_fresh + 1) % GID_COUNT;
+    int gid;
+    do begin
+      gid = next_fresh;
+      next_fresh = (next_fresh + 1) % GID_COUNT;
+    end while (find_entry(
+        gid_bank(gid), gid_row(gid), gid_group(gid)
+    ) >= 0);
     return gid;
   endfunction
 
@@ -1786,7 +1792,12 @@ module tb_cbc #(
 
   task automatic reset_in_traffic(int cycles_low);
     int dirty = 0;
+    int waited = 0;
     @(posedge clk);
+    while ((queue_live() == 0 || returns.size() == 0) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
     for (int k = 0; k < CBC_ENTRIES; k++) if (model[k].valid && model[k].dirty != '0) dirty++;
     $display("cbc: reset at cycle %0d with %0d queue entries, %0d returns and %0d dirty entries",
              cycle, queue_live(), returns.size(), dirty);
