@@ -581,32 +581,34 @@ module tb_cbc #(
     gids_cached = 0;
   endfunction
 
+  // fields beside a low valid are unknown, as they can be behind a register that
+  // never loads them
   function automatic void idle_drive();
     cbc_valid = '0;
-    cbc_entries = '0;
-    pick = '0;
+    cbc_entries = 'x;
+    pick = 'x;
     pick.op = COL_NOP;
     wb_ready = 1'b0;
     wb_rd_en = 1'b0;
-    wb_rd_idx = '0;
+    wb_rd_idx = 'x;
     wb_ack_valid = 1'b0;
-    wb_ack_idx = '0;
+    wb_ack_idx = 'x;
     dep_valid = 1'b0;
-    dep_idx = '0;
-    dep_pos = '0;
-    dep_word = '0;
-    dep_check = '0;
-    dep_unpin = 1'b0;
+    dep_idx = 'x;
+    dep_pos = 'x;
+    dep_word = 'x;
+    dep_check = 'x;
+    dep_unpin = 1'bx;
     fill_valid = 1'b0;
-    fill_idx = '0;
-    fill_data = '0;
+    fill_idx = 'x;
+    fill_data = 'x;
     look_idx = '0;
     look_pos = '0;
     unpin_valid = 1'b0;
-    unpin_idx = '0;
+    unpin_idx = 'x;
     inval_valid = 1'b0;
-    inval_idx = '0;
-    inval_pos = '0;
+    inval_idx = 'x;
+    inval_pos = 'x;
   endfunction
 
   function automatic int host_live();
@@ -1406,7 +1408,7 @@ module tb_cbc #(
   function automatic void drive_queue();
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       cbc_valid[i]   = q[i].valid;
-      cbc_entries[i] = q[i].valid ? to_txq(i) : '0;
+      cbc_entries[i] = q[i].valid ? to_txq(i) : 'x;
     end
   endfunction
 
