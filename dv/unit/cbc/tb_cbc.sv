@@ -522,12 +522,12 @@ module tb_cbc #(
   bit exp_ready;
   bit exp_seen[NUM_ENTRIES];
   bit exp_hit[NUM_ENTRIES];
-  int exp_hidx[NUM_ENTRIES];
+  int exp_hit_entry[NUM_ENTRIES];
   bit exp_block[NUM_ENTRIES];
   bit exp_cmp_block[NUM_ENTRIES];
   bit exp_fill[NUM_ENTRIES];
   bit exp_cmp_fill[NUM_ENTRIES];
-  logic [CBC_ENTRIES-1:0] exp_cands;
+  logic [CBC_ENTRIES-1:0] exp_free;
   bit exp_stall;
   bit exp_stall_known;
 
@@ -669,9 +669,12 @@ module tb_cbc #(
              ));
         continue;
       end
-      if (exp_hit[i] && cbc_idx[i] !== CBC_IDX_W'(exp_hidx[i]))
+      if (exp_hit[i] && cbc_idx[i] !== CBC_IDX_W'(exp_hit_entry[i]))
         fail($sformatf(
-             "entry %0d: idx_o %0d, model holds its group in entry %0d", i, cbc_idx[i], exp_hidx[i]
+             "entry %0d: idx_o %0d, model holds its group in entry %0d",
+             i,
+             cbc_idx[i],
+             exp_hit_entry[i]
              ));
       if (exp_cmp_block[i]) begin
         if (cbc_block[i] !== exp_block[i])
@@ -680,14 +683,14 @@ module tb_cbc #(
                i,
                cbc_block[i],
                exp_block[i],
-               exp_cands
+               exp_free
                ));
-        else if (!exp_hit[i] && !exp_block[i] && (^cbc_idx[i] === 1'bx || !exp_cands[cbc_idx[i]]))
+        else if (!exp_hit[i] && !exp_block[i] && (^cbc_idx[i] === 1'bx || !exp_free[cbc_idx[i]]))
           fail($sformatf(
                "entry %0d: idx_o %0d names an entry that cannot be taken (free %b)",
                i,
                cbc_idx[i],
-               exp_cands
+               exp_free
                ));
       end
       if (exp_cmp_fill[i] && cbc_fill[i] !== exp_fill[i])
@@ -704,7 +707,7 @@ module tb_cbc #(
     bit stall_any = 1'b0;
     bit all_pinned = 1'b1;
     bit all_dirty = 1'b1;
-    exp_cands = take_mask();
+    exp_free = take_mask();
     for (int k = 0; k < CBC_ENTRIES; k++) begin
       if (!model[k].valid || model[k].pins == 0) all_pinned = 1'b0;
       if (!model[k].valid || !(model[k].dirty != '0 || model[k].queued || model[k].flight))
@@ -719,9 +722,9 @@ module tb_cbc #(
       if (!cbc_valid[i]) continue;
       k = find_entry(int'(e.bank), int'(e.row), int'(e.slot[4:2]));
       exp_hit[i] = k >= 0;
-      exp_hidx[i] = k;
+      exp_hit_entry[i] = k;
       if (k >= 0 && (model[k].queued || model[k].flight)) busy_lookups++;
-      exp_block[i] = k < 0 && exp_cands == '0;
+      exp_block[i] = k < 0 && exp_free == '0;
       if (!e.fwd && e.phase == BURST_DATA0) exp_cmp_block[i] = 1'b1;
       if (e.phase == BURST_DATA0 && !e.write && (e.etype == ENTRY_READ || e.rmw == RMW_READ)) begin
         exp_cmp_fill[i] = 1'b1;
@@ -1018,8 +1021,8 @@ module tb_cbc #(
 
   // scheduler stand-in, one entry pick every two cycles at most
   function automatic void schedule();
-    int cands[$];
-    int wbs  [$];
+    int candidates [$];
+    int write_backs[$];
     int i;
     if (bursts.size() > 0) begin
       issue_burst(bursts.pop_front());
@@ -1037,13 +1040,13 @@ module tb_cbc #(
       if (q[j].etype == ENTRY_CHECK_WB && wb_lazy && cbc_stall !== 1'b1 && host_live() > 0)
         continue;
       if (line_blocked(j)) continue;
-      cands.push_back(j);
-      if (q[j].etype == ENTRY_CHECK_WB) wbs.push_back(j);
+      candidates.push_back(j);
+      if (q[j].etype == ENTRY_CHECK_WB) write_backs.push_back(j);
     end
-    if (cands.size() == 0) return;
-    if (wbs.size() > 0 && (cbc_stall === 1'b1 || $urandom_range(1) == 1))
-      i = wbs[$urandom_range(wbs.size()-1)];
-    else i = cands[$urandom_range(cands.size()-1)];
+    if (candidates.size() == 0) return;
+    if (write_backs.size() > 0 && (cbc_stall === 1'b1 || $urandom_range(1) == 1))
+      i = write_backs[$urandom_range(write_backs.size()-1)];
+    else i = candidates[$urandom_range(candidates.size()-1)];
     build_bursts(i);
     check_pick(i, bursts[0]);
     next_pick = longint'(cycle) + (bursts.size() > 2 ? bursts.size() : 2);
@@ -1056,8 +1059,8 @@ module tb_cbc #(
       devop_t op = devops.pop_front();
       col_issue_t b = op.burst;
       int slot = b.check ? 4 * burst_group(b) : int'(b.col[5:1]);
-      int lkey = line_key(int'(b.bank), int'(b.row), slot);
-      int gkey = group_key(int'(b.bank), int'(b.row), burst_group(b));
+      int line_id = line_key(int'(b.bank), int'(b.row), slot);
+      int group_id = group_key(int'(b.bank), int'(b.row), burst_group(b));
       case (op.kind)
         OP_READ: begin
           ret_t   r;
@@ -1066,12 +1069,12 @@ module tb_cbc #(
           last_return = due;
           r.due = due;
           r.burst = b;
-          r.data = b.check ? dev_check[gkey] : dev_data[lkey][int'(b.half)*BURST_W+:BURST_W];
+          r.data = b.check ? dev_check[group_id] : dev_data[line_id][int'(b.half)*BURST_W+:BURST_W];
           returns.push_back(r);
         end
         OP_WRITE: begin
-          logic [LINE_W-1:0] line = dev_data[lkey];
-          logic [WORDS_PER_LINE*CHECK_W-1:0] checks = want_check[lkey];
+          logic [LINE_W-1:0] line = dev_data[line_id];
+          logic [WORDS_PER_LINE*CHECK_W-1:0] checks = want_check[line_id];
           dep_valid = 1'b1;
           dep_idx   = b.cidx;
           dep_pos   = 5'(8 * (slot % 4) + 4 * int'(b.half));
@@ -1087,12 +1090,12 @@ module tb_cbc #(
             line[word*64+:64] = op.data[w*64+:64];
             checks[word*8+:8] = check;
           end
-          dev_data[lkey]   = line;
-          want_check[lkey] = checks;
+          dev_data[line_id]   = line;
+          want_check[line_id] = checks;
           if (op.replay) data_replays++;
         end
         OP_WB: begin
-          logic [BURST_W-1:0] burst = dev_check[gkey];
+          logic [BURST_W-1:0] burst = dev_check[group_id];
           if (!launch_seen) fail("write-back data stage without its launch");
           if (wb_rd_ben !== op.mask) begin
             fail($sformatf(
@@ -1116,7 +1119,7 @@ module tb_cbc #(
             end
           end
           for (int p = 0; p < BURST_BYTES; p++) if (op.mask[p]) burst[p*8+:8] = wb_rd_data[p*8+:8];
-          dev_check[gkey] = burst;
+          dev_check[group_id] = burst;
           launch_seen = 1'b0;
           if (op.replay) wb_replays++;
         end
@@ -1193,7 +1196,7 @@ module tb_cbc #(
   function automatic void check_look();
     int i = look_q;
     int k = int'(look_idx);
-    int lkey = line_key(q[i].bank, q[i].row, q[i].slot);
+    int line_id = line_key(q[i].bank, q[i].row, q[i].slot);
     decodes++;
     if (!model[k].valid || model[k].bank != q[i].bank || model[k].row != q[i].row ||
         model[k].group != q[i].slot / 4)
@@ -1215,7 +1218,7 @@ module tb_cbc #(
              p,
              k,
              look_check[w],
-             want_check[lkey][word*8+:8]
+             want_check[line_id][word*8+:8]
              ));
         continue;
       end
@@ -1231,7 +1234,7 @@ module tb_cbc #(
              k,
              p
              ));
-      if (!model[k].corrupt[p] && value !== want_check[lkey][word*8+:8])
+      if (!model[k].corrupt[p] && value !== want_check[line_id][word*8+:8])
         fail($sformatf(
              "decode of bank %0d row %0d slot %0d word %0d: check byte %h is not that of the newest data (%h)",
              q[i].bank,
@@ -1239,7 +1242,7 @@ module tb_cbc #(
              q[i].slot,
              word,
              value,
-             want_check[lkey][word*8+:8]
+             want_check[line_id][word*8+:8]
              ));
     end
   endfunction
@@ -1296,11 +1299,11 @@ module tb_cbc #(
     unpin_valid = 1'b1;
     unpin_idx   = CBC_IDX_W'(q[i].cidx);
     begin
-      int lkey = line_key(q[i].bank, q[i].row, q[i].slot);
+      int line_id = line_key(q[i].bank, q[i].row, q[i].slot);
       for (int w = 0; w < WORDS_PER_LINE; w++) begin
         logic [WORD_W-1:0] good = q[i].expect_data[w*64+:64];
         if (ue[w]) begin
-          if (q[i].rcorrupt[w] || want_check[lkey][w*8+:8] !== (encode(good) ^ CHECK_POISON))
+          if (q[i].rcorrupt[w] || want_check[line_id][w*8+:8] !== (encode(good) ^ CHECK_POISON))
             fail($sformatf(
                  "bank %0d row %0d slot %0d word %0d stays uncorrectable on the second read",
                  q[i].bank,
@@ -2084,8 +2087,8 @@ module tb_cbc #(
     @(negedge clk);
     foreach (want_check[key]) begin
       automatic int group = (key & 31) / 4;
-      automatic int gkey = (key & ~31) | group;
-      automatic logic [WORDS_PER_LINE*CHECK_W-1:0] device = dev_check[gkey][(key%4)*64+:64];
+      automatic int group_id = (key & ~31) | group;
+      automatic logic [WORDS_PER_LINE*CHECK_W-1:0] device = dev_check[group_id][(key%4)*64+:64];
       if (device !== want_check[key])
         fail($sformatf(
              "line %h: device check bytes %h, newest data needs %h", key, device, want_check[key]));
