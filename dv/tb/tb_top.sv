@@ -405,7 +405,7 @@ module tb_top
 
   always @(posedge clk) begin
     longint backlog;
-    backlog = u_sb.lines_written - (wr_count[0] + wr_count[1]) / 2;
+    backlog = u_sb.lines_written - (wr_count[0] + wr_count[1] - check_wr_count[0] - check_wr_count[1]) / 2;
     if (backlog > write_backlog_max) begin
       write_backlog_max   <= backlog;
       write_backlog_cycle <= cycle;

@@ -593,7 +593,8 @@ task automatic test_order_map_xor();
   end
 
   // writes checked on the device
-  wr_start = wr_count[0] + wr_count[1];
+  // check-burst write-backs are WR commands too, so only data writes are counted
+  wr_start = wr_count[0] + wr_count[1] - check_wr_count[0] - check_wr_count[1];
   for (int pc = 0; pc < NUM_PC; pc++) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       rows.push_back($urandom_range((1 << ROW_BITS) - 1));
@@ -605,7 +606,12 @@ task automatic test_order_map_xor();
     end
   end
   wait_idle();
-  for (int n = 0; n < 20000 && wr_count[0] + wr_count[1] - wr_start < 2 * written.size(); n++) begin
+  for (
+      int n = 0;
+      n < 20000 && wr_count[0] + wr_count[1] - check_wr_count[0] - check_wr_count[1] -
+       wr_start < 2 * written.size();
+      n++
+  ) begin
     @(posedge clk);
   end
   wait_cycles(20);

@@ -353,7 +353,7 @@ task automatic test_wdb_fill();
 
   // B comes when a write is queued, so earlier writes may still be on their way to the device
   wait_cycles(2000);
-  base = u_sb.lines_written - (wr_count[0] + wr_count[1]) / 2;
+  base = u_sb.lines_written - (wr_count[0] + wr_count[1] - check_wr_count[0] - check_wr_count[1]) / 2;
   write_backlog_max = base;
   reads_done = 1'b0;
   fork
