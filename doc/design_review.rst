@@ -7,7 +7,7 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review of the plan added the
 cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2. Each row
 gives the failing case, its severity, the fix, and the test or run that covers
-it. A row whose unit is not built yet names the test that it will get.
+it.
 
 .. list-table::
    :header-rows: 1
@@ -41,15 +41,15 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - A read keeps its place in the queue until its data has returned, so a
        later write to its line waits.
-     - ``unit_sched_*`` (same-line order); pipeline model; top-level test
-       with ECC not built yet
+     - ``unit_sched_*`` (same-line order); pipeline model;
+       ``top_ecc_dr3_s1``
    * - DR-4
      - A write that strobes only word 0 skips the read but deposits all eight
        check bytes from stale buffer contents.
      - high
      - Only the check bytes of written words are deposited and written back.
-     - pipeline model; ``unit_cbc_*`` (step ``write_alloc``); top-level test
-       with ECC not built yet
+     - pipeline model; ``unit_cbc_*`` (step ``write_alloc``);
+       ``top_ecc_dr4_s1``, ``top_ecc_strobes_*``
    * - DR-5
      - A dirty check burst evicted into a queued write-back is invisible to
        lookups, and a later read refills it with old bytes.
@@ -57,7 +57,7 @@ it. A row whose unit is not built yet names the test that it will get.
      - The entry stays in the cache until its write-back is acknowledged, and
        write-backs are not held by the watermark while a read waits.
      - pipeline model; ``unit_cbc_*`` (lookups of entries being written back,
-       step ``stall_dirty``); top-level test with ECC not built yet
+       step ``stall_dirty``); ``top_ecc_dr5_s1``, ``top_ecc_dr5_small_s2``
    * - DR-6
      - Commands issued after a parity error are ignored by the device, but
        their clean reports would acknowledge them, so they are never replayed.
@@ -73,7 +73,8 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - The same entry retries, B stays at queue time, and old words that stay
        uncorrectable are written poisoned and logged.
-     - pipeline model (same entry); top-level test with ECC not built yet
+     - pipeline model (same entry); ``unit_sched_*`` (retry by the same
+       entry); ``top_ecc_dr7_s1``, ``top_ecc_retry_s1``
    * - DR-8
      - A change from message mode to table mode stops messages while the 4X
        sweep and the wheel can reach a weak row 8 ms later.
@@ -100,8 +101,9 @@ it. A row whose unit is not built yet names the test that it will get.
      - A four-wire sideband, 39-bit table entries, deadline entries above host
        misses while the queue is more than half full, and a window bound per
        geometry in the specification.
-     - ``top_ret_dr10_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %), both
-       failing and listed as known issues
+     - ``top_ret_dr10_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %), with
+       the base die sending at the specification's rate in steady state and in
+       no bank order; frames clustered by bank are a known weakness
    * - DR-11
      - 10 % weak rows at the default geometry is six times the 8,192-entry
        table.
@@ -183,7 +185,8 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - A hit whose check bytes are not valid issues a fill, which never
        overwrites a dirty byte.
-     - pipeline model; ``unit_cbc_*`` (step ``write_alloc``)
+     - pipeline model; ``unit_cbc_*`` (step ``write_alloc``);
+       ``top_ecc_mc1_s1``
    * - MC-2
      - A fill issued before a write-back's write returns after the write-back
        was acknowledged and overwrites the now-clean bytes with their old
@@ -191,4 +194,4 @@ it. A row whose unit is not built yet names the test that it will get.
      - high
      - A fill also skips every byte that was dirty when the fill was issued.
      - pipeline model; ``unit_cbc_*`` (steps ``fill_after_write_back`` and
-       ``retry_skipped_fill``)
+       ``retry_skipped_fill``); ``top_ecc_mc2_s1``

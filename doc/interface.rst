@@ -1183,7 +1183,10 @@ At a fraction *p* of weak rows, a pseudo channel receives about
 each weak row needs three extra refreshes per nominal retention. The window
 must not exceed 64 · tREFI divided by that rate, so that the queue cannot
 overflow at the steady message rate. The table below gives the bound at 10 %
-weak rows.
+weak rows. The bound also assumes that consecutive frames name different
+banks. The queue offers one entry at a time, so entries of one bank are
+served at most one per tRC, and a base die that sends long runs of frames for
+one bank can miss deadlines within the bound.
 
 Controller-held table
 ---------------------
@@ -1285,9 +1288,8 @@ Budgets
 
 Random reads are bounded by tFAW at four ACTs per 20 cycles per pseudo
 channel, 312 ACT slots per tREFI. Sequential reads are bounded by the check
-bursts at 8/9 of the column slots, 88.9 % of 64 bytes per cycle, once the ECC
-datapath is in. The table gives the share of the tFAW bound that per-bank
-refresh and weak-row ACTs take at each geometry. Only the default geometry
+bursts at 8/9 of the column slots, 88.9 % of 64 bytes per cycle. The table
+gives the share of the tFAW bound that per-bank refresh and weak-row ACTs take at each geometry. Only the default geometry
 carries the targets. At 32 banks per-bank refresh alone leaves less than 90 %
 of the tFAW bound, so random-read workloads there use all-bank refresh.
 
@@ -1375,8 +1377,9 @@ of the tFAW bound, so random-read workloads there use all-bank refresh.
      - 1,301
      - 0.20 %
 
-The idle row-hit read takes RL plus 11 to 12 cycles from the AR handshake to
-the first R beat, against a target of RL + 14.
+The idle row-hit read takes RL plus 12 cycles from the AR handshake to the
+first R beat when its check burst is cached, and RL plus 13 when the check
+burst is read first, against a target of RL + 14.
 
 .. list-table::
    :header-rows: 1
@@ -1391,12 +1394,14 @@ the first R beat, against a target of RL + 14.
      - 2
    * - PHY port launch register, write-buffer read, output register
      - 3
+   * - check burst, when it is not cached
+     - 1
    * - second data burst
      - 1
    * - device read latency
      - RL
-   * - read data register, line assembly, reorder buffer bypass to R
-     - 3
+   * - read data register, decode, line assembly, reorder buffer bypass to R
+     - 4
 
 Power and updates
 =================
