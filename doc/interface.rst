@@ -1289,9 +1289,10 @@ Budgets
 Random reads are bounded by tFAW at four ACTs per 20 cycles per pseudo
 channel, 312 ACT slots per tREFI. Sequential reads are bounded by the check
 bursts at 8/9 of the column slots, 88.9 % of 64 bytes per cycle. The table
-gives the share of the tFAW bound that per-bank refresh and weak-row ACTs take at each geometry. Only the default geometry
-carries the targets. At 32 banks per-bank refresh alone leaves less than 90 %
-of the tFAW bound, so random-read workloads there use all-bank refresh.
+gives the share of the tFAW bound that per-bank refresh and weak-row ACTs
+take at each geometry. Only the default geometry carries the targets. At 32
+banks per-bank refresh alone leaves less than 90 % of the tFAW bound, so
+random-read workloads there use all-bank refresh.
 
 .. list-table::
    :header-rows: 1
