@@ -213,6 +213,7 @@ module bhm_pc
   int_req_t                                                              int_req;
   logic                                                                  int_ready;
   logic                                                                  merge_done;
+  logic                                                                  sched_cont_pending;
 
   // queue to scheduler, stage 1 state
   logic       [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_valid;
@@ -320,7 +321,8 @@ module bhm_pc
       .cbc_stall_i         (cbc_stall),
       .row_cmd_o           (sched_row_cmd),
       .col_issue_o         (sched_col_issue),
-      .issue_entry_o       (txq_issue)
+      .issue_entry_o       (txq_issue),
+      .cont_pending_o      (sched_cont_pending)
   );
 
   bhm_cbc #(
@@ -508,7 +510,7 @@ module bhm_pc
     end
   end
 
-  assign port_idle_o = port_pipe_idle && (wdata_flight_q == '0);
+  assign port_idle_o = port_pipe_idle && (wdata_flight_q == '0) && !sched_cont_pending;
 
   // the queue's hit bits lag the row command by a cycle
   `BHM_ASSERT(RowHitLagTiming, cfg_timing_active.trcd >= 8'd2 && cfg_timing_active.trp >= 8'd2)

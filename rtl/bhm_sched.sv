@@ -76,7 +76,10 @@ module bhm_sched
     output col_issue_t col_issue_o,
 
     // entry of this cycle's column command, one-hot
-    output logic [NUM_ENTRIES-1:0] issue_entry_o
+    output logic [NUM_ENTRIES-1:0] issue_entry_o,
+
+    // later bursts of a pick still to go
+    output logic cont_pending_o
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
@@ -85,6 +88,12 @@ module bhm_sched
   logic run;
 
   assign run = enable_i && !hold_i;
+
+  // The later bursts of a pick go out even when the scheduler has just been
+  // disabled, because the power unit waits for them before it stops the port.
+  logic cont_run;
+
+  assign cont_run = !hold_i;
   localparam int unsigned BATCH_W = 6;
   localparam int unsigned IDLE_W = 10;
 
@@ -430,7 +439,7 @@ module bhm_sched
     cont_valid_d = cont_valid_q;
     cont_more_d  = cont_more_q;
     if (cont_valid_q) begin
-      if (cont_ready && run) begin
+      if (cont_ready && cont_run) begin
         col_issue_o  = cont_q;
         cont_d       = cont_next_q;
         cont_valid_d = cont_more_q;
@@ -464,7 +473,9 @@ module bhm_sched
   end
 
   // the queue takes the entry one-hot, which is shorter than decoding qidx
-  assign issue_entry_o = col_pick | (cont_pick_q & {NUM_ENTRIES{cont_valid_q && cont_ready && run}});
+  assign issue_entry_o = col_pick |
+      (cont_pick_q & {NUM_ENTRIES{cont_valid_q && cont_ready && cont_run}});
+  assign cont_pending_o = cont_valid_q;
 
   // row pick among queue entries
   logic [NUM_ENTRIES-1:0] act_ready;
@@ -791,7 +802,7 @@ module bhm_sched
   `BHM_ASSERT(RowPickOneHot, $onehot0(row_pick))
   `BHM_ASSERT(
       NothingButInitWhileDisabled,
-      !run |-> col_issue_o.op == COL_NOP && !ref_req_gnt_o && (row_cmd_o.op == ROW_NOP || init_cmd_ready_o))
+      !run |-> (col_issue_o.op == COL_NOP || (cont_valid_q && !hold_i)) && !ref_req_gnt_o && (row_cmd_o.op == ROW_NOP || init_cmd_ready_o))
   `BHM_ASSERT(
       RowBankNotInColumn,
       (row_cmd_o.op == ROW_PRE || row_cmd_o.op == ROW_ACT || row_cmd_o.op == ROW_REFPB) && col_device |-> row_cmd_o.bank != col_issue_o.bank)

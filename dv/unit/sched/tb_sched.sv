@@ -199,7 +199,8 @@ module tb_sched;
       .fwd_credit_ok_i     (fwd_credit_ok),
       .row_cmd_o           (row_cmd),
       .col_issue_o         (col_issue),
-      .issue_entry_o       (txq_issue)
+      .issue_entry_o       (txq_issue),
+      .cont_pending_o      ()
   );
 
   bhm_timing #(
