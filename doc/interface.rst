@@ -1156,9 +1156,12 @@ in use. A good frame that finds all 64 in use is dropped as an overflow.
 
 An entry retires when an acknowledged ACT of its bank and row is seen, whatever
 the ACT's source. A row that is open when it is pushed needs no entry. The
-queue offers the oldest entry that has not retired and has not been issued to
-the scheduler's row slot: an ACT when its bank is closed, a PRE when the bank
-is open on another row, and nothing while its own row is open. A granted ACT
+queue offers one entry at a time to the scheduler's row slot, among the
+entries that have not retired and have not been issued. While the queue is
+urgent it offers the oldest of them. Otherwise it offers the oldest whose bank
+is closed, and the oldest of them when no such bank is closed. The offer is an
+ACT when the entry's bank is closed, a PRE when the bank is open on another
+row, and nothing while its own row is open. A granted ACT
 marks the entry issued, and an issued entry is never offered again, even when
 its ACT is replayed after a parity error. The row stays open after the ACT,
 and the page policy closes it.
@@ -1183,10 +1186,8 @@ At a fraction *p* of weak rows, a pseudo channel receives about
 each weak row needs three extra refreshes per nominal retention. The window
 must not exceed 64 · tREFI divided by that rate, so that the queue cannot
 overflow at the steady message rate. The table below gives the bound at 10 %
-weak rows. The bound also assumes that consecutive frames name different
-banks. The queue offers one entry at a time, so entries of one bank are
-served at most one per tRC, and a base die that sends long runs of frames for
-one bank can miss deadlines within the bound.
+weak rows. Entries of one bank are served at most one per tRC, so the bound
+also assumes that the frames of one bank are spread out in time.
 
 Controller-held table
 ---------------------
