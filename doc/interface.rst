@@ -963,7 +963,9 @@ Writes
 ------
 
 A word with all eight strobes set is written together with its check byte. A
-word with no strobe is not written, and neither is its check byte. A write
+word with no strobe is not written, and neither is its check byte. A line
+with no strobe at all still goes out as its two WR bursts, with every byte
+enable low, so the device is unchanged. A write
 whose strobes cover whole words only is done without a read. A write with a
 partly strobed word is a read-modify-write of the whole line: the queue entry
 reads and decodes the line (with the same single re-read), fills every byte
