@@ -57,6 +57,7 @@ module bhm_dlq
   logic [DLQ_DEPTH-1:0][ROW_BITS-1:0] row_q;
   logic [DLQ_DEPTH-1:0][ STAMP_W-1:0] deadline_q;
   logic [    PTR_W-1:0]               head_q;
+  logic [DLQ_DEPTH-1:0]               from_head_q;
   logic [    PTR_W-1:0]               head_d;
   logic [    PTR_W-1:0]               tail_q;
   logic [    PTR_W-1:0]               tail_d;
@@ -66,18 +67,40 @@ module bhm_dlq
   assign count        = tail_q - head_q;
   assign push_ready_o = count < PTR_W'(DLQ_DEPTH);
 
-  // first set bit of a mask at or after a start index, wrapping around
-  function automatic logic [IDX_W:0] first_from(logic [DLQ_DEPTH-1:0] mask,
-                                                logic [IDX_W-1:0] start);
+  // lowest set bit as a one-hot vector, in groups of eight, so that no borrow chain runs
+  // across the ring
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = DLQ_DEPTH / GROUP;
+
+  function automatic logic [DLQ_DEPTH-1:0] lowest(logic [DLQ_DEPTH-1:0] mask);
+    logic [GROUPS-1:0] group_any;
+    logic [GROUPS-1:0] group_below;
+    logic [DLQ_DEPTH-1:0] below;
+    for (int unsigned g = 0; g < GROUPS; g++) group_any[g] = mask[g*GROUP+:GROUP] != '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_below[g] = 1'b0;
+      for (int unsigned h = 0; h < g; h++) group_below[g] = group_below[g] | group_any[h];
+    end
+    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+      below[i] = group_below[i/GROUP];
+      for (int unsigned j = (i / GROUP) * GROUP; j < i; j++) below[i] = below[i] | mask[j];
+    end
+    return mask & ~below;
+  endfunction
+
+  // first set bit of a mask at or after the head, wrapping around
+  function automatic logic [DLQ_DEPTH-1:0] first_onehot(logic [DLQ_DEPTH-1:0] mask,
+                                                        logic [DLQ_DEPTH-1:0] from_head);
     logic [DLQ_DEPTH-1:0] upper;
-    logic [DLQ_DEPTH-1:0] pick;
+    upper = mask & from_head;
+    return upper != '0 ? lowest(upper) : lowest(mask);
+  endfunction
+
+  function automatic logic [IDX_W-1:0] encode(logic [DLQ_DEPTH-1:0] onehot);
     logic [IDX_W-1:0] index;
-    upper = mask & ~((DLQ_DEPTH'(1) << start) - 1'b1);
-    if (upper != '0) pick = upper & ~(upper - 1'b1);
-    else pick = mask & ~(mask - 1'b1);
     index = '0;
-    for (int unsigned i = 0; i < DLQ_DEPTH; i++) index = index | (pick[i] ? IDX_W'(i) : '0);
-    return {mask != '0, index};
+    for (int unsigned i = 0; i < DLQ_DEPTH; i++) index = index | (onehot[i] ? IDX_W'(i) : '0);
+    return index;
   endfunction
 
   // retirement by acknowledged activations
@@ -115,6 +138,7 @@ module bhm_dlq
   // request register
   logic                 req_valid_q;
   logic                 req_valid_d;
+  logic                 req_urgent_q;
   row_cmd_t             req_cmd_q;
   row_cmd_t             req_cmd_d;
   logic     [IDX_W-1:0] req_idx_q;
@@ -123,11 +147,21 @@ module bhm_dlq
   assign issue = req_gnt_i && req_valid_q && req_cmd_q.op == ROW_ACT;
 
   // the oldest pending entry frees the ring up to itself a cycle after older entries retire
-  logic [IDX_W:0] oldest;
-  logic           oldest_wrap;
+  logic [DLQ_DEPTH-1:0] oldest_pick;
+  logic [  STAMP_W-1:0] oldest_deadline;
+  logic [      IDX_W:0] oldest;
+  logic                 oldest_wrap;
 
-  assign oldest      = first_from(pending_q, head_q[IDX_W-1:0]);
+  assign oldest_pick = first_onehot(pending_q, from_head_q);
+  assign oldest      = {pending_q != '0, encode(oldest_pick)};
   assign oldest_wrap = oldest[IDX_W-1:0] < head_q[IDX_W-1:0] ? !head_q[IDX_W] : head_q[IDX_W];
+
+  always_comb begin
+    oldest_deadline = '0;
+    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+      oldest_deadline = oldest_deadline | (oldest_pick[i] ? deadline_q[i] : '0);
+    end
+  end
 
   // slack of the oldest pending entry, registered in two steps
   logic                      oldest_valid_q;
@@ -155,7 +189,7 @@ module bhm_dlq
     end else begin
       oldest_valid_q    <= oldest[IDX_W];
       oldest_idx_q      <= oldest[IDX_W-1:0];
-      oldest_deadline_q <= deadline_q[oldest[IDX_W-1:0]];
+      oldest_deadline_q <= oldest_deadline;
       // the flags hold for the cycle in which the entry they follow retires
       if (oldest_live || !oldest_valid_q) begin
         urgent_q <= oldest_live && slack < $signed({1'b0, urgent_i});
@@ -184,19 +218,21 @@ module bhm_dlq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
-      issued_q  <= '0;
-      missed_q  <= '0;
-      head_q    <= '0;
-      tail_q    <= '0;
-      now_q     <= '0;
+      pending_q   <= '0;
+      issued_q    <= '0;
+      missed_q    <= '0;
+      head_q      <= '0;
+      from_head_q <= '1;
+      tail_q      <= '0;
+      now_q       <= '0;
     end else begin
-      pending_q <= pending_d;
-      issued_q  <= issued_d;
-      missed_q  <= missed_d;
-      head_q    <= head_d;
-      tail_q    <= tail_d;
-      now_q     <= now_q + 1'b1;
+      pending_q   <= pending_d;
+      issued_q    <= issued_d;
+      missed_q    <= missed_d;
+      head_q      <= head_d;
+      from_head_q <= ~((DLQ_DEPTH'(1) << head_d[IDX_W-1:0]) - 1'b1);
+      tail_q      <= tail_d;
+      now_q       <= now_q + 1'b1;
     end
   end
 
@@ -218,40 +254,86 @@ module bhm_dlq
     end
   end
 
-  // offer: oldest entry that is pending and not issued, registered before the row decision
-  logic [     IDX_W:0] offer;
+  // bank state of every entry, a cycle old; a new entry takes its bank from the push
+  logic [DLQ_DEPTH-1:0] closed_q;
+  logic [DLQ_DEPTH-1:0] closed_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+      if (alloc && tail_idx == IDX_W'(i)) closed_d[i] = !bank_open_i[push_bank];
+      else closed_d[i] = !bank_open_i[bank_q[i]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) closed_q <= '0;
+    else closed_q <= closed_d;
+  end
+
+  // offer pick: oldest candidate with a closed bank, or the oldest candidate while urgent or
+  // when no candidate bank is closed
+  logic [DLQ_DEPTH-1:0] candidate;
+  logic [DLQ_DEPTH-1:0] candidate_closed;
+  logic [DLQ_DEPTH-1:0] pick_any;
+  logic [DLQ_DEPTH-1:0] pick_closed;
+  logic [DLQ_DEPTH-1:0] pick;
+  logic                 use_closed;
+
+  assign candidate        = pending_q & ~issued_q;
+  assign candidate_closed = candidate & closed_q;
+  assign pick_any         = first_onehot(candidate, from_head_q);
+  assign pick_closed      = first_onehot(candidate_closed, from_head_q);
+  assign use_closed       = !urgent_q && candidate_closed != '0;
+  assign pick             = use_closed ? pick_closed : pick_any;
+
+  // offer register ahead of the row decision
   logic                offer_valid_q;
+  logic                offer_oldest_q;
   logic [   IDX_W-1:0] offer_idx_q;
+  logic [   IDX_W-1:0] offer_idx_d;
   logic [  BANK_W-1:0] offer_bank_q;
+  logic [  BANK_W-1:0] offer_bank_d;
   logic [ROW_BITS-1:0] offer_row_q;
+  logic [ROW_BITS-1:0] offer_row_d;
   logic                offer_open;
   logic                offer_row_open;
 
-  assign offer = first_from(pending_q & ~issued_q, head_q[IDX_W-1:0]);
+  always_comb begin
+    offer_idx_d  = encode(pick);
+    offer_bank_d = '0;
+    offer_row_d  = '0;
+    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+      offer_bank_d = offer_bank_d | (pick[i] ? bank_q[i] : '0);
+      offer_row_d  = offer_row_d | (pick[i] ? row_q[i] : '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offer_valid_q <= 1'b0;
-      offer_idx_q   <= '0;
-      offer_bank_q  <= '0;
-      offer_row_q   <= '0;
+      offer_valid_q  <= 1'b0;
+      offer_oldest_q <= 1'b0;
+      offer_idx_q    <= '0;
+      offer_bank_q   <= '0;
+      offer_row_q    <= '0;
     end else begin
-      offer_valid_q <= offer[IDX_W];
-      offer_idx_q   <= offer[IDX_W-1:0];
-      offer_bank_q  <= bank_q[offer[IDX_W-1:0]];
-      offer_row_q   <= row_q[offer[IDX_W-1:0]];
+      offer_valid_q  <= candidate != '0;
+      offer_oldest_q <= !use_closed || (pick_any & closed_q) != '0;
+      offer_idx_q    <= offer_idx_d;
+      offer_bank_q   <= offer_bank_d;
+      offer_row_q    <= offer_row_d;
     end
   end
 
   // ACT when the bank is closed, PRE when it is open on another row, nothing when the row is
   // open; a granted request is not shown in the next cycle, because the offer behind it is a
-  // cycle old
+  // cycle old. An offer picked before the queue turned urgent is dropped unless it is the
+  // oldest, so that an urgent request always names the oldest candidate.
   assign offer_open     = bank_open_i[offer_bank_q];
   assign offer_row_open = offer_open && open_row_i[offer_bank_q] == offer_row_q;
 
   always_comb begin
     req_valid_d = offer_valid_q && pending_q[offer_idx_q] && !issued_q[offer_idx_q] &&
-        !offer_row_open && !req_gnt_i;
+        !offer_row_open && !req_gnt_i && (offer_oldest_q || !urgent_q);
     req_cmd_d = '{
         op: offer_open ? ROW_PRE : ROW_ACT,
         bank: MAX_BANK_W'(offer_bank_q),
@@ -262,13 +344,15 @@ module bhm_dlq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_cmd_q   <= '0;
-      req_idx_q   <= '0;
+      req_valid_q  <= 1'b0;
+      req_urgent_q <= 1'b0;
+      req_cmd_q    <= '0;
+      req_idx_q    <= '0;
     end else begin
-      req_valid_q <= req_valid_d;
-      req_cmd_q   <= req_cmd_d;
-      req_idx_q   <= offer_idx_q;
+      req_valid_q  <= req_valid_d;
+      req_urgent_q <= urgent_q;
+      req_cmd_q    <= req_cmd_d;
+      req_idx_q    <= offer_idx_q;
     end
   end
 
@@ -282,12 +366,15 @@ module bhm_dlq
 
   assign req_valid_o  = req_valid_q;
   assign req_cmd_o    = req_valid_q ? req_cmd_q : '0;
-  assign req_urgent_o = req_valid_q && urgent_q;
+  assign req_urgent_o = req_valid_q && req_urgent_q;
   assign req_high_o   = req_valid_q && count > PTR_W'(HIGH_LEVEL);
   assign empty_o      = count == '0;
   assign soon_o       = soon_q;
   assign missed_o     = missed_event_q;
   assign status_o     = '{count: DLQ_COUNT_W'(count), peak: peak_q};
+
+  logic [BANK_W-1:0] req_bank;
+  assign req_bank = req_cmd_q.bank[BANK_W-1:0];
 
   logic unused_push;
   assign unused_push = ^{push_row_i, ack_row_cmd_i};
@@ -298,6 +385,14 @@ module bhm_dlq
   `BHM_ASSERT(IssuedNotOffered, req_valid_o |-> !issued_q[req_idx_q])
   `BHM_ASSERT(RequestPending, req_valid_o |-> pending_q[req_idx_q] || ($past(retire)
                               & (DLQ_DEPTH'(1) << req_idx_q)) != '0)
+  `BHM_ASSERT(
+      RequestNamesEntry,
+      req_valid_o |-> req_cmd_o.bank == MAX_BANK_W'(bank_q[req_idx_q]) && (req_cmd_o.op == ROW_PRE || req_cmd_o.row == MAX_ROW_W'(row_q[req_idx_q])))
+  `BHM_ASSERT(
+      PreNotOwnRow,
+      req_valid_o && req_cmd_o.op == ROW_PRE |-> !(bank_open_i[req_bank] && open_row_i[req_bank] == row_q[req_idx_q]))
+  `BHM_ASSERT(FromHeadMatches, from_head_q == ~((DLQ_DEPTH'(1) << head_q[IDX_W-1:0]) - 1'b1))
+  `BHM_ASSERT(ClosedPickClosed, use_closed |-> (pick & candidate & closed_q) != '0)
   `BHM_ASSERT_KNOWN(RequestKnown, req_valid_o)
   `BHM_COVER(Full, !push_ready_o)
   `BHM_COVER(Urgent, req_urgent_o)

@@ -831,6 +831,7 @@ module bhm_sched
   `BHM_ASSERT(
       WeakPreNotInColumn,
       wk_req_gnt_o && wk_req_cmd_i.op == ROW_PRE |-> !col_device || col_issue_o.bank != wk_req_cmd_i.bank)
+  `BHM_ASSERT(WeakActClosedBank, wk_req_gnt_o && wk_act |-> !bank_open_i[wk_bank])
   `BHM_ASSERT(WeakIdleOnlyAct, wk_req_gnt_o && !wk_req_urgent_i && !wk_req_high_i |-> wk_act)
   `BHM_ASSERT(RowCmdParityZero, row_cmd_o.par == 1'b0)
   `BHM_COVER(DirectionSwitch, dir_write_q != dir_write_d)
