@@ -205,17 +205,19 @@ module tb_retention;
     int due_since;
   } entry_t;
 
-  entry_t q              [        $];
+  entry_t q                [        $];
   int     m_now;
   int     window_prev;
   int     m_peak;
-  int     oldest_hist    [      LAG];
-  int     offer_hist     [      LAG];
+  int     oldest_hist      [      LAG];
+  int     offer_hist       [      LAG];
+  int     urgent_offer_hist[      LAG];
+  bit     urgent_wide      [  LAG + 2];
   bit     gnt_prev;
-  bit     soon_hist      [      LAG];
-  bit     urgent_hist    [      LAG];
-  bit     tb_open_prev   [NUM_BANKS];
-  int     tb_row_prev    [NUM_BANKS];
+  bit     soon_hist        [      LAG];
+  bit     urgent_hist      [      LAG];
+  bit     tb_open_prev     [NUM_BANKS];
+  int     tb_row_prev      [NUM_BANKS];
   int     n_missed;
   int     n_urgent_req;
   int     n_retired_host;
@@ -230,6 +232,12 @@ module tb_retention;
     return NONE;
   endfunction
 
+  // outside urgency, the oldest candidate whose bank is closed, else the oldest candidate
+  function automatic int normal_offer();
+    foreach (q[k]) if (!q[k].retired && !q[k].issued && !bank_open[q[k].bank]) return k;
+    return oldest_offer();
+  endfunction
+
   function automatic void dlq_model_reset();
     q.delete();
     m_now = 0;
@@ -237,10 +245,12 @@ module tb_retention;
     window_prev = int'(RET_DEFAULT.window);
     for (int i = 0; i < LAG; i++) begin
       oldest_hist[i] = NONE;
-      offer_hist[i]  = NONE;
-      soon_hist[i]   = 0;
+      offer_hist[i] = NONE;
+      urgent_offer_hist[i] = NONE;
+      soon_hist[i] = 0;
       urgent_hist[i] = 0;
     end
+    for (int i = 0; i < LAG + 2; i++) urgent_wide[i] = 0;
     gnt_prev = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       tb_open_prev[b] = 0;
@@ -257,6 +267,21 @@ module tb_retention;
   function automatic bit in_history(int hist[LAG], int deadline);
     for (int i = 0; i < LAG; i++) if (hist[i] == deadline) return 1;
     return 0;
+  endfunction
+
+  // the queue's urgency reaches its pick a few cycles after the model's, so the offer of
+  // either rule is accepted while the recent urgency had that value
+  function automatic bit offer_allowed(int deadline);
+    bit was_urgent;
+    bit was_normal;
+    was_urgent = 0;
+    was_normal = 0;
+    for (int i = 0; i < LAG + 2; i++) begin
+      if (urgent_wide[i]) was_urgent = 1;
+      else was_normal = 1;
+    end
+    if (was_urgent && in_history(urgent_offer_hist, deadline)) return 1;
+    return was_normal && in_history(offer_hist, deadline);
   endfunction
 
   function automatic void check_request();
@@ -279,8 +304,8 @@ module tb_retention;
     foreach (q[k]) begin
       if (q[k].bank == b && !q[k].issued && (!q[k].retired || q[k].retire_edge >= m_now - 2) &&
           (req_cmd.op == ROW_PRE || q[k].row == int'(req_cmd.row)) &&
-          in_history(
-              offer_hist, q[k].deadline
+          offer_allowed(
+              q[k].deadline
           )) begin
         found = k;
         break;
@@ -288,7 +313,7 @@ module tb_retention;
     end
     if (found == NONE) begin
       fail($sformatf(
-           "request %0d bank %0d row %0d is not the oldest pending unissued entry",
+           "request %0d bank %0d row %0d is not the entry the queue should offer",
            req_cmd.op,
            b,
            req_cmd.row
@@ -417,16 +442,20 @@ module tb_retention;
     // slack of the oldest pending entry in the state just formed, at the next cycle
     for (int i = LAG - 1; i > 0; i--) begin
       oldest_hist[i] = oldest_hist[i-1];
-      offer_hist[i]  = offer_hist[i-1];
-      soon_hist[i]   = soon_hist[i-1];
+      offer_hist[i] = offer_hist[i-1];
+      urgent_offer_hist[i] = urgent_offer_hist[i-1];
+      soon_hist[i] = soon_hist[i-1];
       urgent_hist[i] = urgent_hist[i-1];
     end
     k = oldest_pending();
     oldest_hist[0] = key_of(k);
-    offer_hist[0] = key_of(oldest_offer());
+    offer_hist[0] = key_of(normal_offer());
+    urgent_offer_hist[0] = key_of(oldest_offer());
     slack = (k == NONE) ? 0 : q[k].deadline - (m_now + 1);
     soon_hist[0] = k != NONE && slack < int'(soon);
     urgent_hist[0] = k != NONE && slack < int'(urgent);
+    for (int i = LAG + 1; i > 0; i--) urgent_wide[i] = urgent_wide[i-1];
+    urgent_wide[0] = urgent_hist[0];
     gnt_prev = gnt;
     window_prev = int'(window);
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -575,9 +604,17 @@ module tb_retention;
     end
   end
 
-  // the grant is decided in the cycle of the request, as the scheduler does
+  // the grant is decided in the cycle of the request, as the scheduler does; with queued hits
+  // in every open bank, the scheduler takes a weak-row PRE only when it is urgent
+  bit       hits_everywhere;
+  row_cmd_t granted         [$];
+
   always @(negedge clk) begin
-    if (rst_n) gnt = req_valid && $urandom_range(0, 99) < gnt_pct;
+    if (rst_n) begin
+      gnt = req_valid && $urandom_range(0, 99) < gnt_pct &&
+          !(hits_everywhere && req_cmd.op == ROW_PRE && !req_urgent);
+      if (gnt) granted.push_back(req_cmd);
+    end
   end
 
   // test control
@@ -596,6 +633,7 @@ module tb_retention;
     soon = RET_DEFAULT.urgent + 24'd400;
     gnt_pct = 50;
     host_pct = 10;
+    hits_everywhere = 0;
     drop_ack_next = 0;
     tx_seq = $urandom_range(0, 255);
     repeat (3) @(posedge clk);
@@ -760,6 +798,66 @@ module tb_retention;
     if (n_missed < 3) fail("late entries not reported as they became the oldest");
   endtask
 
+  // the oldest entry's bank is open on another row with queued hits, so only an urgent PRE
+  // may close it; younger entries in closed banks go first until the oldest turns urgent
+  task automatic test_open_oldest();
+    int first_act;
+    int pres;
+    int urgent0;
+    start_test("open_oldest");
+    window   = 24'd1200;
+    urgent   = 24'd400;
+    soon     = 24'd500;
+    gnt_pct  = 0;
+    host_pct = 0;
+    force_host_act(0, 500);
+    push_direct(0, 600);
+    for (int n = 1; n < 4; n++) push_direct(n, 700 + n);
+    repeat (4) @(posedge clk);
+    if (!req_valid || req_cmd.op != ROW_ACT || int'(req_cmd.bank) != 1)
+      fail("younger entry with a closed bank not offered ahead of the open oldest");
+
+    granted.delete();
+    hits_everywhere = 1;
+    gnt_pct = 100;
+    repeat (60 + ACK_LAT) @(posedge clk);
+    foreach (q[k]) begin
+      if (q[k].bank == 0 && q[k].retired) fail("oldest entry served without urgency");
+      if (q[k].bank != 0 && !q[k].retired)
+        fail($sformatf("entry of closed bank %0d not served ahead of the oldest", q[k].bank));
+    end
+    if (dlq_status.count != 7'd4) fail("entries behind the open oldest were freed");
+    pres = 0;
+    foreach (granted[i]) if (granted[i].op != ROW_ACT) pres++;
+    if (pres != 0) fail("non-urgent PRE granted");
+
+    // more entries in closed banks wait while the oldest turns urgent
+    gnt_pct = 0;
+    for (int n = 4; n < 8; n++) push_direct(n, 800 + n);
+    urgent0 = n_urgent_req;
+    while (!(req_valid && req_urgent)) @(posedge clk);
+    if (req_cmd.op != ROW_PRE || int'(req_cmd.bank) != 0)
+      fail("urgent queue does not offer the oldest entry's PRE");
+    granted.delete();
+    gnt_pct = 100;
+    repeat (80 + ACK_LAT) @(posedge clk);
+    first_act = NONE;
+    pres = 0;
+    foreach (granted[i]) begin
+      if (granted[i].op == ROW_PRE) pres++;
+      if (granted[i].op == ROW_ACT && first_act == NONE) first_act = i;
+    end
+    if (first_act == NONE || int'(granted[first_act].bank) != 0 ||
+        int'(granted[first_act].row) != 600)
+      fail("urgent oldest entry not activated first");
+    if (pres != 1 || granted[0].op != ROW_PRE || int'(granted[0].bank) != 0)
+      fail("urgent oldest entry not opened by exactly one PRE of its bank");
+    if (n_urgent_req == urgent0) fail("no urgent request seen");
+    hits_everywhere = 0;
+    wait_empty(2000);
+    if (n_missed != 0) fail("open-oldest case missed a deadline");
+  endtask
+
   task automatic test_reset();
     start_test("reset_mid_traffic");
     gnt_pct = 20;
@@ -805,6 +903,8 @@ module tb_retention;
     n_missed = 0;
     n_urgent_req = 0;
     test_urgency();
+    n_missed = 0;
+    test_open_oldest();
     test_reset();
 
     $display("tb: %0d checks, %0d missed events, %0d urgent requests", checks, n_missed,
