@@ -370,20 +370,36 @@ the cycle after the write. Each
 acknowledged ACT is compared with all 64 entries and clears the pending flag
 of every match. The count of entries in use is the pointer difference.
 
-Two rotating priority encoders start at the head. The first finds the oldest
-pending entry. Its index moves the head over the retired entries ahead of it
-in the next cycle, and its deadline is registered. The slack (the registered
-deadline minus the counter) then sets the urgent and soon flags and the
-missed-deadline event, each from a register. A per-entry missed flag keeps the
-event to one per entry. The flags hold their value in the cycle in which the
-entry they follow retires, so that they do not drop while the head moves on.
+Three rotating priority encoders start at the head. Each finds the lowest set
+bit in groups of eight entries, so no borrow chain runs across the ring, and
+the mask of entries at or after the head is a register that is loaded with the
+next head. The first encoder finds the oldest pending entry. Its index moves
+the head over the retired entries ahead of it in the next cycle, and its
+deadline is registered. The slack (the registered deadline minus the counter)
+then sets the urgent and soon flags and the missed-deadline event, each from a
+register. A per-entry missed flag keeps the event to one per entry. The flags
+hold their value in the cycle in which the entry they follow retires, so that
+they do not drop while the head moves on.
 
-The second encoder finds the oldest entry that is pending and not issued. Its
-index, bank and row are registered, and in the next cycle the tracker's open
-flag and row of that bank choose ACT, PRE or no request, which is registered
-as the request to the scheduler. A grant of an ACT sets the entry's issued
-flag. Because the registered offer is a cycle old, no request is shown in the
-cycle after a grant.
+The other two encoders choose the offer among the candidates, which are the
+entries that are pending and not issued. A closed flag per entry holds the
+tracker's open flag of the entry's bank, inverted and registered, and a push
+takes it from the pushed bank. One encoder finds the oldest candidate, the
+other the oldest candidate whose closed flag is set. The second is taken
+unless the queue is urgent or no candidate bank is closed. The chosen entry's
+index, bank and row are registered with a flag that tells whether it is also
+the oldest candidate. In the next cycle the tracker's open flag and row of that
+bank choose ACT, PRE or no request, which is registered as the request to the
+scheduler. A stale closed flag can therefore only change which entry is
+offered, never the command. The scheduler checks the ACT against the live
+readiness of the bank.
+
+While the queue is urgent, an offer that is not the oldest candidate (picked
+before the urgency reached the encoders) is dropped, and the urgency of a
+request is registered with it, so an urgent request always names the oldest
+candidate. A grant of an ACT sets the entry's issued flag. Because the
+registered offer is a cycle old, no request is shown in the cycle after a
+grant.
 
 ==================  ======  ==================================================
 Port                Dir     Description
