@@ -221,6 +221,7 @@ module tb_retention;
   int     n_missed;
   int     n_urgent_req;
   int     n_retired_host;
+  int     n_passed_over;
 
   function automatic int oldest_pending();
     foreach (q[k]) if (!q[k].retired) return k;
@@ -321,6 +322,7 @@ module tb_retention;
     end else begin
       if (req_cmd.op == ROW_PRE && tb_open_prev[b] && tb_row_prev[b] == q[found].row)
         fail("PRE requested for a bank open on the entry's own row");
+      if (found != oldest_offer()) n_passed_over++;
     end
     expect_eq(req_high, q.size() > DLQ_DEPTH / 2, "req_high_o");
     checks++;
@@ -858,6 +860,21 @@ module tb_retention;
     if (n_missed != 0) fail("open-oldest case missed a deadline");
   endtask
 
+  // random frames while the host keeps many banks open and every open bank has queued hits
+  task automatic test_open_banks();
+    int passed0;
+    start_test("open_banks");
+    gnt_pct = 60;
+    host_pct = 40;
+    hits_everywhere = 1;
+    passed0 = n_passed_over;
+    for (int n = 0; n < RANDOM_FRAMES / 4; n++) random_frame(0, 0, 0);
+    hits_everywhere = 0;
+    wait_empty(200000);
+    $display("tb: %0d requests passed over an older entry", n_passed_over - passed0);
+    if (n_passed_over == passed0) fail("no request passed over an older entry of an open bank");
+  endtask
+
   task automatic test_reset();
     start_test("reset_mid_traffic");
     gnt_pct = 20;
@@ -889,6 +906,7 @@ module tb_retention;
     n_missed = 0;
     n_urgent_req = 0;
     n_retired_host = 0;
+    n_passed_over = 0;
     sb_strobe = 1'b0;
     sb_data = '0;
     resync = 1'b0;
@@ -905,6 +923,7 @@ module tb_retention;
     test_urgency();
     n_missed = 0;
     test_open_oldest();
+    test_open_banks();
     test_reset();
 
     $display("tb: %0d checks, %0d missed events, %0d urgent requests", checks, n_missed,
