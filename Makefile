@@ -102,7 +102,7 @@ elab:
 
 # mutants
 
-MUTANT_UNITS ?= host_port,regs,phy_port,init,refresh,rob,sched,retention,retention_ctrl,power,replay
+MUTANT_UNITS ?= host_port,regs,phy_port,init,refresh,rob,sched,retention,retention_ctrl,power,replay,cbc,errlog,ecc,regs_ecc
 
 mutants:
 	python3 scripts/mutants.py run --enable "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS)
