@@ -931,8 +931,10 @@ timer running.
 Latency
 =======
 
-The table traces an idle read that hits an open row, from the AR handshake in
-cycle 0 to the first R beat in cycle RL + 11.
+The table traces an idle read that hits an open row and finds its check burst
+in the cache, from the AR handshake in cycle 0 to the first R beat in cycle
+RL + 12. When the check burst is not cached, the fill goes out first and every
+step from the first RD on is one cycle later, RL + 13.
 
 =======  ==============================================================
 Cycle    Step
@@ -940,14 +942,15 @@ Cycle    Step
 0        AR handshake, burst stored in the splitter
 1        line split and mapped, reorder-buffer entry allocated
 2        line inserted into the queue
-3        scheduler stage 1 on the new entry
+3        scheduler stage 1 and cache lookup on the new entry
 4        stage 2 chooses the first RD
 5        stage 2 issues the second RD
 7, 8     RD records on the pins
-RL + 8   second burst returned
-RL + 9   read data register, burst taken into the line register
-RL + 10  line written to the reorder buffer and bypassed
-RL + 11  first R beat
+RL + 8   second burst returned, its check bytes taken from the cache
+RL + 9   read data register
+RL + 10  decode, burst taken into the line register
+RL + 11  line written to the reorder buffer and bypassed
+RL + 12  first R beat
 =======  ==============================================================
 
 A write whose W data is waiting gets its B in cycle 5 after the AW handshake.
