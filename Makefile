@@ -16,7 +16,7 @@ PARAMS_default :=
 PARAMS_small := -GNUM_BANKS=8 -GROW_BITS=13 -GQUEUE_DEPTH=32
 PARAMS_large := -GNUM_BANKS=32 -GROW_BITS=16 -GQUEUE_DEPTH=64
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test test-unit test-top \
+.PHONY: all ci lint lint-verilator lint-slang lint-format test test-unit test-top soak \
         elab mutants mutants-draw model synth perf sim clean check-tools
 
 all: lint test elab
@@ -65,7 +65,12 @@ sim: $(REGS_OFFSETS)
 	  | head -c $(SIM_LOG_LIMIT) > $(SIM_LOG)
 
 test: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --build $(BUILD)/tests --jobs $(JOBS)
+	python3 scripts/run_tests.py --list dv/tests.txt --group unit --group top --group perf \
+	  --build $(BUILD)/tests --jobs $(JOBS)
+
+# the longest runs, outside CI
+soak: $(REGS_OFFSETS)
+	python3 scripts/run_tests.py --list dv/tests.txt --group soak --build $(BUILD)/tests --jobs $(JOBS)
 
 test-unit: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --group unit --build $(BUILD)/tests --jobs $(JOBS)
