@@ -83,7 +83,8 @@ it.
        sweep, switches, and stays at 4X for a period of the new method.
      - ``unit_retention_ctrl_*`` (every mode change and its 4X phases),
        ``top_ret_changes_a_s1`` to ``top_ret_changes_e_s5`` (every change
-       under the retention checker, weak rows at the worst phase)
+       under the retention checker, weak rows at the worst phase; b to e run
+       in ``make soak``)
    * - DR-9
      - A PHY update window held for two tREFI with refreshes owed pushes rows
        past their retention.
