@@ -1161,12 +1161,12 @@ the ACT's source. A row that is open when it is pushed needs no entry. The
 queue offers one entry at a time to the scheduler's row slot, among the
 entries that have not retired and have not been issued. While the queue is
 urgent it offers the oldest of them. Otherwise it offers the oldest whose bank
-is closed, and the oldest of them when no such bank is closed. The offer is an
-ACT when the entry's bank is closed, a PRE when the bank is open on another
-row, and nothing while its own row is open. A granted ACT
-marks the entry issued, and an issued entry is never offered again, even when
-its ACT is replayed after a parity error. The row stays open after the ACT,
-and the page policy closes it.
+is closed and neither held for nor in a per-bank refresh, and the oldest of
+them when there is no such entry. The offer is an ACT when the entry's bank is
+closed, a PRE when the bank is open on another row, and nothing while its own
+row is open. A granted ACT marks the entry issued, and an issued entry is
+never offered again, even when its ACT is replayed after a parity error. The
+row stays open after the ACT, and the page policy closes it.
 
 Deadlines are in arrival order, so only the oldest entry that has not retired
 is compared with the clock. The queue is urgent while that entry's slack (its

@@ -382,11 +382,14 @@ hold their value in the cycle in which the entry they follow retires, so that
 they do not drop while the head moves on.
 
 The other two encoders choose the offer among the candidates, which are the
-entries that are pending and not issued. A closed flag per entry holds the
-tracker's open flag of the entry's bank, inverted and registered, and a push
-takes it from the pushed bank. One encoder finds the oldest candidate, the
-other the oldest candidate whose closed flag is set. The second is taken
-unless the queue is urgent or no candidate bank is closed. The chosen entry's
+entries that are pending and not issued. A closed flag per entry is set when
+the tracker shows the entry's bank closed and refresh neither holds the bank
+nor has a REFpb running in it. The flag is registered, and a push takes it from
+the pushed bank. Without the refresh terms, the offer would stay for tens of
+cycles on a bank that cannot take the ACT while other closed banks wait. One
+encoder finds the oldest candidate, the other the oldest candidate whose closed
+flag is set. The second is taken unless the queue is urgent or no candidate
+bank is closed. The chosen entry's
 index, bank and row are registered with a flag that tells whether it is also
 the oldest candidate. In the next cycle the tracker's open flag and row of that
 bank choose ACT, PRE or no request, which is registered as the request to the
@@ -410,6 +413,7 @@ Port                Dir     Description
 ``push_*``          in      new weak row, with ``push_ready_o``
 ``bank_open_i``     in      open flags of the tracker
 ``open_row_i``      in      open rows of the tracker
+``bank_busy_i``     in      banks held for or in a per-bank refresh
 ``ack_row_cmd_i``   in      row command acknowledged by the PHY port
 ``req_*_o``         out     row-slot request, urgency and high level
 ``req_gnt_i``       in      the scheduler took the request

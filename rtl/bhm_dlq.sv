@@ -21,6 +21,7 @@ module bhm_dlq
     // tracker
     input logic [NUM_BANKS-1:0]               bank_open_i,
     input logic [NUM_BANKS-1:0][ROW_BITS-1:0] open_row_i,
+    input logic [NUM_BANKS-1:0]               bank_busy_i,
 
     // row commands acknowledged by the PHY
     input row_cmd_t ack_row_cmd_i,
@@ -254,14 +255,19 @@ module bhm_dlq
     end
   end
 
-  // bank state of every entry, a cycle old; a new entry takes its bank from the push
+  // bank state of every entry, a cycle old; a new entry takes its bank from the push. A bank
+  // that a per-bank refresh holds or occupies counts as open, because it cannot take the ACT
+  // for tens of cycles and the offer would keep other closed banks waiting meanwhile.
+  logic [NUM_BANKS-1:0] bank_free;
   logic [DLQ_DEPTH-1:0] closed_q;
   logic [DLQ_DEPTH-1:0] closed_d;
 
+  assign bank_free = ~bank_open_i & ~bank_busy_i;
+
   always_comb begin
     for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
-      if (alloc && tail_idx == IDX_W'(i)) closed_d[i] = !bank_open_i[push_bank];
-      else closed_d[i] = !bank_open_i[bank_q[i]];
+      if (alloc && tail_idx == IDX_W'(i)) closed_d[i] = bank_free[push_bank];
+      else closed_d[i] = bank_free[bank_q[i]];
     end
   end
 

@@ -455,6 +455,11 @@ module bhm_pc
 
   assign busy_timeout_event_o = busy_timeout;
 
+  // banks in or waiting for a per-bank refresh
+  logic [NUM_BANKS-1:0] dlq_bank_busy;
+
+  assign dlq_bank_busy = refpb_busy | ref_hold;
+
   bhm_dlq #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
@@ -469,6 +474,7 @@ module bhm_pc
       .push_ready_o (dlq_push_ready_o),
       .bank_open_i  (bank_open),
       .open_row_i   (open_row),
+      .bank_busy_i  (dlq_bank_busy),
       .ack_row_cmd_i(ack_row_cmd),
       .req_valid_o  (wk_req_valid),
       .req_cmd_o    (wk_req_cmd),

@@ -26,6 +26,7 @@ module tb_retention;
   logic                                       direct_valid;
   weak_row_t                                  direct_row;
   logic        [ NUM_BANKS-1:0]               bank_open;
+  logic        [ NUM_BANKS-1:0]               bank_busy;
   logic        [ NUM_BANKS-1:0][ROW_BITS-1:0] open_row;
   row_cmd_t                                   ack_cmd;
   logic                                       gnt;
@@ -79,6 +80,7 @@ module tb_retention;
       .push_ready_o (push_ready),
       .bank_open_i  (bank_open),
       .open_row_i   (open_row),
+      .bank_busy_i  (bank_busy),
       .ack_row_cmd_i(ack_cmd),
       .req_valid_o  (req_valid),
       .req_cmd_o    (req_cmd),
@@ -233,9 +235,12 @@ module tb_retention;
     return NONE;
   endfunction
 
-  // outside urgency, the oldest candidate whose bank is closed, else the oldest candidate
+  // outside urgency, the oldest candidate whose bank is closed and not busy with a refresh,
+  // else the oldest candidate
   function automatic int normal_offer();
-    foreach (q[k]) if (!q[k].retired && !q[k].issued && !bank_open[q[k].bank]) return k;
+    foreach (q[k]) begin
+      if (!q[k].retired && !q[k].issued && !bank_open[q[k].bank] && !bank_busy[q[k].bank]) return k;
+    end
     return oldest_offer();
   endfunction
 
@@ -556,6 +561,7 @@ module tb_retention;
 
   int       gnt_pct;
   int       host_pct;
+  int       busy_pct;
   int       drop_ack_next;
   row_cmd_t ack_pipe      [ACK_LAT];
   row_cmd_t chosen;
@@ -569,6 +575,7 @@ module tb_retention;
       gnt = 1'b0;
       force_pending = 0;
       bank_open <= '0;
+      bank_busy <= '0;
       open_row  <= '0;
       foreach (ack_pipe[i]) ack_pipe[i] <= '0;
     end else begin
@@ -596,6 +603,11 @@ module tb_retention;
         open_row[chosen.bank]  <= ROW_BITS'(chosen.row);
       end else if (chosen.op == ROW_PRE) begin
         bank_open[chosen.bank] <= 1'b0;
+      end
+      if ($urandom_range(0, 99) < busy_pct) begin
+        int b;
+        b = $urandom_range(0, NUM_BANKS - 1);
+        bank_busy[b] <= !bank_busy[b];
       end
       ack_pipe[0] <= chosen;
       if (chosen.op == ROW_ACT && drop_ack_next > 0) begin
@@ -635,6 +647,7 @@ module tb_retention;
     soon = RET_DEFAULT.urgent + 24'd400;
     gnt_pct = 50;
     host_pct = 10;
+    busy_pct = 0;
     hits_everywhere = 0;
     drop_ack_next = 0;
     tx_seq = $urandom_range(0, 255);
@@ -665,7 +678,8 @@ module tb_retention;
     int crc0;
     int gaps0;
     start_test("frames");
-    gnt_pct = 60;
+    gnt_pct  = 60;
+    busy_pct = 5;
     for (int n = 0; n < RANDOM_FRAMES; n++) random_frame(10, 10, 5);
     repeat (20) @(posedge clk);
     wait_empty(200000);
@@ -866,6 +880,7 @@ module tb_retention;
     start_test("open_banks");
     gnt_pct = 60;
     host_pct = 40;
+    busy_pct = 10;
     hits_everywhere = 1;
     passed0 = n_passed_over;
     for (int n = 0; n < RANDOM_FRAMES / 4; n++) random_frame(0, 0, 0);

@@ -235,6 +235,10 @@ module tb_sched;
       .busy_timeout_o   (busy_timeout)
   );
 
+  logic [NUM_BANKS-1:0] dlq_bank_busy;
+
+  assign dlq_bank_busy = refpb_busy | ref_hold;
+
   bhm_dlq #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
@@ -249,6 +253,7 @@ module tb_sched;
       .push_ready_o (push_ready),
       .bank_open_i  (bank_open),
       .open_row_i   (open_row),
+      .bank_busy_i  (dlq_bank_busy),
       .ack_row_cmd_i(ack_cmd),
       .req_valid_o  (wk_valid),
       .req_cmd_o    (wk_cmd),
