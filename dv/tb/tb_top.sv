@@ -368,6 +368,7 @@ module tb_top
   longint rvalid_count[NUM_PC];
   longint check_rd_count[NUM_PC];
   longint check_wr_count[NUM_PC];
+  longint data_wr_count[NUM_PC];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -383,6 +384,10 @@ module tb_top
         if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA})
           check_wr_count[pc] <= check_wr_count[pc] + 1;
       end
+      if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA} && !is_check_column(
+              int'(phy_col_cmd[pc].col)
+          ) && phy_wben[pc] != '0)
+        data_wr_count[pc] <= data_wr_count[pc] + 1;
     end
   end
 
@@ -396,6 +401,7 @@ module tb_top
       rvalid_count[pc] = 0;
       check_rd_count[pc] = 0;
       check_wr_count[pc] = 0;
+      data_wr_count[pc] = 0;
     end
   end
 

@@ -92,8 +92,9 @@ function automatic int unsigned data_reads(int unsigned pc);
   return int'(rd_count[pc] - check_rd_count[pc]);
 endfunction
 
+// data bursts written with at least one byte enable
 function automatic int unsigned data_writes(int unsigned pc);
-  return int'(wr_count[pc] - check_wr_count[pc]);
+  return int'(data_wr_count[pc]);
 endfunction
 
 // steps
