@@ -258,6 +258,25 @@ module bhm_mem_model
     return 1'b0;
   endfunction
 
+  // every line the model holds a state for
+  function automatic void line_keys(ref longint unsigned keys[$]);
+    bit seen[longint unsigned];
+    foreach (base_mask[key]) seen[key] = 1'b1;
+    foreach (history[key]) seen[key] = 1'b1;
+    foreach (base_ue[key]) seen[key] = 1'b1;
+    foreach (base_unknown[key]) seen[key] = 1'b1;
+    foreach (seen[key]) keys.push_back(key);
+  endfunction
+
+  function automatic void split_key(longint unsigned key, output int unsigned pc,
+                                    output int unsigned bank, output int unsigned row,
+                                    output int unsigned slot);
+    slot = int'(key[SLOT_W-1:0]);
+    row  = int'(key[SLOT_W+:MAX_ROW_W]);
+    bank = int'(key[SLOT_W+MAX_ROW_W+:MAX_BANK_W]);
+    pc   = int'(key[SLOT_W+MAX_ROW_W+MAX_BANK_W]);
+  endfunction
+
   // after a controller reset only later writes are known, and a line written before it may have
   // lost its data or its check bytes
   function automatic void clear();

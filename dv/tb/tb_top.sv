@@ -345,6 +345,8 @@ module tb_top
     `BHM_ASSERT(RowParity, ^phy_row_cmd[pc] == 1'b0, clk, rst_n)
     `BHM_ASSERT(ColParity, ^phy_col_cmd[pc] == 1'b0, clk, rst_n)
     `BHM_ASSERT(NoForwardOnPort, phy_col_cmd[pc].op != COL_FWD, clk, rst_n)
+    `BHM_ASSERT(NoColumn63, phy_col_cmd[pc].op != COL_NOP |-> phy_col_cmd[pc].col != 6'd63, clk,
+                rst_n)
     `BHM_ASSERT(
         WriteDataOnlyWithWrite,
         !(phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) |-> {phy_wdata[pc], phy_wben[pc]} == '0, clk,
@@ -880,8 +882,16 @@ module tb_top
 
   // bit flips at a word of a line: data bits 0 to 63, or check bits 0 to 7; a second bit below
   // zero makes a single flip
+  // rows whose stored data a test flipped on purpose
+  bit flipped_rows[longint unsigned];
+
+  function automatic longint unsigned row_id(int unsigned pc, int unsigned bank, int unsigned row);
+    return (longint'(pc) << 40) | (longint'(bank) << 20) | longint'(row);
+  endfunction
+
   task automatic flip_burst(int unsigned pc, int unsigned bank, int unsigned row, int unsigned col,
                             logic [BURST_W-1:0] mask, bit sticky);
+    if (sticky) flipped_rows[row_id(pc, bank, row)] = 1'b1;
     if (pc == 0) begin
       if (sticky) g_dev[0].u_dev.flip_sticky(bank, row, col, mask);
       else g_dev[0].u_dev.flip_transient(bank, row, col, mask);
@@ -955,11 +965,67 @@ module tb_top
   `include "bhm_retention_tests.svh"
   `include "bhm_ecc_tests.svh"
 
+  // every word the model holds as clean is a code word on the device once the check bursts are
+  // written back; rows flipped by a test and channels whose rows decayed are left out, and a design
+  // that writes no check burst is not checked
+  task automatic check_device_codes();
+    longint unsigned keys[$];
+    logic [LINE_W-1:0] data;
+    logic [LINE_BYTES-1:0] known;
+    logic [7:0] ue;
+    logic [7:0] unknown;
+    logic [LINE_W-1:0] device;
+    logic [63:0] checks;
+    int unsigned pc;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned slot;
+    int unsigned lines;
+    int unsigned bad;
+    if (check_wr_count[0] + check_wr_count[1] == 0) return;
+    wait_cycles(2000);
+    u_sb.u_mem.line_keys(keys);
+    lines = 0;
+    bad   = 0;
+    foreach (keys[i]) begin
+      u_sb.u_mem.split_key(keys[i], pc, bank, row, slot);
+      if (slot >= DATA_SLOTS || flipped_rows.exists(row_id(pc, bank, row))) continue;
+      if ((pc == 0 ? g_dev[0].u_dev.retention_violations() :
+           g_dev[1].u_dev.retention_violations()) != 0)
+        continue;
+      u_sb.u_mem.fold(keys[i], u_sb.oldest_ar());
+      u_sb.u_mem.newest(keys[i], data, known, ue, unknown);
+      device = peek_device_line(pc, bank, row, slot);
+      checks = peek_device_checks(pc, bank, row, slot);
+      lines++;
+      for (int w = 0; w < 8; w++) begin
+        if (ue[w] || unknown[w] || checks[w*8+:8] === hsiao_encode(device[w*64+:64])) continue;
+        bad++;
+        if (bad <= 10) begin
+          test_fail($sformatf(
+                    "device: pc%0d bank %0d row %0d slot %0d word %0d check byte %02h, the data needs %02h",
+                    pc,
+                    bank,
+                    row,
+                    slot,
+                    w,
+                    checks[w*8+:8],
+                    hsiao_encode(
+                        device[w*64+:64]
+                    )
+                    ));
+        end
+      end
+    end
+    $display("device: %0d lines checked for code words, %0d words wrong", lines, bad);
+  endtask
+
   // closing checks
   task automatic finish_test();
     int unsigned device_violations;
     wait_idle();
     wait_cycles(100);
+    check_device_codes();
     u_sb.final_check();
     u_sb.report();
     g_dev[0].u_dev.final_check();

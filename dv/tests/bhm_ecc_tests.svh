@@ -40,10 +40,6 @@ function automatic logic [AXI_ID_W-1:0] ecc_id();
   return ecc_next_id;
 endfunction
 
-function automatic longint unsigned row_tag(int unsigned pc, int unsigned bank, int unsigned row);
-  return (longint'(pc) << 40) | (longint'(bank) << 20) | longint'(row);
-endfunction
-
 // a row no earlier step of the test used, so none of its check bursts is cached
 function automatic ecc_line_t fresh_line(int unsigned pc, int slot = -1);
   ecc_line_t line;
@@ -52,9 +48,9 @@ function automatic ecc_line_t fresh_line(int unsigned pc, int slot = -1);
     line.bank = $urandom_range(NUM_BANKS - 1);
     line.row  = $urandom_range((1 << ROW_BITS) - 1, 1);
   end while (ecc_used_rows.exists(
-      row_tag(pc, line.bank, line.row)
+      row_id(pc, line.bank, line.row)
   ));
-  ecc_used_rows[row_tag(pc, line.bank, line.row)] = 1;
+  ecc_used_rows[row_id(pc, line.bank, line.row)] = 1;
   line.slot = (slot < 0) ? $urandom_range(DATA_SLOTS - 1) : slot;
   return line;
 endfunction
@@ -1380,7 +1376,7 @@ bit ecc_flipped_line[longint unsigned];
 bit ecc_flipped_group[longint unsigned];
 
 function automatic longint unsigned group_tag(ecc_line_t line);
-  return (row_tag(line.pc, line.bank, line.row) << 3) | longint'(line.slot / 4);
+  return (row_id(line.pc, line.bank, line.row) << 3) | longint'(line.slot / 4);
 endfunction
 
 function automatic bit group_quiet_for_flip(ecc_line_t line);
