@@ -103,6 +103,7 @@ module bhm_dev_model
 
   // read-path upsets, each applied to the next read of its burst only
   logic [BURST_W-1:0] transient_flips[longint unsigned];
+  longint transient_read_at[longint unsigned];
   int unsigned transient_applied = 0;
   int unsigned sticky_applied = 0;
 
@@ -452,6 +453,7 @@ module bhm_dev_model
     if (transient_flips.exists(key)) begin
       data ^= transient_flips[key];
       transient_flips.delete(key);
+      transient_read_at[key] = now;
       transient_applied++;
     end
     return data;
@@ -916,6 +918,15 @@ module bhm_dev_model
   function automatic bit transient_flip_pending(input int unsigned bank, input int unsigned row,
                                                 input int unsigned col);
     return transient_flips.exists(flip_key(bank, row, col));
+  endfunction
+
+  // no flip pending on the burst, and none read in the last cycles given
+  function automatic bit transient_flip_settled(input int unsigned bank, input int unsigned row,
+                                                input int unsigned col, input longint cycles);
+    longint unsigned key;
+    key = flip_key(bank, row, col);
+    if (transient_flips.exists(key)) return 1'b0;
+    return !transient_read_at.exists(key) || now - transient_read_at[key] >= cycles;
   endfunction
 
   function automatic logic [BURST_W-1:0] peek_burst(input int unsigned bank, input int unsigned row,

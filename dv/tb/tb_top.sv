@@ -426,6 +426,9 @@ module tb_top
 
   always @(posedge clk) begin
     if (trace && rst_n) begin
+      if (arvalid && arready) $display("%0d AR id %h addr %h len %0d", cycle, arid, araddr, arlen);
+      if (rvalid && rready) $display("%0d R id %h resp %0d ruser %0b", cycle, rid, rresp, ruser);
+      if (awvalid && awready) $display("%0d AW id %h addr %h len %0d", cycle, awid, awaddr, awlen);
       for (int pc = 0; pc < NUM_PC; pc++) begin
         if (phy_row_cmd[pc].op != ROW_NOP) begin
           $display("%0d pc%0d %s bank %0d row %0d", cycle, pc, phy_row_cmd[pc].op.name(),
@@ -892,6 +895,10 @@ module tb_top
   task automatic flip_burst(int unsigned pc, int unsigned bank, int unsigned row, int unsigned col,
                             logic [BURST_W-1:0] mask, bit sticky);
     if (sticky) flipped_rows[row_id(pc, bank, row)] = 1'b1;
+    if (trace) begin
+      $display("%0d pc%0d %s flip bank %0d row %0d col %0d mask %h", cycle, pc,
+               sticky ? "sticky" : "transient", bank, row, col, mask);
+    end
     if (pc == 0) begin
       if (sticky) g_dev[0].u_dev.flip_sticky(bank, row, col, mask);
       else g_dev[0].u_dev.flip_transient(bank, row, col, mask);

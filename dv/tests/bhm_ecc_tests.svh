@@ -1371,7 +1371,7 @@ endtask
 
 // random traffic with transient and sticky flips, backpressure and a reset under traffic; a
 // transient check flip can stay in the cache, so its group takes no further flips, which keeps
-// every word below three flips
+// every word below three flips in one decode
 bit ecc_flipped_line[longint unsigned];
 bit ecc_flipped_group[longint unsigned];
 
@@ -1379,31 +1379,28 @@ function automatic longint unsigned group_tag(ecc_line_t line);
   return (row_id(line.pc, line.bank, line.row) << 3) | longint'(line.slot / 4);
 endfunction
 
+// a read that met a transient flip may still retry, so a group takes a new flip only when none
+// is pending and none was read recently
+localparam longint FLIP_SETTLE = 1500;
+
 function automatic bit group_quiet_for_flip(ecc_line_t line);
   int unsigned first;
+  int unsigned cols  [$];
   first = line.slot & ~32'd3;
-  if (line.pc == 0) begin
-    if (g_dev[0].u_dev.transient_flip_pending(line.bank, line.row, check_column_of(line.slot)))
+  cols.push_back(check_column_of(line.slot));
+  for (int s = first; s < first + 4; s++) begin
+    cols.push_back(2 * s);
+    cols.push_back(2 * s + 1);
+  end
+  foreach (cols[i]) begin
+    if (line.pc == 0 && !g_dev[0].u_dev.transient_flip_settled(
+            line.bank, line.row, cols[i], FLIP_SETTLE
+        ))
       return 0;
-    for (int s = first; s < first + 4; s++) begin
-      if (g_dev[0].u_dev.transient_flip_pending(
-              line.bank, line.row, 2 * s
-          ) || g_dev[0].u_dev.transient_flip_pending(
-              line.bank, line.row, 2 * s + 1
-          ))
-        return 0;
-    end
-  end else begin
-    if (g_dev[1].u_dev.transient_flip_pending(line.bank, line.row, check_column_of(line.slot)))
+    if (line.pc == 1 && !g_dev[1].u_dev.transient_flip_settled(
+            line.bank, line.row, cols[i], FLIP_SETTLE
+        ))
       return 0;
-    for (int s = first; s < first + 4; s++) begin
-      if (g_dev[1].u_dev.transient_flip_pending(
-              line.bank, line.row, 2 * s
-          ) || g_dev[1].u_dev.transient_flip_pending(
-              line.bank, line.row, 2 * s + 1
-          ))
-        return 0;
-    end
   end
   return 1;
 endfunction
