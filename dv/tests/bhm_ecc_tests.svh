@@ -1176,6 +1176,25 @@ task automatic test_ecc_scrub();
   ecc_read_expect(ue_line, ue_data, 1'b1, "left by the scrub");
   wait_cycles(LOG_SETTLE);
   expect_counts(ce, ue + 2, "reads after the scrub");
+
+  // an interval of zero acts as one
+  reg_read(REG_SCRUB_COUNT, value);
+  reg_write(REG_SCRUB_INTERVAL, 32'h0);
+  reg_write(REG_SCRUB_CTRL, 32'h1);
+  start = cycle;
+  wait_cycles(400);
+  reg_write(REG_SCRUB_CTRL, 32'h0);
+  elapsed = cycle - start;
+  begin
+    logic [31:0] later;
+    reg_read(REG_SCRUB_COUNT, later);
+    if (later - value < 4 || longint'(later - value) > elapsed + 2) begin
+      test_fail(
+          $sformatf(
+          "%0d scrub entries queued in %0d cycles with an interval of zero", later - value, elapsed
+          ));
+    end
+  end
 endtask
 
 // leaky buckets: threshold, leak, replacement, a threshold of zero and the clear
@@ -1325,6 +1344,36 @@ task automatic test_ecc_records();
   expect_counts(0, 0, "after ERR_CLEAR");
   expect_record(REG_ERR_UE_FIRST_ADDR, 32'h0, 8'h0, "first record after ERR_CLEAR");
   expect_record(REG_ERR_CE_LAST_ADDR, 32'h0, 8'h0, "last record after ERR_CLEAR");
+endtask
+
+// a read of a line with a queued full-line write takes the write's data, so the old data with a
+// corrected and an uncorrectable word is never decoded
+task automatic test_ecc_forward();
+  ecc_line_t lines[$];
+  logic [LINE_W-1:0] data[$];
+  logic [LINE_W-1:0] old_data;
+  ecc_start();
+  reg_write(REG_SCHED_WM, 32'h0008_3c3e);
+  for (int n = 0; n < 16; n++) begin
+    ecc_line_t   line;
+    int unsigned word;
+    line = fresh_line(n % 2);
+    ecc_preload(line, old_data);
+    word = $urandom_range(7);
+    flip_data(line.pc, line.bank, line.row, line.slot, word, 4, 40, 1'b1);
+    flip_data(line.pc, line.bank, line.row, line.slot, (word + 1) % 8, 12, -1, 1'b1);
+    mark_ue(line, 8'h1 << word);
+    lines.push_back(line);
+    data.push_back(random_data());
+    ecc_write(line, data[n], '1);
+    wait_idle();
+    ecc_read_expect(line, data[n], 1'b0, "read behind a queued full-line write");
+  end
+  wait_cycles(LOG_SETTLE);
+  expect_counts(0, 0, "reads answered from queued full-line writes");
+  reg_write(REG_SCHED_WM, 32'h0008_0818);
+  ecc_drain();
+  foreach (lines[n]) expect_device_line(lines[n], data[n], "full-line write over flipped data");
 endtask
 
 // more groups than the cache holds, with dirty entries held by the watermark and entries pinned
@@ -1497,7 +1546,7 @@ endtask
 
 task automatic ecc_random_setup();
   reg_write(REG_ERR_CLEAR, 32'h1);
-  reg_write(REG_SCRUB_INTERVAL, 32'd40);
+  reg_write(REG_SCRUB_INTERVAL, 32'd16);
   reg_write(REG_SCRUB_CTRL, 32'h1);
 endtask
 
@@ -1511,6 +1560,8 @@ task automatic test_ecc_random();
   end
   wait_init();
   ecc_random_setup();
+  // the first page is where the scrub walk starts
+  hot.push_back('0);
   for (int i = 0; i < 4; i++) hot.push_back(random_page());
   for (int round = 0; round < 3; round++) begin
     u_axi.set_gaps(10, 10, 10, 20 + 20 * round, 20 + 20 * round);
@@ -1562,6 +1613,7 @@ task automatic run_ecc_test(string name, output bit found);
     "ecc_bucket": test_ecc_bucket();
     "ecc_records": test_ecc_records();
     "ecc_cache_full": test_ecc_cache_full();
+    "ecc_forward": test_ecc_forward();
     "ecc_random": test_ecc_random();
     default: found = 1'b0;
   endcase
