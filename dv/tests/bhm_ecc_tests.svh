@@ -709,6 +709,30 @@ task automatic test_ecc_retry();
                     "re-read correctable record");
     end
   end
+
+  // a read-modify-write whose first read meets a transient double flip writes the clean line
+  for (int round = 0; round < 8; round++) begin
+    logic [LINE_W-1:0] new_data;
+    logic [LINE_BYTES-1:0] strb;
+    line = fresh_line(round % 2);
+    ecc_preload(line, data);
+    word = $urandom_range(7);
+    applied = transient_flips_applied();
+    flip_data(line.pc, line.bank, line.row, line.slot, word, 2, 61, 1'b0);
+    new_data = random_data();
+    strb = class_strobes(1);
+    ecc_write(line, new_data, strb);
+    data = merge_line(data, new_data, strb);
+    ecc_drain();
+    if (transient_flips_applied() != applied + 1) begin
+      test_fail($sformatf("%s: the read-modify-write did not read the flip", line_name(line)));
+    end
+    expect_device_line(line, data, "read-modify-write retried over a transient flip");
+    ecc_read_expect(line, data, 1'b0, "after a retried read-modify-write");
+  end
+  wait_cycles(LOG_SETTLE);
+  read_counts(ce, ue);
+  if (ue != 0) test_fail($sformatf("%0d uncorrectable events from retried reads", ue));
 endtask
 
 // DR-7: an uncorrectable read-modify-write answers B with OKAY, poisons what it cannot correct
@@ -1071,6 +1095,8 @@ task automatic test_ecc_scrub();
   ecc_line_t fixed_lines[$];
   ecc_line_t poisoned_line;
   ecc_line_t ue_line;
+  ecc_line_t transient_line;
+  logic [LINE_W-1:0] transient_data;
   logic [LINE_W-1:0] data[$];
   logic [LINE_W-1:0] poisoned_data;
   logic [LINE_W-1:0] ue_data;
@@ -1101,6 +1127,11 @@ task automatic test_ecc_scrub();
     fixed_lines.push_back(line);
     data.push_back(line_data);
   end
+
+  // a transient double flip met by the scrub is clean on the re-read, so nothing is written
+  transient_line = '{pc: 0, bank: 0, row: 0, slot: 27};
+  ecc_preload(transient_line, transient_data);
+  flip_data(0, 0, 0, 27, 4, 30, 31, 1'b0);
 
   // one word stays uncorrectable beside a corrected one, and a line with only that
   poisoned_line = '{pc: 1, bank: 1, row: 0, slot: 22};
@@ -1167,6 +1198,15 @@ task automatic test_ecc_scrub();
   end
   if (peek_device_line(0, 1, 0, 25) !== untouched)
     test_fail("scrub: a line with only an uncorrectable word was written");
+
+  if (g_dev[0].u_dev.transient_flip_pending(
+          0, 0, 54
+      ) || g_dev[0].u_dev.transient_flip_pending(
+          0, 0, 55
+      )) begin
+    test_fail("scrub: the walk did not read the line with a transient flip");
+  end
+  expect_device_line(transient_line, transient_data, "line scrubbed over a transient flip");
 
   // reads after the scrub find the lines clean
   read_counts(ce, ue);
@@ -1279,6 +1319,22 @@ task automatic test_ecc_bucket();
   expect_irq(IRQ_ECC_BUCKET, IRQ_ECC_BUCKET, "second event of the seventeenth row");
   reg_expect(REG_ERR_BUCKET_ROW, bucket_row(rows[16]), "ERR_BUCKET_ROW of the seventeenth row");
   reg_write(REG_IRQ_STATUS, IRQ_ECC_BUCKET);
+
+  // uncorrectable events do not fill a bucket
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  begin
+    ecc_line_t bad;
+    logic [LINE_W-1:0] bad_data;
+    bad = fresh_line(0);
+    ecc_preload(bad, bad_data);
+    flip_data(bad.pc, bad.bank, bad.row, bad.slot, 3, 1, 2, 1'b1);
+    mark_ue(bad, 8'h08);
+    for (int n = 0; n < 4; n++) ecc_read_expect(bad, bad_data, 1'b1, "uncorrectable event");
+    wait_cycles(LOG_SETTLE);
+    expect_counts(0, 4, "uncorrectable events");
+    expect_irq(IRQ_ECC_BUCKET, 32'h0, "uncorrectable events under a threshold of two");
+  end
+  reg_write(REG_IRQ_STATUS, IRQ_ECC_UE);
 
   // a threshold of zero never raises the interrupt
   reg_write(REG_ERR_BUCKET, 32'h0);
