@@ -1402,6 +1402,41 @@ task automatic test_ecc_records();
   expect_record(REG_ERR_CE_LAST_ADDR, 32'h0, 8'h0, "last record after ERR_CLEAR");
 endtask
 
+// a write-back carries only the dirty bytes, so a check byte filled with a flip and left clean in
+// the cache never reaches the device
+task automatic test_ecc_writeback();
+  ecc_line_t line;
+  ecc_line_t mate;
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] mate_data;
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_BYTES-1:0] strb;
+  int unsigned word;
+  longint writes;
+  ecc_start();
+  for (int round = 0; round < 16; round++) begin
+    line = fresh_line(round % 2);
+    mate = group_mate(line);
+    ecc_preload(line, data);
+    ecc_preload(mate, mate_data);
+    word = $urandom_range(7);
+    flip_check(line.pc, line.bank, line.row, line.slot, word, $urandom_range(7), -1, 1'b0);
+    ecc_read_expect(line, data, 1'b0, "fill with a flipped check byte");
+    writes = check_wr_count[line.pc];
+    new_data = random_data();
+    strb = (round % 2 == 0) ? '1 : word_strobes(8'($urandom()) | 8'h1);
+    ecc_write(mate, new_data, strb);
+    mate_data = merge_line(mate_data, new_data, strb);
+    ecc_drain();
+    if (check_wr_count[line.pc] == writes) begin
+      test_fail($sformatf("%s: the group's check burst was not written back", line_name(mate)));
+    end
+    expect_device_line(line, data, "line beside a write-back");
+    expect_device_line(mate, mate_data, "written line");
+    ecc_read_expect(mate, mate_data, 1'b0, "written line");
+  end
+endtask
+
 // a read of a line with a queued full-line write takes the write's data, so the old data with a
 // corrected and an uncorrectable word is never decoded
 task automatic test_ecc_forward();
@@ -1670,6 +1705,7 @@ task automatic run_ecc_test(string name, output bit found);
     "ecc_records": test_ecc_records();
     "ecc_cache_full": test_ecc_cache_full();
     "ecc_forward": test_ecc_forward();
+    "ecc_writeback": test_ecc_writeback();
     "ecc_random": test_ecc_random();
     default: found = 1'b0;
   endcase
