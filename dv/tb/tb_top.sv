@@ -360,7 +360,7 @@ module tb_top
     else $error("%m: command issued during reset");
   end
 
-  // cycle and throughput counters; wr_count counts data bursts and leaves out check bursts
+  // cycle and throughput counters; check bursts are counted apart as well
   longint cycle;
   longint r_beats;
   longint r_lines_pc[NUM_PC];
@@ -378,10 +378,7 @@ module tb_top
     for (int pc = 0; pc < NUM_PC; pc++) begin
       if (phy_row_cmd[pc].op == ROW_ACT) act_count[pc] <= act_count[pc] + 1;
       if (phy_col_cmd[pc].op inside {COL_RD, COL_RDA}) rd_count[pc] <= rd_count[pc] + 1;
-      if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA} && !is_check_column(
-              int'(phy_col_cmd[pc].col)
-          ))
-        wr_count[pc] <= wr_count[pc] + 1;
+      if (phy_col_cmd[pc].op inside {COL_WR, COL_WRA}) wr_count[pc] <= wr_count[pc] + 1;
       if (phy_rvalid[pc]) rvalid_count[pc] <= rvalid_count[pc] + 1;
       if (is_check_column(int'(phy_col_cmd[pc].col))) begin
         if (phy_col_cmd[pc].op inside {COL_RD, COL_RDA})
