@@ -40,10 +40,6 @@ function automatic logic [AXI_ID_W-1:0] ecc_id();
   return ecc_next_id;
 endfunction
 
-function automatic longint unsigned row_tag(int unsigned pc, int unsigned bank, int unsigned row);
-  return (longint'(pc) << 40) | (longint'(bank) << 20) | longint'(row);
-endfunction
-
 // a row no earlier step of the test used, so none of its check bursts is cached
 function automatic ecc_line_t fresh_line(int unsigned pc, int slot = -1);
   ecc_line_t line;
@@ -52,9 +48,9 @@ function automatic ecc_line_t fresh_line(int unsigned pc, int slot = -1);
     line.bank = $urandom_range(NUM_BANKS - 1);
     line.row  = $urandom_range((1 << ROW_BITS) - 1, 1);
   end while (ecc_used_rows.exists(
-      row_tag(pc, line.bank, line.row)
+      row_id(pc, line.bank, line.row)
   ));
-  ecc_used_rows[row_tag(pc, line.bank, line.row)] = 1;
+  ecc_used_rows[row_id(pc, line.bank, line.row)] = 1;
   line.slot = (slot < 0) ? $urandom_range(DATA_SLOTS - 1) : slot;
   return line;
 endfunction
@@ -92,8 +88,9 @@ function automatic int unsigned data_reads(int unsigned pc);
   return int'(rd_count[pc] - check_rd_count[pc]);
 endfunction
 
+// data bursts written with at least one byte enable
 function automatic int unsigned data_writes(int unsigned pc);
-  return int'(wr_count[pc] - check_wr_count[pc]);
+  return int'(data_wr_count[pc]);
 endfunction
 
 // steps
@@ -712,6 +709,30 @@ task automatic test_ecc_retry();
                     "re-read correctable record");
     end
   end
+
+  // a read-modify-write whose first read meets a transient double flip writes the clean line
+  for (int round = 0; round < 8; round++) begin
+    logic [LINE_W-1:0] new_data;
+    logic [LINE_BYTES-1:0] strb;
+    line = fresh_line(round % 2);
+    ecc_preload(line, data);
+    word = $urandom_range(7);
+    applied = transient_flips_applied();
+    flip_data(line.pc, line.bank, line.row, line.slot, word, 2, 61, 1'b0);
+    new_data = random_data();
+    strb = class_strobes(1);
+    ecc_write(line, new_data, strb);
+    data = merge_line(data, new_data, strb);
+    ecc_drain();
+    if (transient_flips_applied() != applied + 1) begin
+      test_fail($sformatf("%s: the read-modify-write did not read the flip", line_name(line)));
+    end
+    expect_device_line(line, data, "read-modify-write retried over a transient flip");
+    ecc_read_expect(line, data, 1'b0, "after a retried read-modify-write");
+  end
+  wait_cycles(LOG_SETTLE);
+  read_counts(ce, ue);
+  if (ue != 0) test_fail($sformatf("%0d uncorrectable events from retried reads", ue));
 endtask
 
 // DR-7: an uncorrectable read-modify-write answers B with OKAY, poisons what it cannot correct
@@ -1074,6 +1095,8 @@ task automatic test_ecc_scrub();
   ecc_line_t fixed_lines[$];
   ecc_line_t poisoned_line;
   ecc_line_t ue_line;
+  ecc_line_t transient_line;
+  logic [LINE_W-1:0] transient_data;
   logic [LINE_W-1:0] data[$];
   logic [LINE_W-1:0] poisoned_data;
   logic [LINE_W-1:0] ue_data;
@@ -1104,6 +1127,11 @@ task automatic test_ecc_scrub();
     fixed_lines.push_back(line);
     data.push_back(line_data);
   end
+
+  // a transient double flip met by the scrub is clean on the re-read, so nothing is written
+  transient_line = '{pc: 0, bank: 0, row: 0, slot: 27};
+  ecc_preload(transient_line, transient_data);
+  flip_data(0, 0, 0, 27, 4, 30, 31, 1'b0);
 
   // one word stays uncorrectable beside a corrected one, and a line with only that
   poisoned_line = '{pc: 1, bank: 1, row: 0, slot: 22};
@@ -1171,6 +1199,15 @@ task automatic test_ecc_scrub();
   if (peek_device_line(0, 1, 0, 25) !== untouched)
     test_fail("scrub: a line with only an uncorrectable word was written");
 
+  if (g_dev[0].u_dev.transient_flip_pending(
+          0, 0, 54
+      ) || g_dev[0].u_dev.transient_flip_pending(
+          0, 0, 55
+      )) begin
+    test_fail("scrub: the walk did not read the line with a transient flip");
+  end
+  expect_device_line(transient_line, transient_data, "line scrubbed over a transient flip");
+
   // reads after the scrub find the lines clean
   read_counts(ce, ue);
   if (ue < 2) test_fail($sformatf("scrub: %0d uncorrectable events logged, expected two", ue));
@@ -1179,6 +1216,25 @@ task automatic test_ecc_scrub();
   ecc_read_expect(ue_line, ue_data, 1'b1, "left by the scrub");
   wait_cycles(LOG_SETTLE);
   expect_counts(ce, ue + 2, "reads after the scrub");
+
+  // an interval of zero acts as one
+  reg_read(REG_SCRUB_COUNT, value);
+  reg_write(REG_SCRUB_INTERVAL, 32'h0);
+  reg_write(REG_SCRUB_CTRL, 32'h1);
+  start = cycle;
+  wait_cycles(400);
+  reg_write(REG_SCRUB_CTRL, 32'h0);
+  elapsed = cycle - start;
+  begin
+    logic [31:0] later;
+    reg_read(REG_SCRUB_COUNT, later);
+    if (later - value < 4 || longint'(later - value) > elapsed + 2) begin
+      test_fail(
+          $sformatf(
+          "%0d scrub entries queued in %0d cycles with an interval of zero", later - value, elapsed
+          ));
+    end
+  end
 endtask
 
 // leaky buckets: threshold, leak, replacement, a threshold of zero and the clear
@@ -1264,6 +1320,22 @@ task automatic test_ecc_bucket();
   reg_expect(REG_ERR_BUCKET_ROW, bucket_row(rows[16]), "ERR_BUCKET_ROW of the seventeenth row");
   reg_write(REG_IRQ_STATUS, IRQ_ECC_BUCKET);
 
+  // uncorrectable events do not fill a bucket
+  reg_write(REG_ERR_CLEAR, 32'h1);
+  begin
+    ecc_line_t bad;
+    logic [LINE_W-1:0] bad_data;
+    bad = fresh_line(0);
+    ecc_preload(bad, bad_data);
+    flip_data(bad.pc, bad.bank, bad.row, bad.slot, 3, 1, 2, 1'b1);
+    mark_ue(bad, 8'h08);
+    for (int n = 0; n < 4; n++) ecc_read_expect(bad, bad_data, 1'b1, "uncorrectable event");
+    wait_cycles(LOG_SETTLE);
+    expect_counts(0, 4, "uncorrectable events");
+    expect_irq(IRQ_ECC_BUCKET, 32'h0, "uncorrectable events under a threshold of two");
+  end
+  reg_write(REG_IRQ_STATUS, IRQ_ECC_UE);
+
   // a threshold of zero never raises the interrupt
   reg_write(REG_ERR_BUCKET, 32'h0);
   reg_write(REG_ERR_CLEAR, 32'h1);
@@ -1330,6 +1402,71 @@ task automatic test_ecc_records();
   expect_record(REG_ERR_CE_LAST_ADDR, 32'h0, 8'h0, "last record after ERR_CLEAR");
 endtask
 
+// a write-back carries only the dirty bytes, so a check byte filled with a flip and left clean in
+// the cache never reaches the device
+task automatic test_ecc_writeback();
+  ecc_line_t line;
+  ecc_line_t mate;
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] mate_data;
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_BYTES-1:0] strb;
+  int unsigned word;
+  longint writes;
+  ecc_start();
+  for (int round = 0; round < 16; round++) begin
+    line = fresh_line(round % 2);
+    mate = group_mate(line);
+    ecc_preload(line, data);
+    ecc_preload(mate, mate_data);
+    word = $urandom_range(7);
+    flip_check(line.pc, line.bank, line.row, line.slot, word, $urandom_range(7), -1, 1'b0);
+    ecc_read_expect(line, data, 1'b0, "fill with a flipped check byte");
+    writes = check_wr_count[line.pc];
+    new_data = random_data();
+    strb = (round % 2 == 0) ? '1 : word_strobes(8'($urandom()) | 8'h1);
+    ecc_write(mate, new_data, strb);
+    mate_data = merge_line(mate_data, new_data, strb);
+    ecc_drain();
+    if (check_wr_count[line.pc] == writes) begin
+      test_fail($sformatf("%s: the group's check burst was not written back", line_name(mate)));
+    end
+    expect_device_line(line, data, "line beside a write-back");
+    expect_device_line(mate, mate_data, "written line");
+    ecc_read_expect(mate, mate_data, 1'b0, "written line");
+  end
+endtask
+
+// a read of a line with a queued full-line write takes the write's data, so the old data with a
+// corrected and an uncorrectable word is never decoded
+task automatic test_ecc_forward();
+  ecc_line_t lines[$];
+  logic [LINE_W-1:0] data[$];
+  logic [LINE_W-1:0] old_data;
+  ecc_start();
+  reg_write(REG_SCHED_WM, 32'h0008_3c3e);
+  for (int n = 0; n < 16; n++) begin
+    ecc_line_t   line;
+    int unsigned word;
+    line = fresh_line(n % 2);
+    ecc_preload(line, old_data);
+    word = $urandom_range(7);
+    flip_data(line.pc, line.bank, line.row, line.slot, word, 4, 40, 1'b1);
+    flip_data(line.pc, line.bank, line.row, line.slot, (word + 1) % 8, 12, -1, 1'b1);
+    mark_ue(line, 8'h1 << word);
+    lines.push_back(line);
+    data.push_back(random_data());
+    ecc_write(line, data[n], '1);
+    wait_idle();
+    ecc_read_expect(line, data[n], 1'b0, "read behind a queued full-line write");
+  end
+  wait_cycles(LOG_SETTLE);
+  expect_counts(0, 0, "reads answered from queued full-line writes");
+  reg_write(REG_SCHED_WM, 32'h0008_0818);
+  ecc_drain();
+  foreach (lines[n]) expect_device_line(lines[n], data[n], "full-line write over flipped data");
+endtask
+
 // more groups than the cache holds, with dirty entries held by the watermark and entries pinned
 // by reads whose R is held
 task automatic test_ecc_cache_full();
@@ -1374,39 +1511,36 @@ endtask
 
 // random traffic with transient and sticky flips, backpressure and a reset under traffic; a
 // transient check flip can stay in the cache, so its group takes no further flips, which keeps
-// every word below three flips
+// every word below three flips in one decode
 bit ecc_flipped_line[longint unsigned];
 bit ecc_flipped_group[longint unsigned];
 
 function automatic longint unsigned group_tag(ecc_line_t line);
-  return (row_tag(line.pc, line.bank, line.row) << 3) | longint'(line.slot / 4);
+  return (row_id(line.pc, line.bank, line.row) << 3) | longint'(line.slot / 4);
 endfunction
+
+// a read that met a transient flip may still retry, so a group takes a new flip only when none
+// is pending and none was read recently
+localparam longint FLIP_SETTLE = 1500;
 
 function automatic bit group_quiet_for_flip(ecc_line_t line);
   int unsigned first;
+  int unsigned cols  [$];
   first = line.slot & ~32'd3;
-  if (line.pc == 0) begin
-    if (g_dev[0].u_dev.transient_flip_pending(line.bank, line.row, check_column_of(line.slot)))
+  cols.push_back(check_column_of(line.slot));
+  for (int s = first; s < first + 4; s++) begin
+    cols.push_back(2 * s);
+    cols.push_back(2 * s + 1);
+  end
+  foreach (cols[i]) begin
+    if (line.pc == 0 && !g_dev[0].u_dev.transient_flip_settled(
+            line.bank, line.row, cols[i], FLIP_SETTLE
+        ))
       return 0;
-    for (int s = first; s < first + 4; s++) begin
-      if (g_dev[0].u_dev.transient_flip_pending(
-              line.bank, line.row, 2 * s
-          ) || g_dev[0].u_dev.transient_flip_pending(
-              line.bank, line.row, 2 * s + 1
-          ))
-        return 0;
-    end
-  end else begin
-    if (g_dev[1].u_dev.transient_flip_pending(line.bank, line.row, check_column_of(line.slot)))
+    if (line.pc == 1 && !g_dev[1].u_dev.transient_flip_settled(
+            line.bank, line.row, cols[i], FLIP_SETTLE
+        ))
       return 0;
-    for (int s = first; s < first + 4; s++) begin
-      if (g_dev[1].u_dev.transient_flip_pending(
-              line.bank, line.row, 2 * s
-          ) || g_dev[1].u_dev.transient_flip_pending(
-              line.bank, line.row, 2 * s + 1
-          ))
-        return 0;
-    end
   end
   return 1;
 endfunction
@@ -1503,7 +1637,7 @@ endtask
 
 task automatic ecc_random_setup();
   reg_write(REG_ERR_CLEAR, 32'h1);
-  reg_write(REG_SCRUB_INTERVAL, 32'd40);
+  reg_write(REG_SCRUB_INTERVAL, 32'd16);
   reg_write(REG_SCRUB_CTRL, 32'h1);
 endtask
 
@@ -1517,6 +1651,8 @@ task automatic test_ecc_random();
   end
   wait_init();
   ecc_random_setup();
+  // the first page is where the scrub walk starts
+  hot.push_back('0);
   for (int i = 0; i < 4; i++) hot.push_back(random_page());
   for (int round = 0; round < 3; round++) begin
     u_axi.set_gaps(10, 10, 10, 20 + 20 * round, 20 + 20 * round);
@@ -1568,6 +1704,8 @@ task automatic run_ecc_test(string name, output bit found);
     "ecc_bucket": test_ecc_bucket();
     "ecc_records": test_ecc_records();
     "ecc_cache_full": test_ecc_cache_full();
+    "ecc_forward": test_ecc_forward();
+    "ecc_writeback": test_ecc_writeback();
     "ecc_random": test_ecc_random();
     default: found = 1'b0;
   endcase
