@@ -984,10 +984,11 @@ per byte. A read that misses allocates an entry and issues the fill ahead of
 its data bursts, so the in-order return brings the check burst first. A write
 deposits the check bytes of the words it writes as dirty bytes, allocating an
 entry without a fill if needed. A read that hits an entry but needs a byte that
-is not valid issues a fill on that entry. A fill writes only bytes that are
-not valid when it returns. This keeps every byte that is dirty when the fill
-returns or was dirty when it was issued, because a write-back acknowledged in
-between has made that byte clean with its newest value (MC-2). A dirty entry
+is not valid issues a fill on that entry. A fill writes only the bytes that
+are not valid when it returns and were not dirty at any time since it was
+issued, because a write-back acknowledged in between has made such a byte
+clean with its newest value (MC-2). A read whose bytes a pending fill would
+skip issues a fill of its own. A dirty entry
 is written back as an internal queue entry, a WR of its check burst whose byte
 enables are the bytes dirty when it is chosen. It is queued once no write to
 its group is waiting in the queue, or earlier when a read or write needs an
