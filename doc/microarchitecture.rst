@@ -1067,8 +1067,9 @@ The cache acts on the scheduler's first burst of each pick. A read pins its
 entry and, when the pick issues a fill, counts the fill. A write pins its
 entry until its last burst has deposited. A write-back moves the dirty bytes
 into its write-back mask and marks the entry in flight until the PHY port's
-acknowledgement. A fill writes only the bytes that are not valid when its data
-arrives. Deposits come from the port's alignment stage, replays included, and
+acknowledgement. Each byte counts the pending fills that must skip it because
+it was dirty while they were in flight, and a fill writes only the bytes that
+are not valid and not skipped. Deposits come from the port's alignment stage, replays included, and
 only the original write's last burst releases the pin.
 
 A write-back is requested for the lowest dirty entry that is neither queued nor
