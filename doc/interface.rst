@@ -755,7 +755,8 @@ commands of the mode in use: in per-bank mode the owed (positive) or pulled-in
 (negative) count is the balance, and in all-bank mode it is the balance divided
 by ``NUM_BANKS`` and rounded up. At most ``postpone_max`` may be owed and at
 most ``pullin_max`` pulled in. A refresh is pulled in only while no request is
-queued for the pseudo channel. Refresh is urgent when the owed count reaches
+queued for the pseudo channel and its deadline queue is empty, and in
+all-bank mode a REF that is owed but not urgent waits for the same. Refresh is urgent when the owed count reaches
 ``postpone_max``, or is one below it and the next bank interval ends within 16
 cycles. One below the limit, the banks are claimed and closed ahead, but the
 refresh itself is issued only once it is owed or may be pulled in. With a limit
@@ -1162,8 +1163,8 @@ the ACT's source. A row that is open when it is pushed needs no entry. The
 queue offers one entry at a time to the scheduler's row slot, among the
 entries that have not retired and have not been issued. While the queue is
 urgent it offers the oldest of them. Otherwise it offers the oldest whose bank
-is closed and neither held for nor in a per-bank refresh, and the oldest of
-them when there is no such entry. The offer is an ACT when the entry's bank is
+is closed, past tRP and tRC, and neither held for nor in a per-bank refresh,
+and the oldest of them when there is no such entry. The offer is an ACT when the entry's bank is
 closed, a PRE when the bank is open on another row, and nothing while its own
 row is open. A granted ACT marks the entry issued, and an issued entry is
 never offered again, even when its ACT is replayed after a parity error. The

@@ -383,10 +383,12 @@ they do not drop while the head moves on.
 
 The other two encoders choose the offer among the candidates, which are the
 entries that are pending and not issued. A closed flag per entry is set when
-the tracker shows the entry's bank closed and refresh neither holds the bank
-nor has a REFpb running in it. The flag is registered, and a push takes it from
-the pushed bank. Without the refresh terms, the offer would stay for tens of
-cycles on a bank that cannot take the ACT while other closed banks wait. One
+the tracker shows the entry's bank closed, past tRP and tRC, and refresh neither
+holds the bank nor has a REFpb running in it. The flag is registered, and a
+push takes it from the pushed bank. Without the refresh and timer terms, the
+offer would stay for tens of cycles on a bank that cannot take the ACT while
+other closed banks wait, and under a host load that fills every tFAW window
+the queue would lose most ACT slots to host misses. One
 encoder finds the oldest candidate, the other the oldest candidate whose closed
 flag is set. The second is taken unless the queue is urgent or no candidate
 bank is closed. The chosen entry's
@@ -532,7 +534,11 @@ and holds all banks against ACT while it waits.
 In per-bank refresh the engine keeps a round mask of banks not yet refreshed and
 claims one bank of the round by the first matching tier below. It asks for PRE
 while the claimed bank is open and for REFpb once it is closed, and holds the
-claimed bank against ACT. A claim is given up when its bank is open with
+claimed bank against ACT. The REFpb is chosen on the bank's own state (closed,
+past tRP, no REFpb running) and is shown while the tracker allows it. Choosing
+it only when tRRD and tFAW also allowed it would present it a cycle after
+the slot opened, and under a host load that fills every tFAW window a host
+ACT would take each slot first while the held bank blocked weak-row ACTs. A claim is given up when its bank is open with
 queued hits, unless refresh is urgent. When urgent the engine claims up to
 three banks, so that some precharge while another refreshes. A commit in
 per-bank refresh makes the engine issue one all-bank REF, which pays for a full

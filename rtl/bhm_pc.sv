@@ -125,6 +125,9 @@ module bhm_pc
   logic        [NUM_BANKS-1:0]               bank_open;
   logic        [NUM_BANKS-1:0][ROW_BITS-1:0] open_row;
   logic        [NUM_BANKS-1:0]               act_ok;
+  logic        [NUM_BANKS-1:0]               act_bank_ok;
+  logic        [NUM_BANKS-1:0]               bank_idle;
+  logic                                      dlq_empty;
   logic        [NUM_BANKS-1:0]               pre_ok;
   logic        [NUM_BANKS-1:0]               rd_ok;
   logic        [NUM_BANKS-1:0]               wr_ok;
@@ -393,6 +396,8 @@ module bhm_pc
       .bank_open_o      (bank_open),
       .open_row_o       (open_row),
       .act_ok_o         (act_ok),
+      .bank_idle_o      (bank_idle),
+      .act_bank_ok_o    (act_bank_ok),
       .pre_ok_o         (pre_ok),
       .rd_ok_o          (rd_ok),
       .wr_ok_o          (wr_ok),
@@ -435,12 +440,14 @@ module bhm_pc
       .bank_open_i      (bank_open),
       .pre_ok_i         (pre_ok),
       .refpb_ok_i       (refpb_ok),
+      .bank_idle_i      (bank_idle),
       .prea_ok_i        (prea_ok),
       .ref_ok_i         (ref_ok),
       .ref_busy_i       (ref_busy),
       .refpb_busy_i     (refpb_busy),
       .queued_hits_i    (refresh_hits),
       .queued_any_i     (refresh_any),
+      .weak_pending_i   (!dlq_empty),
       .row_cmd_i        (sched_row_cmd),
       .req_valid_o      (ref_req_valid),
       .req_cmd_o        (ref_req_cmd),
@@ -455,10 +462,11 @@ module bhm_pc
 
   assign busy_timeout_event_o = busy_timeout;
 
-  // banks in or waiting for a per-bank refresh
+  // banks that cannot take an ACT soon: open, in or waiting for a per-bank refresh, or still
+  // in tRP or tRC
   logic [NUM_BANKS-1:0] dlq_bank_busy;
 
-  assign dlq_bank_busy = refpb_busy | ref_hold;
+  assign dlq_bank_busy = refpb_busy | ref_hold | ~act_bank_ok;
 
   bhm_dlq #(
       .NUM_BANKS(NUM_BANKS),
@@ -481,7 +489,7 @@ module bhm_pc
       .req_urgent_o (wk_req_urgent),
       .req_high_o   (wk_req_high),
       .req_gnt_i    (wk_req_gnt),
-      .empty_o      (dlq_empty_o),
+      .empty_o      (dlq_empty),
       .soon_o       (dlq_soon_o),
       .missed_o     (dlq_missed_o),
       .status_o     (dlq_status_o)
@@ -495,6 +503,7 @@ module bhm_pc
   assign unused_cfg = ^{cfg_ret_i.mode, cfg_ret_i.exit_sweeps, cfg_ret_i.slot_period,
                         cfg_ret_i.sweep_intervals, cfg_ret_i.table_len};
 
+  assign dlq_empty_o = dlq_empty;
   assign queue_empty_o = txq_valid == '0;
   // a refresh is due while any is owed, also while a busy extension holds the request back;
   // pull-ins are not, so they neither wake power-down nor stretch an update drain

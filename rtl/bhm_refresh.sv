@@ -23,6 +23,7 @@ module bhm_refresh
     input logic [NUM_BANKS-1:0] bank_open_i,
     input logic [NUM_BANKS-1:0] pre_ok_i,
     input logic [NUM_BANKS-1:0] refpb_ok_i,
+    input logic [NUM_BANKS-1:0] bank_idle_i,
     input logic                 prea_ok_i,
     input logic                 ref_ok_i,
     input logic                 ref_busy_i,
@@ -31,6 +32,7 @@ module bhm_refresh
     // queue summaries and the command chosen this cycle
     input logic     [NUM_BANKS-1:0] queued_hits_i,
     input logic     [NUM_BANKS-1:0] queued_any_i,
+    input logic                     weak_pending_i,
     input row_cmd_t                 row_cmd_i,
 
     // row-slot request
@@ -368,7 +370,9 @@ module bhm_refresh
   assign urgent = at_limit || near_limit;
 
   assign owed = balance_q > 0;
-  assign idle = queued_any_i == '0;
+  // weak-row entries keep the channel from idle, because a run of owed and pulled-in REFs
+  // started for an empty host queue would hold their ACTs for several tRFC
+  assign idle = queued_any_i == '0 && !weak_pending_i;
   assign pull_ok = idle && (per_bank_q ? balance_q > -pullin :
       balance_wide > -(limit_t'(pullin) << BANK_W));
   assign refresh_due = owed || pull_ok || at_limit;
@@ -453,7 +457,9 @@ module bhm_refresh
   row_op_e                 req_op_q;
   logic    [   BANK_W-1:0] req_bank_q;
 
-  assign refpb_ready = claim_live & ~bank_open_i & refpb_ok_i;
+  // a REFpb is chosen on the bank's own state and shown while the channel allows it, so that it
+  // is already waiting when tFAW or tRRD opens and does not lose every slot to host ACTs
+  assign refpb_ready = claim_live & bank_idle_i;
   assign pre_ready   = claim_live & bank_open_i & pre_ok_i;
 
   always_comb begin

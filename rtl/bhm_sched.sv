@@ -587,7 +587,7 @@ module bhm_sched
     end else if (ref_ready && ref_req_urgent_i) begin
       row_cmd_o     = ref_req_cmd_i;
       ref_req_gnt_o = 1'b1;
-    end else if (wk_urgent_ready) begin
+    end else if (wk_urgent_ready || wk_high_ready) begin
       row_cmd_o    = wk_row_cmd;
       wk_req_gnt_o = 1'b1;
     end else if (starving_ready) begin
@@ -595,9 +595,6 @@ module bhm_sched
     end else if (ref_ready) begin
       row_cmd_o     = ref_req_cmd_i;
       ref_req_gnt_o = 1'b1;
-    end else if (wk_high_ready) begin
-      row_cmd_o    = wk_row_cmd;
-      wk_req_gnt_o = 1'b1;
     end else if (entry_row_valid) begin
       row_cmd_o = entry_row_cmd;
     end else if (wk_idle_ready) begin
