@@ -211,7 +211,10 @@ per-bank hit summary is patched for the lagging command, and stage 1 gives a
 bank activated in the previous cycle no PRE candidate.
 
 A 12-bit saturating age counter marks an entry starving once it reaches
-``age_cap``. ``bhm_age_matrix`` keeps the insertion order as one flop per
+``age_cap``. A starving entry still yields the row slot to weak-row
+requests while the deadline queue is more than half full, so its wait is
+bounded by the age cap plus the time the queue takes to fall to half, which
+the window rule of the specification bounds. ``bhm_age_matrix`` keeps the insertion order as one flop per
 entry pair for the oldest-first picks. The queue also
 provides the pending write count, per-bank summaries of queued requests and
 queued hits for the refresh engine, and a registered insert event (bank, row,
@@ -291,10 +294,10 @@ in this order:
 
 #. an initialization or maintenance command, only while scheduling is disabled
 #. an urgent refresh request
-#. an urgent weak-row request
+#. a weak-row request that is urgent or made while the deadline queue is more
+   than half full
 #. the row command of a starving entry
 #. a refresh request
-#. a weak-row request while the deadline queue is more than half full
 #. the row command of any other entry
 #. a weak-row ACT into a closed bank for which no host request waits
 #. an idle close, round-robin over the banks that want one
