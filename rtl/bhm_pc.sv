@@ -82,6 +82,7 @@ module bhm_pc
 
     // state for power management and updates
     output logic queue_empty_o,
+    output logic host_empty_o,
     output logic ref_due_o,
     output logic banks_closed_o,
     output logic port_idle_o,
@@ -496,6 +497,7 @@ module bhm_pc
                         cfg_ret_i.sweep_intervals, cfg_ret_i.table_len};
 
   assign queue_empty_o = txq_valid == '0;
+  assign host_empty_o = txq_valid[QUEUE_DEPTH-1:0] == '0;
   // a refresh is due while any is owed, also while a busy extension holds the request back;
   // pull-ins are not, so they neither wake power-down nor stretch an update drain
   assign ref_due_o = (ref_status_o.owed != '0) || (ref_req_valid && ref_req_urgent);

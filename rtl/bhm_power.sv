@@ -11,6 +11,7 @@ module bhm_power
 
     // pseudo channel state
     input logic [NUM_PC-1:0] queue_empty_i,
+    input logic [NUM_PC-1:0] host_empty_i,
     input logic [NUM_PC-1:0] ref_due_i,
     input logic [NUM_PC-1:0] banks_closed_i,
     input logic [NUM_PC-1:0] port_idle_i,
@@ -19,6 +20,10 @@ module bhm_power
     input logic [NUM_PC-1:0] dlq_soon_i,
     input logic [NUM_PC-1:0] sb_idle_i,
     input logic              wheel_wake_i,
+
+    // patrol scrub walker
+    input  logic scrub_idle_i,
+    output logic scrub_hold_o,
 
     // mode-register write for the retention unit
     input  logic       ret_mrs_valid_i,
@@ -84,6 +89,8 @@ module bhm_power
   logic     [    NUM_PC-1:0]             taken_d;
   logic                                  to_sr_q;
   logic                                  to_sr_d;
+  logic                                  scrub_hold_q;
+  logic                                  scrub_hold_d;
   logic     [    NUM_PC-1:0]             self_refresh_q;
   logic     [    NUM_PC-1:0]             self_refresh_d;
   logic                                  resync_q;
@@ -143,6 +150,7 @@ module bhm_power
   logic pd_idle_now;
   logic sr_ready;
   logic pd_start;
+  logic sr_pending;
   logic sr_start;
   logic pd_wake;
   logic sr_wake;
@@ -165,8 +173,12 @@ module bhm_power
   assign sr_ready = dlq_idle && sb_quiet;
 
   assign pd_start = cfg_i.pd_enable && pd_idle_now && pd_count_q >= pd_limit_q;
-  assign sr_start = cfg_i.sr_enable && host_idle && !request && sr_ready && sr_count_q >= sr_limit_q &&
-      !any_recovering;
+  assign sr_pending = cfg_i.sr_enable && host_idle && !request && sr_ready &&
+      sr_count_q >= sr_limit_q && !any_recovering;
+
+  // The walker is held from the cycle after the entry becomes pending. An entry it had
+  // already loaded is still offered and queued, so the entry also waits for the offer.
+  assign sr_start = sr_pending && scrub_hold_q && scrub_idle_i;
 
   assign pd_wake = !host_idle || ref_due_i != '0 || !dlq_idle || request || !cfg_i.pd_enable;
   assign sr_wake = !host_idle || !dlq_idle || request || !cfg_i.sr_enable;
@@ -230,9 +242,11 @@ module bhm_power
           end else if (ctl_due_q) begin
             drain_d = DRAIN_CTL;
             state_d = ST_DRAIN;
-          end else if (sr_start) begin
-            cmd_d   = make_cmd(ROW_PREA);
-            state_d = ST_SR_PREA;
+          end else if (sr_pending) begin
+            if (sr_start) begin
+              cmd_d   = make_cmd(ROW_PREA);
+              state_d = ST_SR_PREA;
+            end
           end else if (pd_start) begin
             cmd_d   = make_cmd(ROW_PDE);
             state_d = ST_PDE;
@@ -377,6 +391,13 @@ module bhm_power
     if (drain_q == DRAIN_CTL && state_q inside {ST_DRAIN, ST_QUIESCE}) ctl_due_d = ctl_due_q;
   end
 
+  // scrub hold, while the entry is pending and from its start to the last SRX
+  always_comb begin
+    scrub_hold_d = sr_pending && state_q inside {ST_ACTIVE, ST_PD};
+    if (state_d inside {ST_SR_PREA, ST_SRE, ST_SR, ST_SRX}) scrub_hold_d = 1'b1;
+    if (state_d == ST_PDX && to_sr_d) scrub_hold_d = 1'b1;
+  end
+
   // self-refresh is reported from each SRE to its SRX
   always_comb begin
     self_refresh_d = self_refresh_q;
@@ -393,10 +414,10 @@ module bhm_power
       pd_count_d = (pd_count_q == '1) ? pd_count_q : pd_count_q + 1'b1;
     end
 
-    // only host requests restart the self-refresh count, so that refreshes, deadline
-    // entries and updates cannot hold it off for ever
+    // only host lines restart the self-refresh count, so that scrub entries, refreshes,
+    // deadline entries and updates cannot hold it off for ever
     sr_count_d = '0;
-    if (state_q != ST_INIT && host_idle) begin
+    if (state_q != ST_INIT && &host_empty_i) begin
       sr_count_d = (sr_count_q == '1) ? sr_count_q : sr_count_q + 1'b1;
     end
 
@@ -418,6 +439,7 @@ module bhm_power
       cmd_q          <= '0;
       taken_q        <= '0;
       to_sr_q        <= 1'b0;
+      scrub_hold_q   <= 1'b0;
       self_refresh_q <= '0;
       resync_q       <= 1'b0;
       mrs_done_q     <= 1'b0;
@@ -436,6 +458,7 @@ module bhm_power
       cmd_q          <= cmd_d;
       taken_q        <= taken_d;
       to_sr_q        <= to_sr_d;
+      scrub_hold_q   <= scrub_hold_d;
       self_refresh_q <= self_refresh_d;
       resync_q       <= resync_d;
       mrs_done_q     <= mrs_done_d;
@@ -462,6 +485,7 @@ module bhm_power
   assign host_block_o   = {NUM_PC{blocking}};
   assign self_refresh_o = self_refresh_q;
   assign sb_resync_o    = resync_q;
+  assign scrub_hold_o   = scrub_hold_q;
   assign ret_mrs_done_o = mrs_done_q;
   assign phy_upd_ack_o  = state_q == ST_UPD_PHY;
   assign ctl_upd_req_o  = state_q == ST_UPD_CTL;
@@ -487,6 +511,10 @@ module bhm_power
   `BHM_ASSERT(PulsesAreSingle,
               resync_q || mrs_done_q || overrun_q |=> !(resync_q || mrs_done_q || overrun_q))
   `BHM_ASSERT(CmdParityZero, cmd_q.par == 1'b0)
+  `BHM_ASSERT(HostLinesInQueue, (~host_empty_i & queue_empty_i) == '0)
+  `BHM_ASSERT(ScrubHeldInEntry,
+              state_q inside {ST_SR_PREA, ST_SRE, ST_SR, ST_SRX} |-> scrub_hold_q && scrub_idle_i)
+  `BHM_ASSERT(NoPowerDownWhilePending, state_q == ST_ACTIVE && sr_pending |-> state_d != ST_PDE)
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_assert
     `BHM_ASSERT(
@@ -502,6 +530,7 @@ module bhm_power
   `BHM_COVER(PowerDown, state_q == ST_PD)
   `BHM_COVER(SelfRefresh, state_q == ST_SR)
   `BHM_COVER(EntryWithdrawn, withdraw)
+  `BHM_COVER(EntryWaitsForScrubOffer, sr_pending && scrub_hold_q && !scrub_idle_i)
   `BHM_COVER(Overrun, overrun_q)
 
 endmodule

@@ -79,14 +79,15 @@ module bhm_scrub
   assign grant = ask_q && alloc_gnt_i;
 
   // The elapsed count is 0 in the cycle after a take and saturates, starting saturated so the
-  // first entry is asked for at once. An entry is loaded for the next cycle once that cycle is
-  // a whole interval after the previous take. The compares use the count before its update,
-  // which keeps the ready inputs off the carry chains.
+  // first entry is asked for at once. It stands still while the walker is held, so a hold
+  // delays the next entry by its length. An entry is loaded for the next cycle once that cycle
+  // is a whole interval of running cycles after the previous take. The compares use the count
+  // before its update, which keeps the ready inputs off the carry chains.
   assign interval_one = (cfg_i.interval[TIME_W-1:1] == '0);
   assign interval_two = interval_one || (cfg_i.interval == TIME_W'(2));
   assign load_gap = interval_two ? '0 : cfg_i.interval - TIME_W'(2);
   assign ask_gap = (cfg_i.interval[TIME_W-1:2] == '0) ? '0 : cfg_i.interval - TIME_W'(3);
-  assign elapsed_d = taken ? '0 : ((elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1);
+  assign elapsed_d = taken ? '0 : ((elapsed_q == '1 || !run_i) ? elapsed_q : elapsed_q + 1'b1);
 
   assign due = taken ? interval_one : (elapsed_q >= load_gap);
   assign load = run_i && (valid_q == '0 || taken) && (held_q || grant) && due;
@@ -184,6 +185,8 @@ module bhm_scrub
   `BHM_ASSERT(OfferOneChannel, $onehot0(ins_valid_o))
   `BHM_ASSERT(OfferOwnChannel, ins_valid_o != '0 |-> ins_valid_o[pc_q])
   `BHM_ASSERT(NoAskWhileHeld, alloc_req_o |-> !held_q)
+  `BHM_ASSERT(NoLoadWhilePaused, !run_i |-> !load)
+  `BHM_ASSERT(ElapsedStandsWhilePaused, !run_i && !taken |=> $stable(elapsed_q))
 
   // walk invariants
   `BHM_ASSERT(SlotInRange, slot_q <= LastSlot)

@@ -195,6 +195,8 @@ module bhm_top
 
   // pseudo channel state for power management
   logic         [    NUM_PC-1:0]                                     queue_empty;
+  logic         [    NUM_PC-1:0]                                     host_empty;
+  logic                                                              scrub_hold;
   logic         [    NUM_PC-1:0]                                     ref_due;
   logic         [    NUM_PC-1:0]                                     banks_closed;
   logic         [    NUM_PC-1:0]                                     port_idle;
@@ -363,6 +365,7 @@ module bhm_top
         .phy_par_clear_o       (phy_par_clear_o[pc]),
         .dev_busy_i            (dev_busy_i[pc]),
         .queue_empty_o         (queue_empty[pc]),
+        .host_empty_o          (host_empty[pc]),
         .ref_due_o             (ref_due[pc]),
         .banks_closed_o        (banks_closed[pc]),
         .port_idle_o           (port_idle[pc]),
@@ -445,7 +448,7 @@ module bhm_top
       .fallback_event_o(ret_fallback_event)
   );
 
-  // patrol scrub pauses while the channel is in self-refresh
+  // patrol scrub is held by the power unit around self-refresh
   bhm_scrub #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
@@ -453,7 +456,7 @@ module bhm_top
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .cfg_i      (cfg_scrub),
-      .run_i      (init_done && pwr_state != PWR_SR),
+      .run_i      (init_done && !scrub_hold),
       .alloc_req_o(scrub_alloc_req),
       .alloc_gnt_i(scrub_alloc_gnt),
       .alloc_idx_i(scrub_alloc_idx),
@@ -484,6 +487,7 @@ module bhm_top
       .cfg_i          (cfg_power),
       .init_done_i    (init_done),
       .queue_empty_i  (queue_empty),
+      .host_empty_i   (host_empty),
       .ref_due_i      (ref_due),
       .banks_closed_i (banks_closed),
       .port_idle_i    (port_idle),
@@ -492,6 +496,8 @@ module bhm_top
       .dlq_soon_i     (dlq_soon),
       .sb_idle_i      (sb_idle),
       .wheel_wake_i   (wheel_wake),
+      .scrub_idle_i   (scrub_ins_valid == '0),
+      .scrub_hold_o   (scrub_hold),
       .ret_mrs_valid_i(ret_mrs_valid),
       .ret_mrs_value_i(ret_mrs_value),
       .ret_mrs_done_o (ret_mrs_done),

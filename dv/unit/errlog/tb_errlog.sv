@@ -771,6 +771,38 @@ module tb_errlog;
     exact_gap = 0;
   endtask
 
+  // a pause stops the interval count, so it delays the next entry by exactly its length
+  task automatic test_scrub_pause();
+    int    offsets[$] = '{1, 5, 20, 36, 37, 38, 39};
+    longint prior;
+    longint taken_at;
+    int    pause;
+    grant_chance = 100;
+    ready_chance = 100;
+    run = 1'b1;
+    reset_scrub('{enable: 1'b1, interval: 32'd40});
+    min_gap   = 40;
+    exact_gap = 0;
+    foreach (offsets[i]) begin
+      pause  = $urandom_range(200, 1);
+      prior = takes;
+      while (takes == prior) @(negedge clk);
+      taken_at = last_take;
+      while (cycle - taken_at < offsets[i]) @(negedge clk);
+      run = 1'b0;
+      repeat (pause) @(negedge clk);
+      check(takes == prior + 1, "scrub entry taken while paused");
+      run = 1'b1;
+      while (takes == prior + 1 && cycle - taken_at < 1000) @(negedge clk);
+      check(last_take - taken_at == 40 + pause, $sformatf(
+            "paused %0d cycles from %0d cycles after a take, next entry %0d cycles later",
+            pause,
+            offsets[i],
+            last_take - taken_at
+            ));
+    end
+  endtask
+
   // slots and channels that keep the walker waiting, pauses and disables
   task automatic test_scrub_waits();
     longint earlier;
@@ -890,6 +922,7 @@ module tb_errlog;
       end
       "scrub": begin
         test_scrub_interval();
+        test_scrub_pause();
         test_scrub_waits();
       end
       "wrap":  test_scrub_wrap();

@@ -55,6 +55,10 @@ module tb_power;
   logic       [NUM_PC-1:0] dlq_soon_i;
   logic       [NUM_PC-1:0] sb_idle_i;
   logic                    wheel_wake_i;
+  logic                    scrub_idle_i;
+  logic                    scrub_hold_o;
+  logic       [NUM_PC-1:0] scrub_queued;
+  logic       [NUM_PC-1:0] entries_empty;
   logic                    ret_mrs_valid_i;
   logic       [       7:0] ret_mrs_value_i;
   logic                    ret_mrs_done_o;
@@ -77,7 +81,8 @@ module tb_power;
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
       .init_done_i    (init_done_i),
-      .queue_empty_i  (queue_empty_i),
+      .queue_empty_i  (entries_empty),
+      .host_empty_i   (queue_empty_i),
       .ref_due_i      (ref_due_i),
       .banks_closed_i (banks_closed_i),
       .port_idle_i    (port_idle_i),
@@ -86,6 +91,8 @@ module tb_power;
       .dlq_soon_i     (dlq_soon_i),
       .sb_idle_i      (sb_idle_i),
       .wheel_wake_i   (wheel_wake_i),
+      .scrub_idle_i   (scrub_idle_i),
+      .scrub_hold_o   (scrub_hold_o),
       .ret_mrs_valid_i(ret_mrs_valid_i),
       .ret_mrs_value_i(ret_mrs_value_i),
       .ret_mrs_done_o (ret_mrs_done_o),
@@ -103,6 +110,9 @@ module tb_power;
       .state_o        (state_o),
       .upd_overrun_o  (upd_overrun_o)
   );
+
+  // queue_empty_i stands for the host lines, a queued scrub entry adds to them
+  assign entries_empty = queue_empty_i & ~scrub_queued;
 
   int cyc = 0;
   int errors = 0;
@@ -145,6 +155,7 @@ module tb_power;
   longint                    m_window;
   longint                    m_interval;
   bit           [NUM_PC-1:0] m_sb_prev1;
+  bit                        m_hold;
   // settings as the design sees them, a cycle late
   cfg_power_t                m_cfg;
   bit           [NUM_PC-1:0] m_sb_prev2;
@@ -170,6 +181,7 @@ module tb_power;
     m_sb_prev1 = '0;
     m_sb_prev2 = '0;
     m_cfg      = '0;
+    m_hold     = 1'b0;
   endfunction
 
   function automatic bit m_offering();
@@ -213,6 +225,9 @@ module tb_power;
     if (sb_resync_o !== m_resync) fail($sformatf("sb_resync %b", sb_resync_o));
     if (ret_mrs_done_o !== m_mrs_done) fail($sformatf("ret_mrs_done %b", ret_mrs_done_o));
     if (upd_overrun_o !== m_overrun) fail($sformatf("upd_overrun %b", upd_overrun_o));
+    if (scrub_hold_o !== m_hold) begin
+      fail($sformatf("scrub_hold %b, model %0d in %s", scrub_hold_o, m_hold, m_state.name()));
+    end
     for (int pc = 0; pc < NUM_PC; pc++) begin
       bit valid;
       valid = m_offering() && !m_taken[pc];
@@ -239,6 +254,7 @@ module tb_power;
     bit                        quiet;
     bit                        pd_idle;
     bit                        pd_go;
+    bit                        sr_pending;
     bit                        sr_go;
     bit                        pd_wake;
     bit                        sr_wake;
@@ -251,7 +267,7 @@ module tb_power;
     take = (m_offering() ? ~m_taken : '0) & cmd_ready_i;
     all_taken = &(m_taken | take);
     none_taken = (m_taken == '0) && (take == '0);
-    host_idle = &queue_empty_i;
+    host_idle = &entries_empty;
     dlq_idle = &dlq_empty_i;
     recovering = recovering_i != '0;
     phy_pending = phy_upd_req_i && !m_stale;
@@ -260,8 +276,9 @@ module tb_power;
     quiet = &sb_idle_i && &m_sb_prev1 && &m_sb_prev2;
     pd_idle = host_idle && dlq_idle && ref_due_i == '0 && &port_idle_i && !recovering && !request;
     pd_go = cfg_i.pd_enable && pd_idle && (m_pd_count + 1 >= longint'(m_cfg.pd_idle));
-    sr_go = cfg_i.sr_enable && host_idle && !request && dlq_idle && quiet && !recovering &&
+    sr_pending = cfg_i.sr_enable && host_idle && !request && dlq_idle && quiet && !recovering &&
         (m_sr_count + 1 >= longint'(m_cfg.sr_idle));
+    sr_go = sr_pending && m_hold && scrub_idle_i;
     pd_wake = !host_idle || ref_due_i != '0 || !dlq_idle || request || !cfg_i.pd_enable;
     sr_wake = !host_idle || !dlq_idle || request || !cfg_i.sr_enable;
     window_max = (m_cfg.upd_window == 0) ? 1 : longint'(m_cfg.upd_window);
@@ -282,7 +299,7 @@ module tb_power;
 
     // counters see the state before the edge
     m_pd_count = (m_state == M_ACTIVE && pd_idle) ? m_pd_count + 1 : 0;
-    m_sr_count = (m_state != M_INIT && host_idle) ? m_sr_count + 1 : 0;
+    m_sr_count = (m_state != M_INIT && &queue_empty_i) ? m_sr_count + 1 : 0;
     m_interval = (m_cfg.upd_interval != 0 && m_state != M_INIT && !tick) ? m_interval + 1 : 0;
     if (!phy_upd_req_i) m_stale = 1'b0;
 
@@ -302,9 +319,11 @@ module tb_power;
           end else if (m_ctl_due) begin
             m_drain = FOR_CTL;
             next    = M_DRAIN;
-          end else if (sr_go) begin
-            m_op = ROW_PREA;
-            next = M_SR_PREA;
+          end else if (sr_pending) begin
+            if (sr_go) begin
+              m_op = ROW_PREA;
+              next = M_SR_PREA;
+            end
           end else if (pd_go) begin
             m_op = ROW_PDE;
             next = M_PDE;
@@ -414,6 +433,8 @@ module tb_power;
     endcase
 
     if (tick && !ctl_busy) m_ctl_due = 1'b1;
+    m_hold = (sr_pending && m_state inside {M_ACTIVE, M_PD}) ||
+        next inside {M_SR_PREA, M_SRE, M_SR, M_SRX} || (next == M_PDX && m_to_sr);
     if (next != M_UPD_CTL) m_ack_seen = 1'b0;
     m_window   = (next == m_state && m_state inside {M_UPD_PHY, M_UPD_CTL}) ? m_window + 1 : 0;
     m_state    = next;
@@ -525,6 +546,7 @@ module tb_power;
     end
     if (upd_overrun_o) overruns_seen++;
     if (sb_resync_o) resyncs_seen++;
+    scrub_step();
 
     // controller update handshake on the PHY side
     if (ctl_upd_req_o && !ctl_prev) begin
@@ -574,6 +596,53 @@ module tb_power;
     end
   endtask
 
+  // Scrub walker stand-in. An offer appears only after a cycle without the hold, as the
+  // walker loads it, waits a few cycles to be queued, and the entry then stays in the
+  // queue for a while.
+  bit scrub_on;
+  int scrub_gap;
+  int scrub_timer;
+  int scrub_offer_wait;
+  int scrub_busy      [NUM_PC];
+  int scrub_pc;
+  int scrub_offers;
+  int scrub_queued_count;
+  bit hold_prev;
+
+  function automatic void scrub_reset();
+    scrub_idle_i = 1'b1;
+    scrub_queued = '0;
+    scrub_timer  = 0;
+    hold_prev    = 1'b0;
+    for (int pc = 0; pc < NUM_PC; pc++) scrub_busy[pc] = 0;
+  endfunction
+
+  function automatic void scrub_step();
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (scrub_busy[pc] > 0) scrub_busy[pc]--;
+      scrub_queued[pc] = scrub_busy[pc] > 0;
+    end
+    if (!scrub_idle_i) begin
+      if (scrub_offer_wait == 0) begin
+        scrub_idle_i = 1'b1;
+        scrub_busy[scrub_pc] = $urandom_range(30, 4);
+        scrub_queued[scrub_pc] = 1'b1;
+        scrub_queued_count++;
+      end else begin
+        scrub_offer_wait--;
+      end
+    end else if (scrub_timer > 0) begin
+      if (!hold_prev) scrub_timer--;
+    end else if (scrub_on && !hold_prev && scrub_busy[scrub_pc ^ 1] == 0) begin
+      scrub_pc         = scrub_pc ^ 1;
+      scrub_idle_i     = 1'b0;
+      scrub_offer_wait = $urandom_range(3);
+      scrub_timer      = scrub_gap;
+      scrub_offers++;
+    end
+    hold_prev = scrub_hold_o;
+  endfunction
+
   task automatic run(int n);
     repeat (n) cycle();
   endtask
@@ -622,6 +691,7 @@ module tb_power;
       end
     end
     model_reset();
+    scrub_reset();
     for (int pc = 0; pc < NUM_PC; pc++) begin
       dev[pc]       = DEV_ACTIVE;
       prea_seen[pc] = 1'b0;
@@ -790,12 +860,11 @@ module tb_power;
     sb_idle_i[1] = 1'b0;
     run(100);
     if (m_state != M_ACTIVE) fail("self-refresh entered with a frame in progress");
-    sb_idle_i = '1;
-    wait_state(M_SR_PREA, "self-refresh entry");
-
     // a frame ending during the entry abandons it while no command has been taken
     p_ready[0] = 0;
     p_ready[1] = 0;
+    sb_idle_i  = '1;
+    wait_state(M_SR_PREA, "self-refresh entry");
     run(2);
     sb_idle_i[0] = 1'b0;
     run(1);
@@ -804,6 +873,59 @@ module tb_power;
     p_ready[0] = 60;
     p_ready[1] = 60;
     wait_state(M_SR, "self-refresh after the frame");
+    env_busy();
+    wait_state(M_ACTIVE, "active");
+    run(20);
+  endtask
+
+  // patrol scrub at a short interval: self-refresh is still reached, nothing is offered
+  // while it lasts, and scrubbing resumes after the exit
+  task automatic test_sr_with_scrub(bit via_pd);
+    cfg_power_t cfg;
+    int         offers;
+    int         entries;
+    int         due_cycle;
+    cfg           = base_cfg();
+    cfg.pd_enable = via_pd;
+    cfg.pd_idle   = 16'd8;
+    cfg.sr_enable = 1'b1;
+    cfg.sr_idle   = 32'd400;
+    start(cfg);
+    scrub_on  = 1'b1;
+    scrub_gap = 25;
+    env_idle();
+    due_cycle = cyc + int'(cfg.sr_idle);
+    wait_state(M_SR, "self-refresh with scrub");
+    if (cyc < due_cycle) fail("self-refresh before PWR_SR_IDLE host-idle cycles");
+    if (scrub_queued_count < 8) begin
+      fail($sformatf("%0d scrub entries before self-refresh", scrub_queued_count));
+    end
+    offers  = scrub_offers;
+    entries = scrub_queued_count;
+    run(300);
+    if (m_state != M_SR) fail("self-refresh left without a host request");
+    if (scrub_offers != offers || scrub_queued_count != entries || scrub_queued != '0) begin
+      fail("scrub entry offered or queued in self-refresh");
+    end
+
+    // a host line ends it, and the walker runs again
+    queue_empty_i[$urandom_range(NUM_PC-1)] = 1'b0;
+    wait_state(M_ACTIVE, "active after SRX");
+    run(5);
+    env_busy();
+    run(200);
+    if (scrub_offers - offers < 4) fail("scrub does not resume after self-refresh");
+
+    // host lines restart the count, scrub entries do not
+    env_idle();
+    run(int'(cfg.sr_idle) - 50);
+    queue_empty_i[0] = 1'b0;
+    run(1);
+    env_idle();
+    due_cycle = cyc + int'(cfg.sr_idle);
+    wait_state(M_SR, "self-refresh after a host line");
+    if (cyc < due_cycle) fail("host line did not restart the count");
+    scrub_on = 1'b0;
     env_busy();
     wait_state(M_ACTIVE, "active");
     run(20);
@@ -1042,6 +1164,8 @@ module tb_power;
     start(cfg);
     for (int pc = 0; pc < NUM_PC; pc++) p_ready[pc] = $urandom_range(100, 10);
     env_idle();
+    scrub_on      = ($urandom_range(2) != 0);
+    scrub_gap     = $urandom_range(200, 1);
     auto_mrs_drop = 1'b1;
     for (int i = 0; i < cycles; i++) begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -1066,6 +1190,7 @@ module tb_power;
     end
     auto_mrs_drop = 1'b0;
     ctl_ack_never = 1'b0;
+    scrub_on      = 1'b0;
   endtask
 
   int visits[M_MRS+1];
@@ -1093,7 +1218,13 @@ module tb_power;
     ack_high_run    = 0;
     ack_rise_cycle  = 0;
     mrs_drop_next   = 1'b0;
+    scrub_on        = 1'b0;
+    scrub_gap       = 50;
+    scrub_pc        = 0;
+    scrub_offers    = 0;
+    scrub_queued_count = 0;
     env_idle();
+    scrub_reset();
     model_reset();
     dev_reset_counts();
     for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -1111,6 +1242,8 @@ module tb_power;
       test_self_refresh(trigger, trigger[0]);
     end
     test_sr_held_by_deadlines();
+    test_sr_with_scrub(1'b0);
+    test_sr_with_scrub(1'b1);
     test_update_drain();
     test_update_overrun(25);
     test_update_overrun(0);
