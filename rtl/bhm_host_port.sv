@@ -100,6 +100,7 @@ module bhm_host_port
     line_req_t req;
     logic      pc;
     logic      drop;
+    logic      empty;
     logic      last;
   } out_entry_t;
 
@@ -276,6 +277,7 @@ module bhm_host_port
       .done_req_o       (done_entry.req),
       .done_pc_o        (done_entry.pc),
       .done_drop_o      (done_entry.drop),
+      .done_empty_o     (done_entry.empty),
       .done_last_o      (done_entry.last),
       .merge_valid_i    (merge_valid_i),
       .merge_req_i      (merge_req_i),
@@ -377,15 +379,19 @@ module bhm_host_port
       .count_o(unused_out_count)
   );
 
-  // queue insert, dropped write lines leave without a request
+  // queue insert, dropped and empty write lines leave without a request
+  logic out_skip;
+
+  assign out_skip = out_head.drop || out_head.empty;
+
   always_comb begin
     for (int unsigned p = 0; p < NUM_PC; p++) begin
-      ins_valid_o[p] = !out_empty && !out_head.drop && (out_head.pc == 1'(p));
+      ins_valid_o[p] = !out_empty && !out_skip && (out_head.pc == 1'(p));
       ins_req_o[p]   = out_head.req;
     end
   end
 
-  assign out_pop = !out_empty && (out_head.drop || ins_ready_i[out_head.pc]);
+  assign out_pop = !out_empty && (out_skip || ins_ready_i[out_head.pc]);
 
   // write responses
   bhm_bresp #(
@@ -420,11 +426,13 @@ module bhm_host_port
                                 rob_alloc_decerr_o}))
   `BHM_ASSERT(OneLinePerCycle, !(read_fire && write_fire))
   `BHM_ASSERT(WriteOrderKept, done_valid |-> !done_full)
+  `BHM_ASSERT(EmptyOnlyWrites, !out_empty && out_head.empty |-> out_head.req.write && !out_head.drop)
   `BHM_ASSERT_KNOWN(ReadyKnown, {s_axi_awready_o, s_axi_wready_o, s_axi_arready_o})
   `BHM_ASSERT_KNOWN(InsValidKnown, ins_valid_o)
   `BHM_ASSERT_KNOWN(RobAllocValidKnown, rob_alloc_valid_o)
   `BHM_ASSERT(ReadyLowInReset, !rst_ni |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o,
               clk_i, 1'b1)
   `BHM_COVER(ReadWhileWriteWaits, read_fire && !wline_empty && !s_axi_wvalid_i)
+  `BHM_COVER(EmptyLineRetired, out_pop && out_head.empty)
 
 endmodule

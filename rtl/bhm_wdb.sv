@@ -28,6 +28,7 @@ module bhm_wdb
     output line_req_t done_req_o,
     output logic      done_pc_o,
     output logic      done_drop_o,
+    output logic      done_empty_o,
     output logic      done_last_o,
 
     // corrected old lines of read-modify-write and scrub entries, one per
@@ -134,6 +135,7 @@ module bhm_wdb
   logic w_fire;
   logic [WDB_IDX_W-1:0] line_slot;
   logic [AXI_STRB_W-1:0] line_strb;
+  logic empty_done;
 
   assign first_beat = (beat_count_q == '0);
   assign line_end = (beat_count_q + 1'b1 == line_beats_i);
@@ -144,6 +146,9 @@ module bhm_wdb
   assign line_slot = first_beat ? alloc_idx : cur_slot_q;
   assign line_strb = first_beat ? w_strb_i : (strb_acc_q | w_strb_i);
   assign line_pop_o = w_fire && line_end;
+
+  // a line without a strobe gives its slot back at once and is never queued
+  assign empty_done = w_fire && line_end && !line_drop_i && line_strb == '0;
 
   // a scrub slot is taken in a cycle without a W allocation
   assign scrub_alloc = scrub_alloc_req_i && slot_avail && !alloc;
@@ -164,6 +169,7 @@ module bhm_wdb
   always_comb begin
     free_d = free_q;
     if (alloc || scrub_alloc) free_d[alloc_idx] = 1'b0;
+    if (empty_done) free_d[line_slot] = 1'b1;
     for (int unsigned p = 0; p < NUM_PC; p++) begin
       for (int unsigned f = 0; f < 2; f++) begin
         if (free_valid_i[p][f]) free_d[free_idx_i[p][f]] = 1'b1;
@@ -225,6 +231,7 @@ module bhm_wdb
   assign done_valid_o = w_fire && line_end;
   assign done_pc_o    = line_pc_i;
   assign done_drop_o  = line_drop_i;
+  assign done_empty_o = empty_done;
   assign done_last_o  = line_last_i;
 
   // Shared write port, the merge wins and W waits. A merge fills the bytes
@@ -317,6 +324,7 @@ module bhm_wdb
   `BHM_ASSERT(MergeNotIntoOpenLine, merge_any && !first_beat |-> merge.wdb_idx != cur_slot_q)
   `BHM_ASSERT(NoWriteWithMerge, merge_any |-> !w_fire)
   `BHM_ASSERT(OneAllocPerCycle, !(alloc && scrub_alloc))
+  `BHM_ASSERT(EmptyLineOwnsSlot, empty_done && !first_beat |-> !free_q[line_slot])
 
   // slot map invariants
   `BHM_ASSERT(AllocFromFree, (alloc || scrub_alloc) |-> free_q[alloc_idx])
@@ -325,5 +333,7 @@ module bhm_wdb
   `BHM_COVER(BufferFull, free_q == '0)
   `BHM_COVER(MergesBothChannels, &merge_valid_i)
   `BHM_COVER(ScrubWaitsForW, scrub_alloc_req_i && alloc)
+  `BHM_COVER(EmptySingleBeat, empty_done && first_beat)
+  `BHM_COVER(EmptyManyBeats, empty_done && !first_beat)
 
 endmodule

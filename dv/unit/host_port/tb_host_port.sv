@@ -245,6 +245,9 @@ module tb_host_port
   bit                          narrow_strobes;
   int unsigned                 merge_pct;
   int unsigned                 scrub_pct;
+  int unsigned                 unstrobed_pct;
+  bit                          use_unstrobed_mask;
+  logic        [         31:0] unstrobed_mask;
 
   // progress counters
   int unsigned                 seq_next;
@@ -266,6 +269,7 @@ module tb_host_port
   int unsigned                 dual_frees;
   int unsigned                 merge_contended;
   int unsigned                 w_held_by_merge;
+  int unsigned                 empty_lines;
 
   function automatic int unsigned urand(int unsigned n);
     return (n == 0) ? 0 : $urandom % n;
@@ -367,6 +371,16 @@ module tb_host_port
     exp_rob.push_back(cur);
   endtask
 
+  // a line without strobes leaves the port without a queue request
+  task automatic expect_line(input wr_line_t line);
+    if (line.strb == '0) begin
+      empty_lines++;
+    end else begin
+      exp_wr.push_back(line);
+      wr_lines_total++;
+    end
+  endtask
+
   // expected lines, W beats and response of a write burst
   task automatic expect_write(input ax_t a);
     logic [AXI_ADDR_W-1:0] an;
@@ -377,34 +391,38 @@ module tb_host_port
     b_exp_t b;
     bit open;
     bit dropped;
+    bit unstrobed;
+    int line_index;
     logic [AXI_STRB_W-1:0] lanes;
     logic [AXI_DATA_W-1:0] mask;
     open = 0;
     dropped = 0;
+    unstrobed = 0;
+    line_index = -1;
     for (int n = 0; n <= int'(a.len); n++) begin
       beat_lanes(a, n, an, lower, upper);
-      line  = an[AXI_ADDR_W-1:LINE_OFFSET_W];
-      lanes = '0;
-      for (int k = lower; k <= upper; k++) lanes[k] = 1'b1;
-      beat.data = rand_line();
-      mask = rand_line();
-      beat.strb = (narrow_strobes && chance(30)) ? (lanes & mask[AXI_STRB_W-1:0]) : lanes;
-      beat.last = (n == int'(a.len));
-      w_q.push_back(beat);
+      line = an[AXI_ADDR_W-1:LINE_OFFSET_W];
       if (!(open && line == prev)) begin
         if (open) begin
           if (cur.loc.decerr) dropped = 1;
-          else begin
-            exp_wr.push_back(cur);
-            wr_lines_total++;
-          end
+          else expect_line(cur);
         end
         cur.loc = ref_map(line, cfg_map);
         cur.data = 'x;
         cur.strb = '0;
         cur.seq = a.seq;
         open = 1;
+        line_index++;
+        unstrobed = use_unstrobed_mask ? unstrobed_mask[line_index%32] : chance(unstrobed_pct);
       end
+      lanes = '0;
+      for (int k = lower; k <= upper; k++) lanes[k] = 1'b1;
+      beat.data = rand_line();
+      mask = rand_line();
+      beat.strb = (narrow_strobes && chance(30)) ? (lanes & mask[AXI_STRB_W-1:0]) : lanes;
+      if (unstrobed) beat.strb = '0;
+      beat.last = (n == int'(a.len));
+      w_q.push_back(beat);
       for (int k = 0; k < AXI_STRB_W; k++) begin
         if (beat.strb[k]) begin
           cur.data[8*k+:8] = beat.data[8*k+:8];
@@ -414,10 +432,7 @@ module tb_host_port
       prev = line;
     end
     if (cur.loc.decerr) dropped = 1;
-    else begin
-      exp_wr.push_back(cur);
-      wr_lines_total++;
-    end
+    else expect_line(cur);
     b.id = a.id;
     b.resp = dropped ? AXI_RESP_DECERR : AXI_RESP_OKAY;
     b.lines_through = wr_lines_total;
@@ -1112,6 +1127,7 @@ module tb_host_port
         narrow_strobes = chance(70);
         merge_pct      = urand(80);
         scrub_pct      = urand(10);
+        unstrobed_pct  = chance(50) ? urand(30) : 0;
       end
       if (chance(50)) queue_read(rand_burst(5));
       else queue_write(rand_burst(5));
@@ -1121,6 +1137,57 @@ module tb_host_port
     free_hold_max = 10;
     merge_pct     = 0;
     scrub_pct     = 0;
+    unstrobed_pct = 0;
+  endtask
+
+  // Lines without strobes give their slots back at once: with the queue holding every
+  // slot it took, they still complete and answer B in AW order, mixed with full and
+  // partial lines in one burst.
+  task automatic phase_empty_lines();
+    int unsigned writes_before;
+    int unsigned empty_before;
+    int unsigned queued_lines;
+    set_knobs(0, 100);
+    writes_before = wr_ins_count;
+    empty_before = empty_lines;
+    narrow_strobes = 0;
+    hold_frees = 1;
+    for (int i = 0; i < WDB_DEPTH - 4; i++) begin
+      queue_write(make_ax(16'(i), 40'(i) << 6, 0, 6, AXI_BURST_INCR));
+    end
+    unstrobed_pct = 100;
+    for (int i = 0; i < 3 * WDB_DEPTH; i++) begin
+      queue_write(make_ax(16'(urand(8)), 40'(urand(1 << 16)) << 9, urand(4), 6 - urand(2),
+                          AXI_BURST_INCR));
+    end
+    for (int n = 0; n < 5000 && (exp_b.size() != 0 || w_q.size() != 0); n++) @(posedge clk);
+    if (exp_b.size() != 0 || aw_q.size() != 0 || w_q.size() != 0) begin
+      tb_error($sformatf("%0d empty bursts stuck behind a nearly full buffer", exp_b.size()));
+    end
+    if (wr_ins_count - writes_before != WDB_DEPTH - 4) tb_error("an empty line was queued");
+
+    // a burst of full, partial and empty lines: the strobed three keep three of the last
+    // four slots, and the empty ones pass through the fourth
+    narrow_strobes     = 1;
+    use_unstrobed_mask = 1;
+    unstrobed_mask     = 32'b1110_0110;
+    queued_lines       = wr_lines_total;
+    queue_write(make_ax(16'h7, 40'(urand(1 << 16)) << 9, 7, 6, AXI_BURST_INCR));
+    repeat (400) @(posedge clk);
+    if (wr_lines_total - queued_lines != 3 || exp_b.size() != 0 || w_q.size() != 0) begin
+      tb_error($sformatf("burst of %0d strobed lines, %0d B and %0d beats left with four free slots",
+                         wr_lines_total - queued_lines, exp_b.size(), w_q.size()));
+    end
+    if (wr_ins_count - writes_before != WDB_DEPTH - 1) begin
+      tb_error("strobed lines of the burst not queued");
+    end
+    use_unstrobed_mask = 0;
+    unstrobed_pct = 0;
+    hold_frees = 0;
+    foreach (held_free[i]) free_q[i%NUM_PC].push_back('{cycle + urand(20), held_free[i].slot});
+    held_free.delete();
+    drain("lines without strobes");
+    if (empty_lines - empty_before < 3 * WDB_DEPTH) tb_error("too few lines without strobes");
   endtask
 
   task automatic phase_full_buffer();
@@ -1253,6 +1320,10 @@ module tb_host_port
     narrow_strobes = 0;
     merge_pct = 0;
     scrub_pct = 0;
+    unstrobed_pct = 0;
+    use_unstrobed_mask = 0;
+    unstrobed_mask = '0;
+    empty_lines = 0;
     merge_hold = 0;
     merges_done = 0;
     scrub_merges = 0;
@@ -1275,6 +1346,7 @@ module tb_host_port
     phase_errors();
     phase_random("random traffic", RANDOM_BURSTS);
     phase_full_buffer();
+    phase_empty_lines();
     phase_merges();
     phase_copy_engine();
     phase_reset();
@@ -1288,8 +1360,10 @@ module tb_host_port
              scrub_merges, scrub_allocs, poisoned_words);
     $display("FIGURE dual_frees %0d contended_merges %0d w_held_by_merge %0d", dual_frees,
              merge_contended, w_held_by_merge);
+    $display("FIGURE empty_lines %0d", empty_lines);
     if (merges_done < 100 || scrub_merges < 5 || scrub_allocs < 20 || poisoned_words < 20 ||
-        dual_frees == 0 || merge_contended < 20 || w_held_by_merge == 0) begin
+        dual_frees == 0 || merge_contended < 20 || w_held_by_merge == 0 ||
+        empty_lines < 4 * WDB_DEPTH) begin
       tb_error("merge, scrub or free cases not reached");
     end
     if (errors == 0) $display("PASS tb_host_port");
