@@ -426,7 +426,8 @@ module bhm_host_port
                                 rob_alloc_decerr_o}))
   `BHM_ASSERT(OneLinePerCycle, !(read_fire && write_fire))
   `BHM_ASSERT(WriteOrderKept, done_valid |-> !done_full)
-  `BHM_ASSERT(EmptyOnlyWrites, !out_empty && out_head.empty |-> out_head.req.write && !out_head.drop)
+  `BHM_ASSERT(EmptyOnlyWrites,
+              !out_empty && out_head.empty |-> out_head.req.write && !out_head.drop)
   `BHM_ASSERT_KNOWN(ReadyKnown, {s_axi_awready_o, s_axi_wready_o, s_axi_arready_o})
   `BHM_ASSERT_KNOWN(InsValidKnown, ins_valid_o)
   `BHM_ASSERT_KNOWN(RobAllocValidKnown, rob_alloc_valid_o)

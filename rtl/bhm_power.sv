@@ -173,12 +173,13 @@ module bhm_power
   assign sr_ready = dlq_idle && sb_quiet;
 
   assign pd_start = cfg_i.pd_enable && pd_idle_now && pd_count_q >= pd_limit_q;
-  assign sr_pending = cfg_i.sr_enable && host_idle && !request && sr_ready &&
+  assign sr_pending = cfg_i.sr_enable && &host_empty_i && !request && sr_ready &&
       sr_count_q >= sr_limit_q && !any_recovering;
 
   // The walker is held from the cycle after the entry becomes pending. An entry it had
-  // already loaded is still offered and queued, so the entry also waits for the offer.
-  assign sr_start = sr_pending && scrub_hold_q && scrub_idle_i;
+  // already loaded is still offered and queued, so the entry waits for the offer and for
+  // the scrub entries and write-backs in the queues to drain.
+  assign sr_start = sr_pending && host_idle && scrub_hold_q && scrub_idle_i;
 
   assign pd_wake = !host_idle || ref_due_i != '0 || !dlq_idle || request || !cfg_i.pd_enable;
   assign sr_wake = !host_idle || !dlq_idle || request || !cfg_i.sr_enable;

@@ -784,7 +784,7 @@ module tb_errlog;
     min_gap   = 40;
     exact_gap = 0;
     foreach (offsets[i]) begin
-      pause  = $urandom_range(200, 1);
+      pause = $urandom_range(200, 1);
       prior = takes;
       while (takes == prior) @(negedge clk);
       taken_at = last_take;

@@ -215,22 +215,22 @@ module tb_host_port
   } free_t;
 
   // stimulus and expectation queues
-  ax_t                         ar_q            [        $];
-  ax_t                         aw_q            [        $];
-  beat_t                       w_q             [        $];
-  rd_line_t                    exp_rob         [        $];
-  rd_line_t                    exp_rd_ins      [        $];
-  wr_line_t                    exp_wr          [        $];
-  b_exp_t                      exp_b           [        $];
-  readback_t                   readback_q      [   NUM_PC] [$];
-  free_t                       free_q          [   NUM_PC] [$];
-  free_t                       held_free       [        $];
-  free_t                       scrub_free_q    [   NUM_PC] [$];
-  merge_item_t                 merge_q         [   NUM_PC] [$];
-  bit                          slot_owned      [WDB_DEPTH];
-  release_t                    rob_release     [        $];
-  logic        [ROB_IDX_W-1:0] rob_pool        [        $];
-  int                          ar_snapshot     [int];
+  ax_t                         ar_q               [        $];
+  ax_t                         aw_q               [        $];
+  beat_t                       w_q                [        $];
+  rd_line_t                    exp_rob            [        $];
+  rd_line_t                    exp_rd_ins         [        $];
+  wr_line_t                    exp_wr             [        $];
+  b_exp_t                      exp_b              [        $];
+  readback_t                   readback_q         [   NUM_PC] [$];
+  free_t                       free_q             [   NUM_PC] [$];
+  free_t                       held_free          [        $];
+  free_t                       scrub_free_q       [   NUM_PC] [$];
+  merge_item_t                 merge_q            [   NUM_PC] [$];
+  bit                          slot_owned         [WDB_DEPTH];
+  release_t                    rob_release        [        $];
+  logic        [ROB_IDX_W-1:0] rob_pool           [        $];
+  int                          ar_snapshot        [int];
 
   // knobs
   int unsigned                 ax_gap_pct;
@@ -1157,8 +1157,8 @@ module tb_host_port
     end
     unstrobed_pct = 100;
     for (int i = 0; i < 3 * WDB_DEPTH; i++) begin
-      queue_write(make_ax(16'(urand(8)), 40'(urand(1 << 16)) << 9, urand(4), 6 - urand(2),
-                          AXI_BURST_INCR));
+      queue_write(make_ax(
+                  16'(urand(8)), 40'(urand(1 << 16)) << 9, urand(4), 6 - urand(2), AXI_BURST_INCR));
     end
     for (int n = 0; n < 5000 && (exp_b.size() != 0 || w_q.size() != 0); n++) @(posedge clk);
     if (exp_b.size() != 0 || aw_q.size() != 0 || w_q.size() != 0) begin
@@ -1175,8 +1175,12 @@ module tb_host_port
     queue_write(make_ax(16'h7, 40'(urand(1 << 16)) << 9, 7, 6, AXI_BURST_INCR));
     repeat (400) @(posedge clk);
     if (wr_lines_total - queued_lines != 3 || exp_b.size() != 0 || w_q.size() != 0) begin
-      tb_error($sformatf("burst of %0d strobed lines, %0d B and %0d beats left with four free slots",
-                         wr_lines_total - queued_lines, exp_b.size(), w_q.size()));
+      tb_error($sformatf(
+               "burst of %0d strobed lines, %0d B and %0d beats left with four free slots",
+               wr_lines_total - queued_lines,
+               exp_b.size(),
+               w_q.size()
+               ));
     end
     if (wr_ins_count - writes_before != WDB_DEPTH - 1) begin
       tb_error("strobed lines of the burst not queued");
