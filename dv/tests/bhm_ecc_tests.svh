@@ -1686,11 +1686,251 @@ task automatic test_ecc_random();
   if (transient_flips_applied() == 0) test_fail("no transient flip was read");
 endtask
 
+// Eight consecutive lines on both pseudo channels, slots s to s + 3 of one row each, so one
+// 512-byte burst covers them all.
+task automatic empty_line_group(output ecc_line_t lines[8], output logic [AXI_ADDR_W-1:0] base);
+  ecc_line_t   first;
+  int unsigned slot;
+  slot = 4 * $urandom_range(DATA_SLOTS / 4 - 1);
+  do first = fresh_line(0, slot); while (ecc_used_rows.exists(row_id(1, first.bank, first.row)));
+  ecc_used_rows[row_id(1, first.bank, first.row)] = 1;
+  base = addr_of(first);
+  for (int i = 0; i < 8; i++) begin
+    lines[i] = first;
+    lines[i].pc = i % 2;
+    lines[i].slot = slot + i / 2;
+    if (addr_of(lines[i]) != base + AXI_ADDR_W'(LINE_BYTES * i)) begin
+      test_fail($sformatf("ecc_empty_lines: %s is not line %0d of its burst", line_name(lines[i]), i
+                ));
+    end
+  end
+endtask
+
+function automatic longint data_bursts_written();
+  return wr_count[0] + wr_count[1] - check_wr_count[0] - check_wr_count[1];
+endfunction
+
+// Write lines without strobes cost no command: in bursts mixed with full and partial lines only
+// the strobed lines are written, with two bursts each, and bursts of empty lines alone leave the
+// pins and the check bursts untouched. Same-line order holds around the empty lines.
+task automatic test_ecc_empty_lines();
+  ecc_line_t lines[8];
+  logic [AXI_ADDR_W-1:0] base;
+  logic [LINE_W-1:0] expected[8];
+  logic [LINE_W-1:0] data[8];
+  logic [LINE_BYTES-1:0] strb[8];
+  logic [AXI_DATA_W-1:0] beats[$];
+  logic [AXI_STRB_W-1:0] masks[$];
+  longint bursts_before;
+  longint commands_before[4];
+  int unsigned strobed;
+  int unsigned empty;
+  int unsigned empty_total;
+  int unsigned size;
+  ecc_start();
+  empty_total = 0;
+
+  // mixed bursts, one beat or two per line
+  for (int round = 0; round < 16; round++) begin
+    int unsigned before_line;
+    int unsigned after_line;
+    empty_line_group(lines, base);
+    foreach (lines[i]) ecc_preload(lines[i], expected[i]);
+    strobed = 0;
+    empty   = 0;
+    for (int i = 0; i < 8; i++) begin
+      int unsigned kind;
+      kind = (i == round % 8 || $urandom_range(2) == 0) ? 2 : $urandom_range(3);
+      if (kind == 2 && empty >= 6) kind = 0;
+      strb[i] = class_strobes(kind);
+      data[i] = random_data();
+      if (strb[i] == '0) empty++;
+      else strobed++;
+    end
+
+    // a full write queued ahead of an empty line and one after another
+    before_line = round % 8;
+    after_line  = (before_line + 1 + $urandom_range(6)) % 8;
+    for (int i = 0; i < 8; i++) if (i != before_line && strb[i] == '0) after_line = i;
+    ecc_drain();
+    bursts_before = data_bursts_written();
+    begin
+      logic [LINE_W-1:0] first;
+      first = random_data();
+      write_line_data(ecc_id(), addr_of(lines[before_line]), first, '1);
+      expected[before_line] = first;
+    end
+    size = 6 - $urandom_range(1);
+    beats.delete();
+    masks.delete();
+    for (int n = 0; n < 8 * (LINE_BYTES >> size); n++) begin
+      beats.push_back(data[n/(LINE_BYTES>>size)]);
+      masks.push_back(strb[n/(LINE_BYTES>>size)]);
+    end
+    u_axi.write_burst(make_cmd(ecc_id(), base, 8 * (LINE_BYTES >> size) - 1, size, AXI_BURST_INCR),
+                      beats, masks);
+    for (int i = 0; i < 8; i++) expected[i] = merge_line(expected[i], data[i], strb[i]);
+    begin
+      logic [LINE_W-1:0] last;
+      last = random_data();
+      write_line_data(ecc_id(), addr_of(lines[after_line]), last, '1);
+      expected[after_line] = last;
+    end
+    read_line(ecc_id(), addr_of(lines[before_line]));
+    ecc_drain();
+    if (data_bursts_written() - bursts_before != 2 * (strobed + 2)) begin
+      test_fail($sformatf(
+                "ecc_empty_lines: %0d data bursts written for %0d strobed and %0d empty lines",
+                data_bursts_written() - bursts_before,
+                strobed + 2,
+                empty
+                ));
+    end
+    empty_total += empty;
+    foreach (lines[i]) begin
+      expect_device_line(lines[i], expected[i], "ecc_empty_lines");
+      ecc_read_expect(lines[i], expected[i], 1'b0, "ecc_empty_lines");
+    end
+  end
+
+  // bursts of empty lines alone issue nothing at all
+  ecc_drain();
+  commands_before = '{
+      wr_count[0] + wr_count[1],
+      rd_count[0] + rd_count[1],
+      act_count[0] + act_count[1],
+      check_wr_count[0] + check_wr_count[1] + check_rd_count[0] + check_rd_count[1]
+  };
+  for (int round = 0; round < 24; round++) begin
+    empty_line_group(lines, base);
+    size = 6 - $urandom_range(2);
+    beats.delete();
+    masks.delete();
+    for (int n = 0; n < 8 * (LINE_BYTES >> size); n++) begin
+      beats.push_back(random_data());
+      masks.push_back('0);
+    end
+    u_axi.write_burst(make_cmd(ecc_id(), base, 8 * (LINE_BYTES >> size) - 1, size, AXI_BURST_INCR),
+                      beats, masks);
+    empty_total += 8;
+  end
+  wait_idle();
+  wait_cycles(200);
+  if (commands_before !=
+      '{
+          wr_count[0] + wr_count[1],
+          rd_count[0] + rd_count[1],
+          act_count[0] + act_count[1],
+          check_wr_count[0] + check_wr_count[1] + check_rd_count[0] + check_rd_count[1]
+      }
+      ) begin
+    test_fail("ecc_empty_lines: bursts of empty lines issued commands");
+  end
+  $display("ecc_empty_lines: %0d empty lines", empty_total);
+endtask
+
+// Self-refresh with patrol scrub at a short interval. Scrub entries go on while the idle
+// count runs, none is queued or issued in self-refresh, and the walker resumes after a host
+// request ends it.
+task automatic test_sr_scrub();
+  int unsigned sr_idle;
+  int unsigned pd_idle;
+  int unsigned interval;
+  longint srx_before[NUM_PC];
+  longint refreshes[NUM_PC];
+  longint sr_commands;
+  logic [31:0] scrubs_idle;
+  logic [31:0] scrubs_entry;
+  logic [31:0] scrubs_exit;
+  logic [31:0] scrubs_later;
+  bit entered;
+  if (!$value$plusargs("SCRUB_INTERVAL=%d", interval)) interval = $urandom_range(120, 30);
+  sr_idle = $urandom_range(2000, 1000);
+  pd_idle = $urandom_range(60, 16);
+  $display("sr_scrub: SCRUB_INTERVAL %0d, PWR_PD_IDLE %0d, PWR_SR_IDLE %0d", interval, pd_idle,
+           sr_idle);
+  set_device_scale(256);
+  set_all_bank_refresh();
+  power_setup(1'b1, 1'b1, pd_idle, sr_idle);
+  reg_write(REG_SCRUB_INTERVAL, interval);
+  reg_write(REG_SCRUB_CTRL, 32'h1);
+  wait_init();
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+  for (int round = 0; round < 3; round++) begin
+    replay_traffic(150, 4, 50);
+    wait_idle();
+    reg_read(REG_SCRUB_COUNT, scrubs_idle);
+    wait_power_entry(1'b1, longint'(sr_idle) + 4 * longint'(TIMING_DEFAULT.trefi) + 2000, entered);
+    if (!entered) break;
+    check_entry_idle("sr_scrub", sr_idle);
+    @(negedge clk);
+    if (!(dev_self_refresh(0) && dev_self_refresh(1))) begin
+      test_fail("sr_scrub: SRE on the pins but a device is not in self-refresh");
+    end
+    reg_read(REG_SCRUB_COUNT, scrubs_entry);
+    if (scrubs_entry - scrubs_idle < sr_idle / interval / 2) begin
+      test_fail($sformatf(
+                "sr_scrub: %0d scrub entries in %0d idle cycles at an interval of %0d",
+                scrubs_entry - scrubs_idle,
+                sr_idle,
+                interval
+                ));
+    end
+
+    // many intervals in self-refresh: no scrub entry, refresh or other command
+    for (int pc = 0; pc < NUM_PC; pc++) refreshes[pc] = config_refresh_count[pc];
+    sr_commands = power_sr_commands;
+    wait_cycles($urandom_range(5 * TIMING_DEFAULT.trefi, 2 * TIMING_DEFAULT.trefi));
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (!dev_self_refresh(pc)) begin
+        test_fail($sformatf("sr_scrub: pc%0d left self-refresh with no host request", pc));
+      end
+      if (config_refresh_count[pc] != refreshes[pc]) begin
+        test_fail($sformatf("sr_scrub: pc%0d refreshed in self-refresh", pc));
+      end
+    end
+    if (power_sr_commands != sr_commands) begin
+      test_fail(
+          $sformatf(
+          "sr_scrub: %0d commands other than SRX in self-refresh", power_sr_commands - sr_commands
+          ));
+    end
+    reg_read(REG_SCRUB_COUNT, scrubs_exit);
+    if (scrubs_exit != scrubs_entry) begin
+      test_fail($sformatf("sr_scrub: %0d scrub entries in self-refresh", scrubs_exit - scrubs_entry
+                ));
+    end
+
+    // a host request ends it, and scrubbing goes on
+    for (int pc = 0; pc < NUM_PC; pc++) srx_before[pc] = srx_count[pc];
+    replay_traffic(60, 4, 50);
+    wait_idle();
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (srx_count[pc] == srx_before[pc]) begin
+        test_fail($sformatf("sr_scrub: no SRX on pc%0d for the traffic", pc));
+      end
+    end
+    wait_cycles(6 * interval + 100);
+    reg_read(REG_SCRUB_COUNT, scrubs_later);
+    if (scrubs_later - scrubs_exit < 3) begin
+      test_fail($sformatf(
+                "sr_scrub: %0d scrub entries in %0d cycles after the exit",
+                scrubs_later - scrubs_exit,
+                6 * interval + 100
+                ));
+    end
+  end
+  reg_write(REG_SCRUB_CTRL, 32'h0);
+  read_back_pages();
+endtask
+
 task automatic run_ecc_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "ecc_code": test_ecc_code();
     "ecc_strobes": test_ecc_strobes();
+    "ecc_empty_lines": test_ecc_empty_lines();
+    "sr_scrub": test_sr_scrub();
     "ecc_correctable": test_ecc_correctable();
     "ecc_uncorrectable": test_ecc_uncorrectable();
     "ecc_retry": test_ecc_retry();
