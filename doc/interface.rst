@@ -391,8 +391,9 @@ line execute in insertion order.
 
 Responses are ordered per ID: R returns the lines of each ID in AR order, and
 different IDs interleave at line granularity. B is returned in AW order, once
-every line of the burst is in a queue or has been dropped as a hole. That is
-the global visibility point of the write.
+every line of the burst is in a queue, has been dropped as a hole or has been
+completed as an empty line (see Inline ECC, Writes). That is the global
+visibility point of the write.
 
 Responses
 ---------
@@ -963,9 +964,7 @@ Writes
 ------
 
 A word with all eight strobes set is written together with its check byte. A
-word with no strobe is not written, and neither is its check byte. A line
-with no strobe at all still goes out as its two WR bursts, with every byte
-enable low, so the device is unchanged. A write
+word with no strobe is not written, and neither is its check byte. A write
 whose strobes cover whole words only is done without a read. A write with a
 partly strobed word is a read-modify-write of the whole line: the queue entry
 reads and decodes the line (with the same single re-read), fills every byte
@@ -975,6 +974,17 @@ that is not fully strobed and whose old data stays uncorrectable is written
 with a poisoned check byte, and the line is logged as uncorrectable and
 raises ECC_UE. Every later read of that word answers SLVERR with poison until
 a write covers the whole word.
+
+A write line with no strobe on any of its beats is an empty line. Like every
+write line it takes a write-buffer slot at its first beat, because its strobes
+are known only at its last. It is completed in the host port when its last
+beat arrives: the slot is free again from the next cycle, and the line enters
+no queue, so it issues no command, reads and changes no check byte, and takes
+no entry of the check-burst cache. It keeps its place in AW order for B, and the burst is
+answered OKAY unless another of its lines is a hole or out of range. Because an
+empty line changes nothing, it needs no place in the order of requests to its
+line, and a later read returns the data of the writes queued before it. A line
+that is a hole or out of range is dropped as such, with or without strobes.
 
 Check-burst cache
 -----------------
@@ -1017,6 +1027,15 @@ the same single re-read. When a word was corrected it writes the whole line
 back, corrected, with uncorrectable words poisoned. Otherwise it writes
 nothing. Its errors are logged like those of a host read. SCRUB_COUNT counts
 the scrub entries queued and SCRUB_FIXED the lines written back.
+
+The walker is held while self-refresh is pending and from the start of a
+self-refresh entry to the end of its exit (see Self-refresh). A held walker
+queues no scrub entry and asks for no write-buffer slot, and its interval
+count stands still, so the cycles in which it is held do not count towards
+the interval. An entry already on offer when the hold starts is still queued,
+and a slot granted before it is kept. After the exit the next entry is queued
+once the rest of its interval has passed. In power-down the walker runs, and
+a scrub entry wakes the channel like any other queue entry.
 
 Error log
 ---------
@@ -1426,7 +1445,8 @@ With ``PWR_CTRL.PD_ENABLE`` set, the channel enters power-down after
 both pseudo channels, the transaction queue is empty, no refresh is owed, the
 deadline queue is empty, the PHY command port has no command in flight and no
 read outstanding, and no recovery runs, and when no update, mode-register write
-or wheel wake is pending. Scheduling stops in the cycle after the last idle
+or wheel wake is pending. Scrub entries and check-burst write-backs are queue
+entries here, so each restarts the count. Scheduling stops in the cycle after the last idle
 cycle of the count, and PDE is issued on both pseudo channels. Banks may stay
 open in power-down.
 
@@ -1441,15 +1461,29 @@ Once one pseudo channel has taken PDE, both complete the entry and then exit.
 Self-refresh
 ------------
 
-With ``PWR_CTRL.SR_ENABLE`` set, self-refresh is due when every host queue has
-been empty for ``PWR_SR_IDLE`` consecutive cycles (0 acts as 1). Only a host
-request restarts this count. Refreshes, deadline entries, updates and the wheel
-hold off the entry but do not restart the count, because they recur in an idle
-channel. The entry starts when, in addition, both deadline queues are empty,
-both sideband receivers have been idle for three cycles, no update,
-mode-register write or wheel wake is pending and no recovery runs. From
-power-down the channel first issues PDX. Scheduling stops, and PREA and then
-SRE are issued on both pseudo channels. A refresh owed at the entry stays owed.
+With ``PWR_CTRL.SR_ENABLE`` set, self-refresh is due when no host line has
+been queued on either pseudo channel for ``PWR_SR_IDLE`` consecutive cycles (0
+acts as 1). Only a host line in a queue restarts this count. Scrub entries and
+check-burst write-backs do not restart it, and neither do refreshes, deadline
+entries, updates and the wheel, because they recur in an idle channel. These
+hold off the entry instead.
+
+Self-refresh is pending in a cycle, in the active state or in power-down, in
+which it is due and, in addition, no host line is queued, both deadline
+queues are empty, both sideband receivers have been idle for three cycles, no
+update, mode-register write or wheel wake is pending and no recovery runs. The
+patrol scrub walker is held in every cycle that follows a pending cycle (see
+Patrol scrub). The entry starts in a pending cycle that follows a pending
+cycle, in which both transaction queues are empty (scrub entries and
+write-backs included) and the walker has no scrub entry on offer. So the entry
+waits for the scrub entries already on offer or queued to complete, and no
+power-down entry starts meanwhile. From power-down the channel first
+issues PDX. Scheduling stops, and PREA and then SRE are issued on both pseudo
+channels. A refresh owed at the entry stays owed. The walker stays held from
+the start of the entry to the cycle in which both pseudo channels have taken
+SRX, and runs again from the next cycle. An abandoned entry releases it in the
+cycle after the return to the active state, unless self-refresh is pending
+again.
 
 Pending supplemental refreshes delay the entry: while a deadline queue holds an
 entry, the scheduler keeps running and serves it, and the entry starts only

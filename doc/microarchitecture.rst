@@ -85,7 +85,10 @@ has been split. The first beat of a line takes the lowest free slot of a
 The strobe field of the slot is cleared by the first beat and accumulated by
 the later ones. At the last beat the request, with a full-word and a
 partial-word bit for each 64-bit word, goes to a four-entry completion FIFO. A
-dropped write line consumes its beats and takes no slot. The buffer keeps one
+dropped write line consumes its beats and takes no slot. A line whose
+accumulated strobes are all clear at its last beat is marked empty, and its
+slot is set free in the free map in the same edge. A one-beat empty line thus
+allocates and frees the slot together and leaves it free. The buffer keeps one
 copy per pseudo channel, so that each can read a 256-bit half in each cycle,
 and both copies are written together.
 
@@ -107,8 +110,8 @@ wrote nothing.
 
 Read lines and completed write lines take turns into a two-entry insert FIFO,
 one line per cycle. The FIFO head is offered to the queue of its pseudo
-channel and leaves when that queue is ready, or at once for a dropped write
-line. Both pseudo channels share the FIFO, so a full queue on one also holds
+channel and leaves when that queue is ready, or at once for a dropped or empty
+write line. Both pseudo channels share the FIFO, so a full queue on one also holds
 lines for the other. A read line that waits for a reorder-buffer entry keeps
 its turn, so that its allocation request stays valid, and completed write
 lines wait behind it.
@@ -117,6 +120,7 @@ lines wait behind it.
 ``s_axi_awready_o`` low while 16 bursts are open. Write lines retire in AW
 order as they leave the insert FIFO, and the last line of a burst makes its
 response ready. The response is DECERR when any line of the burst was dropped.
+An empty line retires like a queued one.
 
 Reorder buffer
 ==============
@@ -783,8 +787,9 @@ MRS        low       low           offer MRS of mode register 15, then pulse don
 
 The power-down count is 16 bits and runs only in ACTIVE. Any cycle that is not
 idle clears it. The self-refresh count is 32 bits and is cleared only while a
-host queue holds a request, so that it keeps counting through power-down,
-refreshes and updates. The window count restarts in each update window, and
+host entry of a queue is valid (``host_empty_i`` low), so that it keeps
+counting through power-down, refreshes, updates, scrub entries and cache
+write-backs. The window count restarts in each update window, and
 the interval count restarts at each controller update interval. All counts
 saturate. The thresholds are registered from the settings, one less than each
 setting, so a setting of 0 acts as 1 and a new setting takes effect a cycle
@@ -796,6 +801,17 @@ applies only to PDE and to the PREA and SRE of a self-refresh entry. The
 self-refresh entry also requires the sideband idle inputs of the two previous
 cycles, because a frame that has just ended reaches its deadline queue a cycle
 or two after its receiver turns idle.
+
+Self-refresh is pending when the count is complete and every entry condition
+holds, except that scrub entries and write-backs may still be queued. From the
+next cycle the ``scrub_hold_o``
+register holds the scrub walker, and the entry starts once the queues are
+empty and ``scrub_idle_i`` reports no offer, because an entry loaded in the
+cycle before the hold is still offered. Pending self-refresh takes priority
+over power-down in ACTIVE, so no PDE is offered while the scrub entries drain.
+The hold stays set through PDX on the way to self-refresh, PREA, SRE, SR and
+SRX, and it falls in the cycle after the last SRX is taken or an entry is
+withdrawn.
 
 The overrun, resync and done outputs are one-cycle pulses from registers. The
 retention unit lowers its request in the cycle after the done pulse, and the
@@ -908,8 +924,11 @@ raised so that, with an immediate grant, the slot arrives in the cycle its
 entry may be loaded, which is the cycle before the interval ends. Only an
 interval of 1 asks while an entry is still on offer, so the walker holds at
 most one spare slot. A pause (``run_i`` low) stops new requests and loads, and
-a request already raised stays up until granted. The offer flops hold the
-entry until it is taken, also through a pause or a disable.
+a request already raised stays up until granted. The elapsed count stands
+still in a pause, so a pause shifts the next entry by its length. The offer
+flops hold the entry until it is taken, also through a pause or a disable. In
+``bhm_top`` the walker runs from the end of initialization whenever the power
+unit does not hold it.
 
 Error log
 =========
@@ -1107,6 +1126,8 @@ round-robin order, and W waits in that cycle.
 Scrub and power
 ===============
 
-Scrub entries are requests, so they restart the power unit's idle timers and
-self-refresh is entered only with scrub disabled. The walker pauses while the
-channel is in self-refresh.
+Scrub entries are queue entries for power-down, so they restart its count and
+wake the channel from it. The self-refresh count sees only the host entries of
+the queues. The power unit holds the walker while self-refresh is pending and
+from the entry to the exit, and the entry waits for the scrub entries already
+queued.
