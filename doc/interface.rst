@@ -977,14 +977,16 @@ a write covers the whole word.
 
 A write line with no strobe on any of its beats is an empty line. Like every
 write line it takes a write-buffer slot at its first beat, because its strobes
-are known only at its last. It is completed in the host port when its last
-beat arrives: the slot is free again from the next cycle, and the line enters
-no queue, so it issues no command, reads and changes no check byte, and takes
-no entry of the check-burst cache. It keeps its place in AW order for B, and the burst is
-answered OKAY unless another of its lines is a hole or out of range. Because an
-empty line changes nothing, it needs no place in the order of requests to its
-line, and a later read returns the data of the writes queued before it. A line
-that is a hole or out of range is dropped as such, with or without strobes.
+are known only at its last, so it waits for a free slot like any other. When
+its last beat has arrived the slot is free again from the next cycle, and the
+line enters no queue. It issues no command, reads and changes no check byte and
+takes no entry of the check-burst cache. It keeps its place in the insert order
+and retires from it without waiting for a queue, so B stays in AW order, and a
+burst is answered OKAY unless another of its lines is a hole or out of range.
+An empty line changes nothing, so it needs no place in the order of requests to
+its line, and a later read returns the data of the writes to the line that came
+before it. A line that is a hole or out of range is dropped as such, with or
+without strobes.
 
 Check-burst cache
 -----------------
@@ -1030,12 +1032,13 @@ the scrub entries queued and SCRUB_FIXED the lines written back.
 
 The walker is held while self-refresh is pending and from the start of a
 self-refresh entry to the end of its exit (see Self-refresh). A held walker
-queues no scrub entry and asks for no write-buffer slot, and its interval
-count stands still, so the cycles in which it is held do not count towards
-the interval. An entry already on offer when the hold starts is still queued,
-and a slot granted before it is kept. After the exit the next entry is queued
-once the rest of its interval has passed. In power-down the walker runs, and
-a scrub entry wakes the channel like any other queue entry.
+queues no new scrub entry and asks for no write-buffer slot, and its interval
+count stands still, so the cycles in which it is held do not count towards the
+interval. An entry already on offer when the hold starts is still queued, and a
+slot granted before it is kept. After the exit the next entry is queued once
+the rest of its interval has passed. Outside these periods the walker runs, in
+power-down too, and a scrub entry wakes the channel from power-down like any
+other queue entry.
 
 Error log
 ---------
@@ -1446,9 +1449,10 @@ both pseudo channels, the transaction queue is empty, no refresh is owed, the
 deadline queue is empty, the PHY command port has no command in flight and no
 read outstanding, and no recovery runs, and when no update, mode-register write
 or wheel wake is pending. Scrub entries and check-burst write-backs are queue
-entries here, so each restarts the count. Scheduling stops in the cycle after the last idle
-cycle of the count, and PDE is issued on both pseudo channels. Banks may stay
-open in power-down.
+entries here, so each restarts the count. No power-down entry starts while
+self-refresh is pending (see Self-refresh). Scheduling stops in the cycle after
+the last idle cycle of the count, and PDE is issued on both pseudo channels.
+Banks may stay open in power-down.
 
 The channel leaves power-down with PDX on both pseudo channels when a queue
 receives a request, a refresh becomes owed, a deadline queue receives an entry,
@@ -1469,21 +1473,20 @@ entries, updates and the wheel, because they recur in an idle channel. These
 hold off the entry instead.
 
 Self-refresh is pending in a cycle, in the active state or in power-down, in
-which it is due and, in addition, no host line is queued, both deadline
-queues are empty, both sideband receivers have been idle for three cycles, no
-update, mode-register write or wheel wake is pending and no recovery runs. The
-patrol scrub walker is held in every cycle that follows a pending cycle (see
-Patrol scrub). The entry starts in a pending cycle that follows a pending
-cycle, in which both transaction queues are empty (scrub entries and
-write-backs included) and the walker has no scrub entry on offer. So the entry
-waits for the scrub entries already on offer or queued to complete, and no
-power-down entry starts meanwhile. From power-down the channel first
-issues PDX. Scheduling stops, and PREA and then SRE are issued on both pseudo
-channels. A refresh owed at the entry stays owed. The walker stays held from
-the start of the entry to the cycle in which both pseudo channels have taken
-SRX, and runs again from the next cycle. An abandoned entry releases it in the
-cycle after the return to the active state, unless self-refresh is pending
-again.
+which it is due and, in addition, no host line is queued, both deadline queues
+are empty, both sideband receivers have been idle for three cycles, no update,
+mode-register write or wheel wake is pending and no recovery runs. The patrol
+scrub walker is held in every cycle that follows a pending cycle (see Patrol
+scrub). The entry starts in a pending cycle that follows a pending cycle, in
+which both transaction queues are empty (scrub entries and write-backs
+included) and the walker has no scrub entry on offer. So the entry waits for
+the scrub entries already on offer or queued to complete. From power-down the
+channel first issues PDX. Scheduling stops, and PREA and then SRE are issued on
+both pseudo channels. A refresh owed at the entry stays owed. The walker stays
+held from the start of the entry to the cycle in which both pseudo channels
+have taken SRX, and runs again from the next cycle. After an abandoned entry it
+runs again from the first cycle in the active state, until self-refresh is
+pending again.
 
 Pending supplemental refreshes delay the entry: while a deadline queue holds an
 entry, the scheduler keeps running and serves it, and the entry starts only

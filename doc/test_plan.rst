@@ -37,7 +37,8 @@ Unit tests
      - every burst type and size, narrow and unaligned beats, the map with XOR
        folding, holes and out-of-range lines, write-buffer contents, B order,
        backpressure on every channel, full write buffer, reads flowing while W
-       is withheld (copy engine), reset under traffic
+       is withheld (copy engine), lines without strobes that complete through
+       the last free slot and are never queued, reset under traffic
    * - ``unit_rob_*``
      - reorder buffer and RAM wrapper
      - random completion order, many IDs, one ID at full rate (DR-13), both
@@ -95,8 +96,9 @@ Unit tests
        and replacement, leaks, threshold crossings with their pulse, a
        threshold of 0, events around a clear; the scrub walk position, slot and
        spacing of every entry at three geometries with slots and channels that
-       wait, pauses, a disable and an interval change, and one whole walk of
-       the small geometry past its wrap
+       wait, pauses, a disable and an interval change, a pause that delays the
+       next entry by exactly its length, and one whole walk of the small
+       geometry past its wrap
    * - ``unit_dev_model_*``
      - device model
      - every timing and state rule is flagged when broken and only then,
@@ -186,6 +188,17 @@ Top-level tests
        cycles after the last request, PWR_STATE, no command and no refresh in
        self-refresh, exit for traffic with the data read back, no entry once
        disabled, under a retention scaled by 256
+   * - ``top_power_sr_scrub_*``
+     - patrol scrub at an interval of 30 to 120 cycles: scrub entries while
+       the idle count runs, self-refresh no earlier than PWR_SR_IDLE cycles
+       after the last request, no scrub entry or other command in
+       self-refresh, exit for traffic and scrub entries after it, under a
+       retention scaled by 256
+   * - ``top_ecc_empty_lines_*``
+     - bursts of one or two beats per line mixing lines without strobes with
+       full and partial lines: exactly two WR bursts per strobed line, the
+       lines read back from the device and over AXI, same-line order around
+       the empty lines; bursts of empty lines alone issue no command at all
    * - ``top_power_reset_*``
      - reset with the channel in the self-refresh or power-down it entered
        itself, and an AR in the first cycle after reset (DR-14)
