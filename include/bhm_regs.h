@@ -453,6 +453,23 @@
 #define BHM_SCRUB_FIXED_COUNT_MASK 0xFFFFFFFFu
 #define BHM_SCRUB_FIXED_RESET 0x00000000u
 
+/* check-burst caches, counts saturate */
+#define BHM_REG_CBC_CTRL 0x290u
+#define BHM_CBC_CTRL_FLUSH_SHIFT 0u
+#define BHM_CBC_CTRL_FLUSH_MASK 0x00000001u
+#define BHM_CBC_CTRL_CLEAR_SHIFT 1u
+#define BHM_CBC_CTRL_CLEAR_MASK 0x00000002u
+#define BHM_CBC_CTRL_BUSY_SHIFT 8u
+#define BHM_CBC_CTRL_BUSY_MASK 0x00000100u
+#define BHM_CBC_CTRL_RESET 0x00000000u
+#define BHM_REG_CBC_HIT(pc) (0x2A0u + 0x10u * (pc))
+#define BHM_REG_CBC_MISS(pc) (0x2A4u + 0x10u * (pc))
+#define BHM_REG_CBC_FILL(pc) (0x2A8u + 0x10u * (pc))
+#define BHM_REG_CBC_WB(pc) (0x2ACu + 0x10u * (pc))
+#define BHM_CBC_COUNT_COUNT_SHIFT 0u
+#define BHM_CBC_COUNT_COUNT_MASK 0xFFFFFFFFu
+#define BHM_CBC_COUNT_RESET 0x00000000u
+
 /* power */
 #define BHM_REG_PWR_CTRL 0x2C0u
 #define BHM_PWR_CTRL_PD_ENABLE_SHIFT 0u

@@ -65,8 +65,11 @@ module bhm_cbc
     input logic [CBC_IDX_W-1:0] inval_idx_i,
     input logic [    POS_W-1:0] inval_pos_i,
 
-    output logic [15:0] fill_count_o,
-    output logic [15:0] wb_count_o
+    // flush and counters
+    input  logic       flush_i,
+    output logic       flush_busy_o,
+    input  logic       stats_clear_i,
+    output cbc_stats_t stats_o
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
@@ -74,6 +77,8 @@ module bhm_cbc
   // the deposit, so the pins of one entry can briefly exceed the queue depth.
   localparam int unsigned PIN_W = $clog2(NUM_ENTRIES + 1) + 1;
   localparam int unsigned PEND_W = 3;
+  localparam logic [PEND_W-1:0] PEND_MAX = '1;
+  localparam int unsigned STATS_W = 32;
   localparam int unsigned GROUP_LSB = 2;
   localparam int unsigned WORD_POS_W = $clog2(WORDS_PER_BURST);
   localparam int unsigned LINE_POS_W = $clog2(WORDS_PER_LINE);
@@ -404,16 +409,31 @@ module bhm_cbc
     end
   end
 
-  // an entry waiting for its merge is not pickable and never blocks
+  logic [CBC_ENTRIES-1:0] pend_full;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      pend_full[c] = fill_pend_q[c] == PEND_MAX;
+    end
+  end
+
+  // An entry waiting for its merge is not pickable and never blocks. A read
+  // that needs a fill on an entry whose fill count is full is held back as
+  // blocked until one of those fills returns, but it raises no stall because
+  // a write-back cannot help it.
   logic [NUM_ENTRIES-1:0] line_ok;
   logic [NUM_ENTRIES-1:0] read_dir;
   logic [NUM_ENTRIES-1:0] live;
+  logic [NUM_ENTRIES-1:0] no_entry;
+  logic [NUM_ENTRIES-1:0] fill_held;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      line_ok[i] = 1'b0;
+      line_ok[i]   = 1'b0;
+      fill_held[i] = 1'b0;
       for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
         if (match[i][c] && covered[c][entries_i[i].slot[GROUP_LSB-1:0]]) line_ok[i] = 1'b1;
+        if (match[i][c] && pend_full[c]) fill_held[i] = 1'b1;
       end
       read_dir[i] = !entries_i[i].write && !entries_i[i].fwd &&
           entries_i[i].etype != ENTRY_CHECK_WB;
@@ -421,7 +441,8 @@ module bhm_cbc
           entries_i[i].rmw != RMW_MERGE;
       hit[i] = valid_i[i] && match[i] != '0;
       fill[i] = valid_i[i] && read_dir[i] && !line_ok[i];
-      block[i] = live[i] && match[i] == '0 && !alloc_any;
+      no_entry[i] = live[i] && match[i] == '0 && !alloc_any;
+      block[i] = no_entry[i] || (live[i] && fill[i] && fill_held[i]);
       if (!valid_i[i]) idx[i] = '0;
       else if (match[i] != '0) idx[i] = encode(match[i]);
       else idx[i] = alloc_idx;
@@ -442,7 +463,7 @@ module bhm_cbc
       fill_o  <= fill;
       block_o <= block;
       idx_o   <= idx;
-      stall_o <= block != '0;
+      stall_o <= no_entry != '0;
     end
   end
 
@@ -498,38 +519,88 @@ module bhm_cbc
     end
   end
 
-  // statistics, counted a cycle after the pick
-  logic        pick_fill_q;
-  logic        pick_wb_q;
-  logic [15:0] fill_count_q;
-  logic [15:0] wb_count_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_wait_q <= '0;
       wb_valid_q   <= 1'b0;
       wb_idx_q     <= '0;
       wb_req_q     <= '0;
-      pick_fill_q  <= 1'b0;
-      pick_wb_q    <= 1'b0;
-      fill_count_q <= '0;
-      wb_count_q   <= '0;
     end else begin
       group_wait_q <= group_wait;
       wb_valid_q   <= wb_valid_d;
       wb_idx_q     <= wb_idx_d;
       wb_req_q     <= wb_req_d;
-      pick_fill_q  <= pick_fill;
-      pick_wb_q    <= pick_wb;
-      fill_count_q <= fill_count_q + 16'(pick_fill_q);
-      wb_count_q   <= wb_count_q + 16'(pick_wb_q);
     end
   end
 
-  assign wb_valid_o   = wb_valid_q;
-  assign wb_req_o     = wb_req_q;
-  assign fill_count_o = fill_count_q;
-  assign wb_count_o   = wb_count_q;
+  assign wb_valid_o = wb_valid_q;
+  assign wb_req_o   = wb_req_q;
+
+  // Flush: busy until the queue holds no write, no write waits for its
+  // deposit, and no byte is dirty or on its way to the device.
+  logic [PIN_W-1:0] wr_open_q;
+  logic [PIN_W-1:0] wr_open_d;
+  logic             dep_close;
+  logic             drained;
+  logic             flush_q;
+  logic             flush_d;
+
+  assign dep_close = dep_valid_i && dep_unpin_i;
+  assign wr_open_d = wr_open_q + PIN_W'(pick_write && !pick_i.check) - PIN_W'(dep_close);
+
+  always_comb begin
+    drained = write_wait == '0 && wr_open_q == '0 && !wb_valid_q && queued_q == '0 &&
+        in_flight_q == '0;
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      if (dirty_q[c] != '0) drained = 1'b0;
+    end
+  end
+
+  assign flush_d = flush_i || (flush_q && !drained);
+
+  // counters, a cycle after the pick
+  logic       pick_hit_q;
+  logic       pick_miss_q;
+  logic       pick_fill_q;
+  logic       pick_wb_q;
+  cbc_stats_t stats_q;
+  cbc_stats_t stats_d;
+
+  function automatic logic [STATS_W-1:0] count_up(input logic [STATS_W-1:0] count,
+                                                  input logic event_seen);
+    return (event_seen && count != '1) ? count + 1'b1 : count;
+  endfunction
+
+  always_comb begin
+    stats_d.hit_count  = count_up(stats_q.hit_count, pick_hit_q);
+    stats_d.miss_count = count_up(stats_q.miss_count, pick_miss_q);
+    stats_d.fill_count = count_up(stats_q.fill_count, pick_fill_q);
+    stats_d.wb_count   = count_up(stats_q.wb_count, pick_wb_q);
+    if (stats_clear_i) stats_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_open_q   <= '0;
+      flush_q     <= 1'b0;
+      pick_hit_q  <= 1'b0;
+      pick_miss_q <= 1'b0;
+      pick_fill_q <= 1'b0;
+      pick_wb_q   <= 1'b0;
+      stats_q     <= '0;
+    end else begin
+      wr_open_q   <= wr_open_d;
+      flush_q     <= flush_d;
+      pick_hit_q  <= pick_use && !pick_i.alloc;
+      pick_miss_q <= pick_alloc;
+      pick_fill_q <= pick_fill;
+      pick_wb_q   <= pick_wb;
+      stats_q     <= stats_d;
+    end
+  end
+
+  assign flush_busy_o = flush_q;
+  assign stats_o      = stats_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{dep_pos_i[WORD_POS_W-1:0], inval_pos_i[LINE_POS_W-1:0],
@@ -562,6 +633,12 @@ module bhm_cbc
   `BHM_ASSERT(LookAligned, look_pos_i[WORD_POS_W-1:0] == '0)
   `BHM_ASSERT_KNOWN(WbValidKnown, wb_valid_o)
   `BHM_ASSERT_KNOWN(StallKnown, stall_o)
+  `BHM_ASSERT_KNOWN(FlushBusyKnown, flush_busy_o)
+  `BHM_ASSERT(WriteOpenNoUnderflow, dep_close |-> wr_open_q != '0 || (pick_write && !pick_i.check))
+  `BHM_ASSERT(WriteOpenNoOverflow, !(wr_open_q == '1 && pick_write && !pick_i.check && !dep_close))
+  `BHM_ASSERT(FillHeldBack, pick_fill |-> !pend_full[pick_i.cidx] || fill_sel[pick_i.cidx])
+  `BHM_COVER(FlushDone, flush_q && drained)
+  `BHM_COVER(FillCountFull, pend_full != '0)
 
   for (genvar c = 0; c < CBC_ENTRIES; c++) begin : g_entry_checks
     logic [PIN_W:0] pin_up;

@@ -92,6 +92,10 @@ module bhm_pc
     // status
     output ref_status_t ref_status_o,
     output pc_stats_t   stats_o,
+    input  logic        cbc_flush_i,
+    output logic        cbc_busy_o,
+    input  logic        cbc_clear_i,
+    output cbc_stats_t  cbc_stats_o,
     output dlq_status_t dlq_status_o,
     output logic        dlq_missed_o,
     output logic        par_err_event_o,
@@ -205,8 +209,6 @@ module bhm_pc
   logic                                                                  cbc_inval_valid;
   logic       [              CBC_IDX_W-1:0]                              cbc_inval_idx;
   logic       [                        4:0]                              cbc_inval_pos;
-  logic       [                       15:0]                              cbc_fill_count;
-  logic       [                       15:0]                              cbc_wb_count;
 
   // internal insert port, the cache's write-backs ahead of scrub lines
   logic                                                                  int_valid;
@@ -366,8 +368,10 @@ module bhm_pc
       .inval_valid_i (cbc_inval_valid),
       .inval_idx_i   (cbc_inval_idx),
       .inval_pos_i   (cbc_inval_pos),
-      .fill_count_o  (cbc_fill_count),
-      .wb_count_o    (cbc_wb_count)
+      .flush_i       (cbc_flush_i),
+      .flush_busy_o  (cbc_busy_o),
+      .stats_clear_i (cbc_clear_i),
+      .stats_o       (cbc_stats_o)
   );
 
   assign int_valid         = wb_valid || scrub_ins_valid_i;
@@ -487,9 +491,6 @@ module bhm_pc
       .status_o     (dlq_status_o)
   );
 
-  // cache statistics have no register yet
-  logic unused_cbc_counts;
-  assign unused_cbc_counts = ^{cbc_fill_count, cbc_wb_count};
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_ret_i.mode, cfg_ret_i.exit_sweeps, cfg_ret_i.slot_period,

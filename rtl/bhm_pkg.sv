@@ -403,6 +403,14 @@ package bhm_pkg;
     logic [15:0] replay_count;
   } pc_stats_t;
 
+  // check-burst cache counters, per pseudo channel
+  typedef struct packed {
+    logic [31:0] hit_count;
+    logic [31:0] miss_count;
+    logic [31:0] fill_count;
+    logic [31:0] wb_count;
+  } cbc_stats_t;
+
 
   // reset map: line address bit 0 selects the pseudo channel, bits 2:1 the
   // low slot bits, then bank, then row, and the high slot bits on top so the

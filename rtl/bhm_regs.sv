@@ -68,6 +68,12 @@ module bhm_regs
     input  logic        [31:0] scrub_count_i,
     input  logic        [31:0] scrub_fixed_i,
 
+    // check-burst caches
+    output logic                    cbc_flush_o,
+    output logic                    cbc_clear_o,
+    input  logic       [NUM_PC-1:0] cbc_busy_i,
+    input  cbc_stats_t [NUM_PC-1:0] cbc_stats_i,
+
     output logic irq_o
 );
 
@@ -488,7 +494,11 @@ module bhm_regs
       .err_status_i (err_status_i),
       .cfg_scrub_o  (cfg_scrub_o),
       .scrub_count_i(scrub_count_i),
-      .scrub_fixed_i(scrub_fixed_i)
+      .scrub_fixed_i(scrub_fixed_i),
+      .cbc_flush_o  (cbc_flush_o),
+      .cbc_clear_o  (cbc_clear_o),
+      .cbc_busy_i   (cbc_busy_i),
+      .cbc_stats_i  (cbc_stats_i)
   );
 
   // register writes

@@ -22,7 +22,13 @@ module bhm_regs_ecc
     // patrol scrub
     output cfg_scrub_t        cfg_scrub_o,
     input  logic       [31:0] scrub_count_i,
-    input  logic       [31:0] scrub_fixed_i
+    input  logic       [31:0] scrub_fixed_i,
+
+    // check-burst caches
+    output logic                    cbc_flush_o,
+    output logic                    cbc_clear_o,
+    input  logic       [NUM_PC-1:0] cbc_busy_i,
+    input  cbc_stats_t [NUM_PC-1:0] cbc_stats_i
 );
 
   typedef logic [APB_ADDR_W-1:0] addr_t;
@@ -45,6 +51,15 @@ module bhm_regs_ecc
   localparam addr_t RegScrubInterval = 12'h284;
   localparam addr_t RegScrubCount = 12'h288;
   localparam addr_t RegScrubFixed = 12'h28C;
+  localparam addr_t RegCbcCtrl = 12'h290;
+  localparam addr_t RegCbcHit = 12'h2A0;
+  localparam addr_t RegCbcMiss = 12'h2A4;
+  localparam addr_t RegCbcFill = 12'h2A8;
+  localparam addr_t RegCbcWb = 12'h2AC;
+  localparam addr_t CbcStride = 12'h010;
+  localparam int unsigned CbcFlushBit = 0;
+  localparam int unsigned CbcClearBit = 1;
+  localparam int unsigned CbcBusyBit = 8;
 
   localparam int unsigned ThresholdW = $bits(cfg_errlog_o.threshold);
 
@@ -67,6 +82,20 @@ module bhm_regs_ecc
   cfg_scrub_t scrub_d;
   logic clear_q;
   logic clear_d;
+  logic flush_q;
+  logic flush_d;
+  logic stats_clear_q;
+  logic stats_clear_d;
+
+  // counters of one pseudo channel
+  function automatic word_t cbc_count(cbc_stats_t stats, addr_t offset);
+    unique case (offset)
+      RegCbcHit: return stats.hit_count;
+      RegCbcMiss: return stats.miss_count;
+      RegCbcFill: return stats.fill_count;
+      default: return stats.wb_count;
+    endcase
+  endfunction
 
   // read mux
   always_comb begin
@@ -97,6 +126,11 @@ module bhm_regs_ecc
       RegScrubInterval: rdata_o = scrub_q.interval;
       RegScrubCount: rdata_o = scrub_count_i;
       RegScrubFixed: rdata_o = scrub_fixed_i;
+      // the pulse in flight counts as busy, so a read right after FLUSH sees it
+      RegCbcCtrl: rdata_o[CbcBusyBit] = flush_q || cbc_busy_i != '0;
+      RegCbcHit, RegCbcMiss, RegCbcFill, RegCbcWb: rdata_o = cbc_count(cbc_stats_i[0], addr_i);
+      RegCbcHit + CbcStride, RegCbcMiss + CbcStride, RegCbcFill + CbcStride, RegCbcWb + CbcStride:
+      rdata_o = cbc_count(cbc_stats_i[1], addr_i - CbcStride);
       default: hit_o = 1'b0;
     endcase
   end
@@ -104,8 +138,10 @@ module bhm_regs_ecc
   // register writes
   always_comb begin
     errlog_d = errlog_q;
-    scrub_d  = scrub_q;
-    clear_d  = 1'b0;
+    scrub_d = scrub_q;
+    clear_d = 1'b0;
+    flush_d = 1'b0;
+    stats_clear_d = 1'b0;
     if (write_i) begin
       unique case (addr_i)
         RegErrBucket: errlog_d.threshold = wdata_i[ThresholdW-1:0];
@@ -113,6 +149,10 @@ module bhm_regs_ecc
         RegErrClear: clear_d = clear_bit_i;
         RegScrubCtrl: scrub_d.enable = wdata_i[0];
         RegScrubInterval: scrub_d.interval = wdata_i;
+        RegCbcCtrl: begin
+          flush_d = wdata_i[CbcFlushBit];
+          stats_clear_d = wdata_i[CbcClearBit];
+        end
         default: ;
       endcase
     end
@@ -121,23 +161,34 @@ module bhm_regs_ecc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       errlog_q <= ERRLOG_DEFAULT;
-      scrub_q  <= SCRUB_DEFAULT;
-      clear_q  <= 1'b0;
+      scrub_q <= SCRUB_DEFAULT;
+      clear_q <= 1'b0;
+      flush_q <= 1'b0;
+      stats_clear_q <= 1'b0;
     end else begin
       errlog_q <= errlog_d;
-      scrub_q  <= scrub_d;
-      clear_q  <= clear_d;
+      scrub_q <= scrub_d;
+      clear_q <= clear_d;
+      flush_q <= flush_d;
+      stats_clear_q <= stats_clear_d;
     end
   end
 
   assign cfg_errlog_o = errlog_q;
   assign cfg_scrub_o  = scrub_q;
   assign err_clear_o  = clear_q;
+  assign cbc_flush_o  = flush_q;
+  assign cbc_clear_o  = stats_clear_q;
 
   `BHM_ASSERT_KNOWN(WriteKnown, write_i)
   `BHM_ASSERT(ErrClearIsPulse, err_clear_o |=> !err_clear_o)
   `BHM_ASSERT(WriteOnlyHere, write_i && !hit_o |=> $stable(errlog_q) && $stable(scrub_q))
 
+  `BHM_ASSERT(CbcFlushIsPulse, cbc_flush_o |=> !cbc_flush_o)
+  `BHM_ASSERT(CbcClearIsPulse, cbc_clear_o |=> !cbc_clear_o)
+  `BHM_ASSERT_INIT(CbcTwoChannels, NUM_PC == 2)
+
   `BHM_COVER(ErrClear, err_clear_o)
+  `BHM_COVER(CbcFlush, cbc_flush_o)
 
 endmodule

@@ -158,6 +158,11 @@ module bhm_top
   logic                                                              ecc_ce_event;
   logic                                                              ecc_ue_event;
   logic                                                              ecc_bucket_event;
+  // check-burst caches
+  logic                                                              cbc_flush;
+  logic                                                              cbc_clear;
+  logic         [    NUM_PC-1:0]                                     cbc_busy;
+  cbc_stats_t   [    NUM_PC-1:0]                                     cbc_stats;
 
   // splitter to reorder buffer
   logic                                                              rob_alloc_valid;
@@ -371,6 +376,10 @@ module bhm_top
         .dlq_soon_o            (dlq_soon[pc]),
         .ref_status_o          (ref_status[pc]),
         .stats_o               (pc_stats[pc]),
+        .cbc_flush_i           (cbc_flush),
+        .cbc_busy_o            (cbc_busy[pc]),
+        .cbc_clear_i           (cbc_clear),
+        .cbc_stats_o           (cbc_stats[pc]),
         .dlq_status_o          (dlq_status[pc]),
         .dlq_missed_o          (dlq_missed[pc]),
         .par_err_event_o       (par_err_event[pc]),
@@ -563,6 +572,10 @@ module bhm_top
       .cfg_scrub_o         (cfg_scrub),
       .scrub_count_i       (scrub_count),
       .scrub_fixed_i       (scrub_fixed_count),
+      .cbc_flush_o         (cbc_flush),
+      .cbc_clear_o         (cbc_clear),
+      .cbc_busy_i          (cbc_busy),
+      .cbc_stats_i         (cbc_stats),
       .irq_o               (irq_o)
   );
 

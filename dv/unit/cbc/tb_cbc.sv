@@ -58,8 +58,10 @@ module tb_cbc #(
   logic                                            inval_valid;
   logic       [      CBC_IDX_W-1:0]                inval_idx;
   logic       [                4:0]                inval_pos;
-  logic       [               15:0]                fill_count;
-  logic       [               15:0]                wb_count;
+  logic                                            flush;
+  logic                                            flush_busy;
+  logic                                            stats_clear;
+  cbc_stats_t                                      stats;
 
   bhm_cbc #(
       .NUM_BANKS  (NUM_BANKS),
@@ -102,8 +104,10 @@ module tb_cbc #(
       .inval_valid_i (inval_valid),
       .inval_idx_i   (inval_idx),
       .inval_pos_i   (inval_pos),
-      .fill_count_o  (fill_count),
-      .wb_count_o    (wb_count)
+      .flush_i       (flush),
+      .flush_busy_o  (flush_busy),
+      .stats_clear_i (stats_clear),
+      .stats_o       (stats)
   );
 
   longint unsigned cycle;
@@ -489,6 +493,13 @@ module tb_cbc #(
   int unsigned retired;
   int unsigned fills_since_reset;
   int unsigned wbs_since_reset;
+  int unsigned hits_since_reset;
+  int unsigned misses_since_reset;
+  int unsigned fill_held;
+  int unsigned flushes;
+  int unsigned flush_busy_cycles;
+  int unsigned flush_ends;
+  int unsigned stats_clears;
   int unsigned fills_on_hit;
   int unsigned fill_skips_cleaned;
   int unsigned fill_skips_valid;
@@ -528,6 +539,14 @@ module tb_cbc #(
   bit exp_fill[NUM_ENTRIES];
   bit exp_cmp_fill[NUM_ENTRIES];
   logic [CBC_ENTRIES-1:0] exp_free;
+  bit exp_no_entry[NUM_ENTRIES];
+
+  // flush: requests from the test, writes picked and not yet deposited, the expected busy
+  bit flush_req;
+  bit stats_clear_req;
+  int writes_open;
+  bit exp_flush_busy;
+  bit exp_flush_known;
   bit exp_stall;
   bit exp_stall_known;
 
@@ -577,6 +596,11 @@ module tb_cbc #(
     exp_ready = 1'b0;
     fills_since_reset = 0;
     wbs_since_reset = 0;
+    hits_since_reset = 0;
+    misses_since_reset = 0;
+    writes_open = 0;
+    exp_flush_busy = 1'b0;
+    exp_flush_known = 1'b0;
     for (int g = 0; g < GID_COUNT; g++) gid_used[g] = 1'b0;
     gids_cached = 0;
   endfunction
@@ -609,6 +633,8 @@ module tb_cbc #(
     inval_valid = 1'b0;
     inval_idx = 'x;
     inval_pos = 'x;
+    flush = 1'b0;
+    stats_clear = 1'b0;
   endfunction
 
   function automatic int host_live();
@@ -724,7 +750,8 @@ module tb_cbc #(
       exp_hit[i] = k >= 0;
       exp_hit_entry[i] = k;
       if (k >= 0 && (model[k].queued || model[k].flight)) busy_lookups++;
-      exp_block[i] = k < 0 && exp_free == '0;
+      exp_no_entry[i] = k < 0 && exp_free == '0;
+      exp_block[i] = exp_no_entry[i];
       if (!e.fwd && e.phase == BURST_DATA0) exp_cmp_block[i] = 1'b1;
       if (e.phase == BURST_DATA0 && !e.write && (e.etype == ENTRY_READ || e.rmw == RMW_READ)) begin
         exp_cmp_fill[i] = 1'b1;
@@ -736,9 +763,14 @@ module tb_cbc #(
           foreach (fill_skip[k][f]) covered |= ~fill_skip[k][f][pos+:8];
           exp_fill[i] = covered != 8'hFF;
           if (exp_fill[i] && fill_skip[k].size() != 0 && !e.fwd) uncovered_fills++;
+          // a fill beyond the seventh pending one on an entry is held back
+          if (exp_fill[i] && fill_skip[k].size() >= 7) begin
+            exp_block[i] = 1'b1;
+            fill_held++;
+          end
         end
       end
-      if (exp_block[i]) begin
+      if (exp_no_entry[i]) begin
         stall_any = 1'b1;
         if (!e.fwd && e.phase != BURST_DONE) stall_pending = 1'b1;
         if (!e.fwd && e.phase == BURST_DATA0) stall_waiting = 1'b1;
@@ -752,6 +784,37 @@ module tb_cbc #(
       if (all_dirty) block_dirty++;
     end
     exp_ready = 1'b1;
+  endfunction
+
+  // A flush is busy from the cycle after its pulse until the queue holds no write, every
+  // picked write has deposited and every dirty byte has been written back and acknowledged.
+  function automatic bit flush_drained();
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (!cbc_valid[i]) continue;
+      if (cbc_entries[i].etype inside {ENTRY_WRITE, ENTRY_RMW, ENTRY_SCRUB} &&
+          !(cbc_entries[i].write && cbc_entries[i].phase == BURST_DONE))
+        return 1'b0;
+    end
+    if (writes_open != 0 || wb_valid !== 1'b0) return 1'b0;
+    for (int k = 0; k < CBC_ENTRIES; k++) begin
+      if (model[k].valid && (model[k].dirty != '0 || model[k].queued || model[k].flight))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void predict_flush();
+    bit drained = flush_drained();
+    if (exp_flush_busy && drained) flush_ends++;
+    exp_flush_busy  = flush || (exp_flush_busy && !drained);
+    exp_flush_known = 1'b1;
+  endfunction
+
+  function automatic void compare_flush();
+    if (!exp_flush_known) return;
+    if (flush_busy !== exp_flush_busy)
+      fail($sformatf("flush_busy_o %b, model %b", flush_busy, exp_flush_busy));
+    if (exp_flush_busy) flush_busy_cycles++;
   endfunction
 
   // model updates for everything driven in this cycle, in the order the cache must apply them
@@ -791,6 +854,9 @@ module tb_cbc #(
       int k = int'(pick.cidx);
       if (pick.op inside {COL_RD, COL_RDA} || !pick.check) begin
         if (pick.alloc) take_entry(k, int'(pick.bank), int'(pick.row), burst_group(pick));
+        if (pick.alloc) misses_since_reset++;
+        else hits_since_reset++;
+        if (!(pick.op inside {COL_RD, COL_RDA})) writes_open++;
         model[k].pins++;
         if (model[k].pins > model_pins_max) model_pins_max = model[k].pins;
         if (pick.op inside {COL_RD, COL_RDA} && pick.check) begin
@@ -830,6 +896,7 @@ module tb_cbc #(
         model[k].corrupt[int'(dep_pos)+w] = 1'b0;
       end
       if (dep_unpin) model[k].pins--;
+      if (dep_unpin) writes_open--;
       if (model[k].pins < 0) fail($sformatf("entry %0d unpinned below zero", k));
     end
     if (inval_valid) begin
@@ -1558,6 +1625,8 @@ module tb_cbc #(
       rst_n = 1'b0;
       idle_drive();
       clear_all();
+      flush_req = 1'b0;
+      stats_clear_req = 1'b0;
       reset_left--;
       return;
     end
@@ -1567,7 +1636,22 @@ module tb_cbc #(
       return;
     end
     compare_lookup();
+    compare_flush();
     idle_drive();
+    if (flush_req) begin
+      flush = 1'b1;
+      flush_req = 1'b0;
+      flushes++;
+    end
+    if (stats_clear_req) begin
+      stats_clear = 1'b1;
+      stats_clear_req = 1'b0;
+      stats_clears++;
+      hits_since_reset = 0;
+      misses_since_reset = 0;
+      fills_since_reset = 0;
+      wbs_since_reset = 0;
+    end
     process_devops();
     process_launches();
     process_returns();
@@ -1587,6 +1671,7 @@ module tb_cbc #(
     else check_probe();
     take_idx = check_wb_request();
     check_wb_due();
+    predict_flush();
     compute_expected();
     apply_updates(take_idx >= 0, take_idx);
     if (take_idx >= 0) insert_write_back(take_idx);
@@ -1980,6 +2065,66 @@ module tb_cbc #(
       fail("directed retry_skipped_fill: no read met bytes that a pending fill skips");
   endtask
 
+  // Flushes under traffic and with the traffic stopped. The flush ends only once the queue
+  // holds no write and the cache is clean, which the per-cycle model checks.
+  task automatic directed_flush();
+    int ends = flush_ends;
+    set_span(8);
+    write_pct = 50;
+    read_pct  = 30;
+    fork
+      run_random(300, 8);
+      forever begin
+        repeat ($urandom_range(30, 120)) @(posedge clk);
+        flush_req = 1'b1;
+      end
+    join_any
+    disable fork;
+    flush_req = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    while (exp_flush_busy) @(posedge clk);
+    if (!cache_clean()) fail("directed flush: the cache holds dirty bytes after the flush");
+    if (queue_live() != 0) begin
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        if (q[i].valid && q[i].etype inside {ENTRY_WRITE, ENTRY_RMW, ENTRY_SCRUB})
+          fail($sformatf("directed flush: write in queue entry %0d after the flush", i));
+      end
+    end
+    default_knobs();
+    if (flush_ends == ends) fail("directed flush: no flush ended");
+  endtask
+
+  // counters stop at all ones; the test loads them close to it through the hierarchy
+  task automatic check_saturation();
+    cbc_stats_t near;
+    near.hit_count  = 32'hFFFF_FFFE;
+    near.miss_count = 32'hFFFF_FFFE;
+    near.fill_count = 32'hFFFF_FFFE;
+    near.wb_count   = 32'hFFFF_FFFE;
+    @(negedge clk);
+    force dut.stats_q = near;
+    @(negedge clk);
+    release dut.stats_q;
+    running = 1'b1;
+    set_span(GID_COUNT);
+    read_pct  = 50;
+    write_pct = 50;
+    run_random(60, 80);
+    drain();
+    default_knobs();
+    repeat (2) @(posedge clk);
+    running = 1'b0;
+    if (stats.hit_count !== '1 || stats.miss_count !== '1 || stats.fill_count !== '1 ||
+        stats.wb_count !== '1)
+      fail($sformatf("counters did not saturate: %h", stats));
+    stats_clear_req = 1'b1;
+    running = 1'b1;
+    repeat (3) @(posedge clk);
+    running = 1'b0;
+    if (stats !== '0) fail($sformatf("counters not cleared: %h", stats));
+  endtask
+
   initial begin
     string name;
     trace = $test$plusargs("trace");
@@ -2010,6 +2155,9 @@ module tb_cbc #(
     directed_retry_skipped_fill();
     note("directed replay");
     directed_replay();
+    note("directed flush");
+    directed_flush();
+    stats_clear_req = 1'b1;
 
     // hot groups, many hits
     set_span(5);
@@ -2098,10 +2246,15 @@ module tb_cbc #(
           fail($sformatf("line %h word %0d: device check byte does not match its data", key, w));
       end
     end
-    if (fill_count !== 16'(fills_since_reset))
-      fail($sformatf("fill_count_o %0d, fills since reset %0d", fill_count, fills_since_reset));
-    if (wb_count !== 16'(wbs_since_reset))
-      fail($sformatf("wb_count_o %0d, write-backs since reset %0d", wb_count, wbs_since_reset));
+    if (stats.hit_count !== 32'(hits_since_reset))
+      fail($sformatf("hit count %0d, model %0d", stats.hit_count, hits_since_reset));
+    if (stats.miss_count !== 32'(misses_since_reset))
+      fail($sformatf("miss count %0d, model %0d", stats.miss_count, misses_since_reset));
+    if (stats.fill_count !== 32'(fills_since_reset))
+      fail($sformatf("fill count %0d, model %0d", stats.fill_count, fills_since_reset));
+    if (stats.wb_count !== 32'(wbs_since_reset))
+      fail($sformatf("write-back count %0d, model %0d", stats.wb_count, wbs_since_reset));
+    check_saturation();
 
     // coverage the checks above depend on
     if (gids_cached < CBC_ENTRIES + 1)
@@ -2115,6 +2268,8 @@ module tb_cbc #(
     if (busy_lookups == 0) fail("no lookup met an entry being written back");
     if (stall_compared == 0) fail("stall_o never compared while the model expects it high");
     if (model_pins_max < 4) fail($sformatf("at most %0d pins on one entry", model_pins_max));
+    if (flush_ends < 3) fail($sformatf("only %0d flushes ended", flush_ends));
+    if (stats_clears == 0) fail("counters never cleared");
 
     $display("cbc: %0d cycles, %0d retired, %0d decodes, %0d probes", cycle, retired, decodes,
              probes);
@@ -2134,6 +2289,8 @@ module tb_cbc #(
              stall_compared);
     $display("cbc: lookups of entries being written back %0d, write-back picks with a deposit %0d",
              busy_lookups, wb_pick_with_dep);
+    $display("cbc: flushes %0d, ended %0d, busy cycles %0d, fills held back %0d", flushes,
+             flush_ends, flush_busy_cycles, fill_held);
     name = $sformatf("tb_cbc NUM_BANKS=%0d ROW_BITS=%0d QUEUE_DEPTH=%0d", NUM_BANKS, ROW_BITS,
                      QUEUE_DEPTH);
     if (error_count != 0) $fatal(1, "FAIL %s: %0d errors", name, error_count);

@@ -86,6 +86,10 @@ module tb_regs;
   cfg_scrub_t cfg_scrub;
   logic [31:0] scrub_count;
   logic [31:0] scrub_fixed;
+  logic cbc_flush;
+  logic cbc_clear;
+  logic [NUM_PC-1:0] cbc_busy;
+  cbc_stats_t [NUM_PC-1:0] cbc_stats;
   logic irq;
 
   int errors = 0;
@@ -144,6 +148,10 @@ module tb_regs;
       .cfg_scrub_o         (cfg_scrub),
       .scrub_count_i       (scrub_count),
       .scrub_fixed_i       (scrub_fixed),
+      .cbc_flush_o         (cbc_flush),
+      .cbc_clear_o         (cbc_clear),
+      .cbc_busy_i          (cbc_busy),
+      .cbc_stats_i         (cbc_stats),
       .irq_o               (irq)
   );
 
@@ -313,6 +321,13 @@ module tb_regs;
     add("SCRUB_INTERVAL", 'h284, KIND_RW, 32'd1024, 32'hFFFF_FFFF);
     add("SCRUB_COUNT", 'h288, KIND_LIVE, '0, '0);
     add("SCRUB_FIXED", 'h28C, KIND_LIVE, '0, '0);
+    add("CBC_CTRL", 'h290, KIND_LIVE, '0, '0);
+    for (int pc = 0; pc < 2; pc++) begin
+      add($sformatf("CBC_HIT_PC%0d", pc), 'h2A0 + 16 * pc, KIND_LIVE, '0, '0);
+      add($sformatf("CBC_MISS_PC%0d", pc), 'h2A4 + 16 * pc, KIND_LIVE, '0, '0);
+      add($sformatf("CBC_FILL_PC%0d", pc), 'h2A8 + 16 * pc, KIND_LIVE, '0, '0);
+      add($sformatf("CBC_WB_PC%0d", pc), 'h2AC + 16 * pc, KIND_LIVE, '0, '0);
+    end
     add("PWR_CTRL", 'h2C0, KIND_RW, '0, 32'h0000_0003);
     add("PWR_PD_IDLE", 'h2C4, KIND_RW, 32'd64, 32'h0000_FFFF);
     add("PWR_SR_IDLE", 'h2C8, KIND_RW, 32'd400000, 32'hFFFF_FFFF);
@@ -330,6 +345,8 @@ module tb_regs;
   logic [NUM_PC-1:0] exp_pending;
   logic exp_clear;
   logic exp_err_clear;
+  logic exp_cbc_flush;
+  logic exp_cbc_clear;
   logic [15:0] exp_overrun;
   bit bus_error_expected;
 
@@ -348,6 +365,8 @@ module tb_regs;
       exp_pending <= '0;
       exp_clear <= 1'b0;
       exp_err_clear <= 1'b0;
+      exp_cbc_flush <= 1'b0;
+      exp_cbc_clear <= 1'b0;
       exp_overrun <= '0;
     end else begin
       logic [8:0] set;
@@ -381,6 +400,8 @@ module tb_regs;
 
       exp_clear <= access && paddr == 12'h214 && pwdata[31] && pstrb[3];
       exp_err_clear <= access && paddr == 12'h24C && pwdata[0] && pstrb[0];
+      exp_cbc_flush <= access && paddr == 12'h290 && pwdata[0] && pstrb[0];
+      exp_cbc_clear <= access && paddr == 12'h290 && pwdata[1] && pstrb[0];
       if (upd_overrun_event && exp_overrun != 16'hFFFF) exp_overrun <= exp_overrun + 1'b1;
     end
   end
@@ -395,11 +416,17 @@ module tb_regs;
             ));
       check(err_clear === exp_err_clear, $sformatf(
             "err_clear_o %b, expected %b", err_clear, exp_err_clear));
+      check(cbc_flush === exp_cbc_flush, $sformatf(
+            "cbc_flush_o %b, expected %b", cbc_flush, exp_cbc_flush));
+      check(cbc_clear === exp_cbc_clear, $sformatf(
+            "cbc_clear_o %b, expected %b", cbc_clear, exp_cbc_clear));
       check(!$isunknown({wrt_en, wrt_we}), "table port enable unknown");
     end else begin
       check(pready === 1'b0, "pready_o high in reset");
-      check(wrt_en === 1'b0 && ret_clear === 1'b0 && err_clear === 1'b0,
-            "table port or clear active in reset");
+      check(
+          wrt_en === 1'b0 && ret_clear === 1'b0 && err_clear === 1'b0 && cbc_flush === 1'b0 &&
+                cbc_clear === 1'b0,
+          "table port or clear active in reset");
     end
   end
 
@@ -675,6 +702,17 @@ module tb_regs;
       value = scrub_count;
     end else if (name == "SCRUB_FIXED") begin
       value = scrub_fixed;
+    end else if (name == "CBC_CTRL") begin
+      // a flush pulse still in flight reads as busy
+      value[8] = exp_cbc_flush || cbc_busy != '0;
+    end else if (name.substr(0, 6) == "CBC_HIT") begin
+      value = cbc_stats[pc].hit_count;
+    end else if (name.substr(0, 7) == "CBC_MISS") begin
+      value = cbc_stats[pc].miss_count;
+    end else if (name.substr(0, 7) == "CBC_FILL") begin
+      value = cbc_stats[pc].fill_count;
+    end else if (name.substr(0, 5) == "CBC_WB") begin
+      value = cbc_stats[pc].wb_count;
     end else begin
       $fatal(1, "no live value for %s", name);
     end
@@ -859,6 +897,10 @@ module tb_regs;
     err_status  = noise[$bits(err_status_t)-1:0];
     scrub_count = $urandom();
     scrub_fixed = $urandom();
+    cbc_busy    = NUM_PC'($urandom());
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      cbc_stats[pc] = $bits(cbc_stats_t)'({$urandom(), $urandom(), $urandom(), $urandom()});
+    end
   endfunction
 
   // merged result of a write, and whether the write is refused
@@ -1442,19 +1484,45 @@ module tb_regs;
     for (int round = 0; round < 20; round++) begin
       @(negedge clk);
       for (int i = 0; i < 8; i++) noise[32*i+:32] = $urandom();
-      err_status  = noise[$bits(err_status_t)-1:0];
+      err_status = noise[$bits(err_status_t)-1:0];
       scrub_count = $urandom();
       scrub_fixed = $urandom();
-      for (int addr = 'h240; addr <= 'h28C; addr += 4) begin
+      cbc_busy = NUM_PC'($urandom());
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        cbc_stats[pc] = $bits(cbc_stats_t)'({$urandom(), $urandom(), $urandom(), $urandom()});
+      end
+      for (int addr = 'h240; addr <= 'h2BC; addr += 4) begin
         if (!by_addr.exists(addr)) continue;
         if (regs[by_addr[addr]].kind == KIND_LIVE) write_reg(12'(addr), $urandom());
         read_reg(12'(addr), $sformatf("live round %0d: ", round));
       end
     end
-    err_status  = '0;
+    err_status = '0;
     scrub_count = '0;
     scrub_fixed = '0;
+    cbc_busy = '0;
+    cbc_stats = '0;
     read_all("after the error log test");
+    test_cbc();
+  endtask
+
+  // FLUSH and CLEAR pulse only through lane 0, and BUSY follows the pulse and both channels
+  task automatic test_cbc();
+    logic [31:0] data;
+    for (int round = 0; round < 16; round++) begin
+      cbc_busy = NUM_PC'(round % 4);
+      write_reg(12'h290, 32'($urandom()), 4'($urandom()));
+      read_reg(12'h290, $sformatf("cache control round %0d: ", round));
+    end
+    cbc_busy = '0;
+    write_reg(12'h290, 32'h0000_0001, 4'b0001);
+    apb_read(12'h290, data);
+    check(data === 32'h0000_0100, $sformatf("CBC_CTRL right after FLUSH reads 0x%08h", data));
+    apb_read(12'h290, data);
+    check(data === 32'h0000_0000, $sformatf("CBC_CTRL with both caches idle reads 0x%08h", data));
+    write_reg(12'h290, 32'h0000_0003, 4'b1110);
+    write_reg(12'h290, 32'h0000_0002, 4'b0001);
+    read_reg(12'h290, "after CLEAR: ");
   endtask
 
   string header_path;
@@ -1487,6 +1555,8 @@ module tb_regs;
     ecc_bucket_event = 1'b0;
     scrub_count = '0;
     scrub_fixed = '0;
+    cbc_busy = '0;
+    cbc_stats = '0;
     in_transfer = 1'b0;
     table_reads = 0;
     table_writes = 0;
@@ -1515,6 +1585,8 @@ module tb_regs;
     err_status = '0;
     scrub_count = '0;
     scrub_fixed = '0;
+    cbc_busy = '0;
+    cbc_stats = '0;
     test_decode();
     test_window();
     test_retention();
