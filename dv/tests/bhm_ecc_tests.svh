@@ -13,6 +13,14 @@ localparam logic [APB_ADDR_W-1:0] REG_SCRUB_CTRL = 12'h280;
 localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h284;
 localparam logic [APB_ADDR_W-1:0] REG_SCRUB_COUNT = 12'h288;
 localparam logic [APB_ADDR_W-1:0] REG_SCRUB_FIXED = 12'h28c;
+localparam logic [APB_ADDR_W-1:0] REG_CBC_CTRL = 12'h290;
+localparam logic [APB_ADDR_W-1:0] REG_CBC_HIT = 12'h2a0;
+localparam logic [APB_ADDR_W-1:0] REG_CBC_MISS = 12'h2a4;
+localparam logic [APB_ADDR_W-1:0] REG_CBC_FILL = 12'h2a8;
+localparam logic [APB_ADDR_W-1:0] REG_CBC_WB = 12'h2ac;
+localparam logic [31:0] CBC_FLUSH = 32'h0000_0001;
+localparam logic [31:0] CBC_CLEAR = 32'h0000_0002;
+localparam logic [31:0] CBC_BUSY = 32'h0000_0100;
 
 localparam logic [31:0] IRQ_ECC_CE = 32'h0000_0020;
 localparam logic [31:0] IRQ_ECC_UE = 32'h0000_0040;
@@ -1686,6 +1694,120 @@ task automatic test_ecc_random();
   if (transient_flips_applied() == 0) test_fail("no transient flip was read");
 endtask
 
+task automatic cbc_counts(int unsigned pc, output logic [31:0] counts[4]);
+  reg_read(REG_CBC_HIT + 12'(16 * pc), counts[0]);
+  reg_read(REG_CBC_MISS + 12'(16 * pc), counts[1]);
+  reg_read(REG_CBC_FILL + 12'(16 * pc), counts[2]);
+  reg_read(REG_CBC_WB + 12'(16 * pc), counts[3]);
+endtask
+
+// Lines written right before a flush have check bytes still in the caches. After BUSY
+// falls they are on the device, so a reset loses nothing and every line reads back OKAY.
+task automatic test_ecc_flush();
+  ecc_line_t lines[$];
+  logic [LINE_W-1:0] data[$];
+  logic [31:0] first[2][4];
+  logic [31:0] later[2][4];
+  logic [31:0] value;
+  int unsigned stale;
+  int unsigned polls;
+  int unsigned groups[2];
+  int unsigned reads[2];
+  ecc_start();
+  for (int pc = 0; pc < 2; pc++) cbc_counts(pc, first[pc]);
+
+  // whole lines, a third of them beside the line before in its check group
+  groups = '{0, 0};
+  reads  = '{0, 0};
+  for (int n = 0; n < 48; n++) begin
+    ecc_line_t line;
+    logic [LINE_W-1:0] value_line;
+    if (n % 3 == 2) begin
+      line = group_mate(lines[n-1]);
+    end else begin
+      line = fresh_line(n % 2);
+      groups[line.pc]++;
+    end
+    reads[line.pc]++;
+    value_line = random_data();
+    ecc_write(line, value_line, '1);
+    lines.push_back(line);
+    data.push_back(value_line);
+  end
+  wait_idle();
+  reg_write(REG_CBC_CTRL, CBC_FLUSH);
+  reg_read(REG_CBC_CTRL, value);
+  if ((value & CBC_BUSY) == 0) test_fail("CBC_CTRL.BUSY reads 0 right after FLUSH");
+
+  // a later line of the same group may have rewritten a check burst, so only the newest
+  // data of each line is kept
+  stale = 0;
+  foreach (lines[i]) begin
+    if (peek_device_checks(
+            lines[i].pc, lines[i].bank, lines[i].row, lines[i].slot
+        ) !== line_check_bytes(
+            data[i]
+        ))
+      stale++;
+  end
+  $display("ecc flush: %0d of %0d lines had check bytes only in the caches at FLUSH", stale,
+           lines.size());
+  if (stale == 0) test_fail("no line had check bytes left in a cache, so the flush proves nothing");
+
+  polls = 0;
+  do begin
+    reg_read(REG_CBC_CTRL, value);
+    polls++;
+  end while ((value & CBC_BUSY) != 0 && polls < 2000);
+  if ((value & CBC_BUSY) != 0) test_fail("CBC_CTRL.BUSY still 1 after 2000 polls");
+  foreach (lines[i]) expect_device_line(lines[i], data[i], "flushed line");
+
+  for (int pc = 0; pc < 2; pc++) begin
+    cbc_counts(pc, later[pc]);
+    if (later[pc][1] - first[pc][1] < groups[pc])
+      test_fail($sformatf(
+                "pc%0d: CBC_MISS grew by %0d for %0d fresh groups",
+                pc,
+                later[pc][1] - first[pc][1],
+                groups[pc]
+                ));
+    if (later[pc][3] == first[pc][3]) test_fail($sformatf("pc%0d: CBC_WB did not grow", pc));
+    if (later[pc][2] != first[pc][2])
+      test_fail($sformatf("pc%0d: CBC_FILL grew without a read", pc));
+  end
+
+  apply_reset($urandom_range(20, 2));
+  wait_init();
+  for (int pc = 0; pc < 2; pc++) begin
+    cbc_counts(pc, later[pc]);
+    if (later[pc][0] != 0 || later[pc][1] != 0 || later[pc][2] != 0 || later[pc][3] != 0)
+      test_fail($sformatf("pc%0d: cache counters not zero after reset", pc));
+  end
+  foreach (lines[i]) ecc_read_expect(lines[i], data[i], 1'b0, "flushed line after reset");
+  wait_idle();
+
+  // every read is one pick, a hit or a miss, and each group is filled; then CLEAR
+  for (int pc = 0; pc < 2; pc++) begin
+    cbc_counts(pc, later[pc]);
+    if (later[pc][2] < groups[pc] || later[pc][0] + later[pc][1] != reads[pc])
+      test_fail($sformatf(
+                "pc%0d: %0d hits, %0d misses and %0d fills for %0d line reads of %0d groups",
+                pc,
+                later[pc][0],
+                later[pc][1],
+                later[pc][2],
+                reads[pc],
+                groups[pc]
+                ));
+  end
+  reg_write(REG_CBC_CTRL, CBC_CLEAR);
+  for (int pc = 0; pc < 2; pc++) begin
+    cbc_counts(pc, later[pc]);
+    if (later[pc][0] != 0 || later[pc][1] != 0 || later[pc][2] != 0 || later[pc][3] != 0)
+      test_fail($sformatf("pc%0d: cache counters not zero after CLEAR", pc));
+  end
+endtask
+
 task automatic run_ecc_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1707,6 +1829,7 @@ task automatic run_ecc_test(string name, output bit found);
     "ecc_forward": test_ecc_forward();
     "ecc_writeback": test_ecc_writeback();
     "ecc_random": test_ecc_random();
+    "ecc_flush": test_ecc_flush();
     default: found = 1'b0;
   endcase
 endtask
