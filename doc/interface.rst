@@ -988,7 +988,9 @@ is not valid issues a fill on that entry. A fill writes only the bytes that
 are not valid when it returns and were not dirty at any time since it was
 issued, because a write-back acknowledged in between has made such a byte
 clean with its newest value (MC-2). A read whose bytes a pending fill would
-skip issues a fill of its own. A dirty entry
+skip issues a fill of its own. An entry has at most seven fills in flight,
+and a read that would issue an eighth waits until one of them has returned.
+A dirty entry
 is written back as an internal queue entry, a WR of its check burst whose byte
 enables are the bytes dirty when it is chosen. It is queued once no write to
 its group is waiting in the queue, or earlier when a read or write needs an
@@ -1002,6 +1004,22 @@ The cache is cleared by reset. Check bytes still dirty in it are lost with
 the writes that are not yet performed, so a line whose data reached the device
 before a reset and whose check bytes did not can read as correctable or
 uncorrectable afterwards.
+
+A flush puts every accepted write and its check bytes on the device before a
+planned reset. Writing 1 to CBC_CTRL.FLUSH starts a flush on both pseudo
+channels, and CBC_CTRL.BUSY reads 1 from the next access until the flush has
+ended. It ends in the first cycle in which, on each pseudo channel, the queue
+holds no host write, read-modify-write or scrub entry, every write burst
+issued has deposited its check bytes, and the cache holds no dirty byte and
+no write-back that is requested, queued or in flight. Every write whose B
+response was returned before the write of FLUSH is then on the device with
+its check bytes, and a reset after BUSY reads 0 loses none of them, provided
+no write was accepted in between. A flush does not change how writes and
+write-backs are scheduled, and a write of FLUSH while BUSY is 1 has no
+further effect. Writes accepted during a flush, scrub entries included,
+extend it, so BUSY can stay 1 under continuous write traffic. Software
+therefore stops issuing writes and waits for their B responses before it
+writes FLUSH.
 
 Patrol scrub
 ------------

@@ -1078,6 +1078,19 @@ entry is blocked. The request enters the queue's internal pool as a
 single-burst write of the check column. While an entry is blocked, the
 scheduler serves write-backs whatever the watermarks say.
 
+The fill count of an entry is three bits wide. A read that needs a fill on an
+entry with seven fills in flight is reported as blocked until one returns,
+without raising the stall, because a write-back cannot help it. A fill pick
+issues three bursts, so the next pick comes after the registered lookup has
+seen the count.
+
+A flush sets a busy flag that stays set until the cycle in which the queue
+shows no write entry with a burst left, a counter of write picks whose last
+deposit has not arrived is zero, no byte is dirty and no write-back is
+offered, queued or in flight. The flush only watches the drain, so it adds no
+path to the scheduler. The hit, miss, fill and write-back counters register
+the pick's events first and count a cycle later.
+
 ECC datapath
 ============
 

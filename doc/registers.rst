@@ -427,6 +427,31 @@ the offset shown plus the stride.
      - RO
      - 0x00000000
      - Scrubbed lines written back
+   * - 0x290
+     - CBC_CTRL
+     - W1P, RO
+     - 0x00000000
+     - Check-burst cache flush and counter clear, flush busy
+   * - 0x2A0
+     - CBC_HIT
+     - RO
+     - 0x00000000
+     - Cache hits of PC0, PC1 at +0x10
+   * - 0x2A4
+     - CBC_MISS
+     - RO
+     - 0x00000000
+     - Cache allocations of PC0, PC1 at +0x10
+   * - 0x2A8
+     - CBC_FILL
+     - RO
+     - 0x00000000
+     - Fills of PC0, PC1 at +0x10
+   * - 0x2AC
+     - CBC_WB
+     - RO
+     - 0x00000000
+     - Write-backs of PC0, PC1 at +0x10
    * - 0x2C0
      - PWR_CTRL
      - RW
@@ -1354,3 +1379,72 @@ Patrol scrub
      - 0
      - Scrubbed lines written back, wrapping
 
+Check-burst caches
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 10 10 8 44
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - CBC_CTRL
+     - FLUSH
+     - 0
+     - W1P
+     - 0
+     - Writing 1 starts a flush of both caches
+   * - CBC_CTRL
+     - CLEAR
+     - 1
+     - W1P
+     - 0
+     - Writing 1 clears the eight counters
+   * - CBC_CTRL
+     - BUSY
+     - 8
+     - RO
+     - 0
+     - A flush has been started and has not ended
+   * - CBC_HIT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Reads and writes whose check group was cached
+   * - CBC_MISS
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Reads and writes that took a new cache entry
+   * - CBC_FILL
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Fills, reads of a check burst
+   * - CBC_WB
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Write-backs, writes of a check burst
+
+FLUSH and CLEAR act when written as 1 with lane 0 strobed, in the cycle after
+the access phase, and read as zero. The flush is described under Inline ECC in
+the interface specification. BUSY also reads 1 in the access that directly
+follows the write of FLUSH.
+
+The counters of PC0 are at 0x2A0 to 0x2AC and those of PC1 at 0x2B0 to
+0x2BC. Each pick of a line by the scheduler counts once in CBC_HIT or
+CBC_MISS by its first burst, a re-read after an uncorrectable result
+included, and forwarded reads are not counted. Fills and write-backs count
+when the scheduler chooses them, and replays after a parity error are not
+counted. A count reaches its register two cycles after the burst is chosen.
+The counters saturate at 0xFFFFFFFF. They are cleared by reset and by
+CBC_CTRL.CLEAR, and a count that falls in the cycle of a clear is lost.
