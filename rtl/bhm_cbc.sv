@@ -7,6 +7,7 @@ module bhm_cbc
     parameter int unsigned ROW_BITS = 14,
     parameter int unsigned QUEUE_DEPTH = 64,
     localparam int unsigned NUM_ENTRIES = QUEUE_DEPTH + INT_ENTRIES,
+    localparam int unsigned NUM_INSERTS = 2,
     localparam int unsigned POS_W = $clog2(BURST_BYTES)
 ) (
     input logic clk_i,
@@ -15,6 +16,13 @@ module bhm_cbc
     // queue state, as registered in the queue
     input logic       [NUM_ENTRIES-1:0] valid_i,
     input txq_entry_t [NUM_ENTRIES-1:0] entries_i,
+
+    // inserts into the queue, a cycle ahead of valid_i (host line, internal entry)
+    input logic [NUM_INSERTS-1:0]                 ins_valid_i,
+    input logic [NUM_INSERTS-1:0][    QIDX_W-1:0] ins_idx_i,
+    input logic [NUM_INSERTS-1:0][MAX_BANK_W-1:0] ins_bank_i,
+    input logic [NUM_INSERTS-1:0][ MAX_ROW_W-1:0] ins_row_i,
+    input logic [NUM_INSERTS-1:0][    SLOT_W-1:0] ins_slot_i,
 
     // lookup, one cycle behind the queue
     output logic [NUM_ENTRIES-1:0]                hit_o,
@@ -356,17 +364,87 @@ module bhm_cbc
   assign wb_rd_data_o = wb_rd_data_q;
   assign wb_rd_ben_o  = wb_rd_ben_q;
 
-  // tag compare of every queue entry with every cache entry
-  logic [NUM_ENTRIES-1:0][CBC_ENTRIES-1:0] match;
+  // Lookup by index. Each queue entry keeps the cache entry that holds its
+  // group, found by one tag compare at insert. An allocation is applied a
+  // cycle late from registers, by comparing its tag with every queue entry
+  // and dropping the entries that pointed at the evicted group, so the pick
+  // stays off this path. The stored index is as of the tags of the previous
+  // cycle, and the current lookup adds the previous cycle's allocation.
+  logic [NUM_ENTRIES-1:0]                  look_hit_q;
+  logic [NUM_ENTRIES-1:0]                  look_hit_d;
+  logic [NUM_ENTRIES-1:0][  CBC_IDX_W-1:0] look_idx_q;
+  logic [NUM_ENTRIES-1:0][  CBC_IDX_W-1:0] look_idx_d;
+  logic                                    alloc_q;
+  logic [     BANK_W-1:0]                  alloc_bank_q;
+  logic [   ROW_BITS-1:0]                  alloc_row_q;
+  logic [    GROUP_W-1:0]                  alloc_group_q;
+
+  // tag compare of each insert with every cache entry
+  logic [NUM_INSERTS-1:0][CBC_ENTRIES-1:0] ins_match;
+  logic [NUM_INSERTS-1:0]                  ins_hit;
+  logic [NUM_INSERTS-1:0][  CBC_IDX_W-1:0] ins_cidx;
+  logic [NUM_INSERTS-1:0][NUM_ENTRIES-1:0] ins_sel;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NUM_INSERTS; n++) begin
+      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+        ins_match[n][c] = tag_valid_q[c] && tag_bank_q[c] == ins_bank_i[n][BANK_W-1:0] &&
+            tag_row_q[c] == ins_row_i[n][ROW_BITS-1:0] &&
+            tag_group_q[c] == ins_slot_i[n][SLOT_W-1:GROUP_LSB];
+      end
+      ins_hit[n]  = ins_match[n] != '0;
+      ins_cidx[n] = encode(ins_match[n]);
+      for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+        ins_sel[n][i] = ins_valid_i[n] && ins_idx_i[n] == QIDX_W'(i);
+      end
+    end
+  end
+
+  // current lookup of every queue entry
+  logic [NUM_ENTRIES-1:0]                cur_hit;
+  logic [NUM_ENTRIES-1:0][CBC_IDX_W-1:0] cur_idx;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
-        match[i][c] = tag_valid_q[c] &&
-            tag_bank_q[c] == entries_i[i].bank[BANK_W-1:0] &&
-            tag_row_q[c] == entries_i[i].row[ROW_BITS-1:0] &&
-            tag_group_q[c] == entries_i[i].slot[SLOT_W-1:GROUP_LSB];
+      logic new_tag;
+      logic evicted;
+      new_tag = alloc_q && alloc_bank_q == entries_i[i].bank[BANK_W-1:0] &&
+          alloc_row_q == entries_i[i].row[ROW_BITS-1:0] &&
+          alloc_group_q == entries_i[i].slot[SLOT_W-1:GROUP_LSB];
+      evicted = alloc_q && look_idx_q[i] == last_alloc_q;
+      cur_hit[i] = valid_i[i] && (new_tag || (look_hit_q[i] && !evicted));
+      cur_idx[i] = new_tag ? last_alloc_q : look_idx_q[i];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      look_hit_d[i] = cur_hit[i];
+      look_idx_d[i] = cur_hit[i] ? cur_idx[i] : '0;
+      for (int unsigned n = 0; n < NUM_INSERTS; n++) begin
+        if (ins_sel[n][i]) begin
+          look_hit_d[i] = ins_hit[n];
+          look_idx_d[i] = ins_cidx[n];
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_hit_q    <= '0;
+      look_idx_q    <= '0;
+      alloc_q       <= 1'b0;
+      alloc_bank_q  <= '0;
+      alloc_row_q   <= '0;
+      alloc_group_q <= '0;
+    end else begin
+      look_hit_q    <= look_hit_d;
+      look_idx_q    <= look_idx_d;
+      alloc_q       <= pick_alloc;
+      alloc_bank_q  <= pick_i.bank[BANK_W-1:0];
+      alloc_row_q   <= pick_i.row[ROW_BITS-1:0];
+      alloc_group_q <= pick_group;
     end
   end
 
@@ -429,22 +507,18 @@ module bhm_cbc
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      line_ok[i]   = 1'b0;
-      fill_held[i] = 1'b0;
-      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
-        if (match[i][c] && covered[c][entries_i[i].slot[GROUP_LSB-1:0]]) line_ok[i] = 1'b1;
-        if (match[i][c] && pend_full[c]) fill_held[i] = 1'b1;
-      end
+      line_ok[i] = cur_hit[i] && covered[cur_idx[i]][entries_i[i].slot[GROUP_LSB-1:0]];
+      fill_held[i] = cur_hit[i] && pend_full[cur_idx[i]];
       read_dir[i] = !entries_i[i].write && !entries_i[i].fwd &&
           entries_i[i].etype != ENTRY_CHECK_WB;
       live[i] = valid_i[i] && !entries_i[i].fwd && entries_i[i].phase != BURST_DONE &&
           entries_i[i].rmw != RMW_MERGE;
-      hit[i] = valid_i[i] && match[i] != '0;
+      hit[i] = cur_hit[i];
       fill[i] = valid_i[i] && read_dir[i] && !line_ok[i];
-      no_entry[i] = live[i] && match[i] == '0 && !alloc_any;
+      no_entry[i] = live[i] && !cur_hit[i] && !alloc_any;
       block[i] = no_entry[i] || (live[i] && fill[i] && fill_held[i]);
       if (!valid_i[i]) idx[i] = '0;
-      else if (match[i] != '0) idx[i] = encode(match[i]);
+      else if (cur_hit[i]) idx[i] = cur_idx[i];
       else idx[i] = alloc_idx;
     end
   end
@@ -490,7 +564,7 @@ module bhm_cbc
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
       group_wait[c] = 1'b0;
       for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-        if (match[i][c] && write_wait[i]) group_wait[c] = 1'b1;
+        if (cur_hit[i] && cur_idx[i] == CBC_IDX_W'(c) && write_wait[i]) group_wait[c] = 1'b1;
       end
       wb_ready_entry[c] = tag_valid_q[c] && dirty_q[c] != '0 && !queued_q[c] &&
           !in_flight_q[c] && (!group_wait_q[c] || stall_o);
@@ -606,9 +680,28 @@ module bhm_cbc
   assign unused_inputs = ^{dep_pos_i[WORD_POS_W-1:0], inval_pos_i[LINE_POS_W-1:0],
                            look_pos_i[WORD_POS_W-1:0], pick_i.qidx, pick_i.rob_idx,
                            pick_i.wdb_idx, pick_i.half, pick_i.last, pick_i.retry, pick_i.etype,
-                           entries_i};
+                           entries_i, ins_bank_i, ins_row_i, ins_slot_i};
 
   // assertions
+
+`ifndef SYNTHESIS
+  // whole tag compare, for the checks of the lookup only
+  logic [NUM_ENTRIES-1:0] tag_hit;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      tag_hit[i] = 1'b0;
+      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+        if (valid_i[i] && tag_valid_q[c] && tag_bank_q[c] == entries_i[i].bank[BANK_W-1:0] &&
+            tag_row_q[c] == entries_i[i].row[ROW_BITS-1:0] &&
+            tag_group_q[c] == entries_i[i].slot[SLOT_W-1:GROUP_LSB])
+          tag_hit[i] = 1'b1;
+      end
+    end
+  end
+`endif
+
+  `BHM_ASSERT(InsertsDistinct, !(ins_valid_i[0] && ins_valid_i[1] && ins_idx_i[0] == ins_idx_i[1]))
   `BHM_ASSERT(PickIdxKnown, pick_first |-> !$isunknown(pick_i.cidx))
   `BHM_ASSERT(WbPickNoAlloc, pick_wb |-> !pick_i.alloc)
   `BHM_ASSERT(AllocIdle, pick_alloc |-> spare[pick_i.cidx] || idle[pick_i.cidx])
@@ -668,7 +761,16 @@ module bhm_cbc
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_queue_checks
     `BHM_ASSERT(CheckWbHits,
                 valid_i[i] && entries_i[i].etype == ENTRY_CHECK_WB &&
-                entries_i[i].phase != BURST_DONE |-> match[i] != '0)
+                entries_i[i].phase != BURST_DONE |-> cur_hit[i])
+    `BHM_ASSERT(LookupHitsTag, cur_hit[i] == tag_hit[i])
+    `BHM_ASSERT(LookupIndexTag,
+                cur_hit[i] |-> tag_valid_q[cur_idx[i]] &&
+                tag_bank_q[cur_idx[i]] == entries_i[i].bank[BANK_W-1:0] &&
+                tag_row_q[cur_idx[i]] == entries_i[i].row[ROW_BITS-1:0] &&
+                tag_group_q[cur_idx[i]] == entries_i[i].slot[SLOT_W-1:GROUP_LSB])
+    `BHM_ASSERT(InsertIntoFree, ins_sel[0][i] || ins_sel[1][i] |-> !valid_i[i])
+    `BHM_ASSERT(InsertAnnounced,
+                valid_i[i] && !$past(valid_i[i]) |-> $past(ins_sel[0][i] || ins_sel[1][i]))
   end
 
 endmodule

@@ -228,6 +228,10 @@ module bhm_pc
   logic       [              MAX_ROW_W-1:0]                              txq_ins_row;
   logic                                                                  txq_ins_conflict;
   logic       [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_issue;
+  logic                                                                  txq_ins_fire;
+  logic       [                 QIDX_W-1:0]                              txq_ins_slot;
+  logic                                                                  txq_int_fire;
+  logic       [                 QIDX_W-1:0]                              txq_int_slot;
 
   bhm_txq #(
       .NUM_BANKS  (NUM_BANKS),
@@ -264,7 +268,11 @@ module bhm_pc
       .ins_event_valid_o   (txq_ins_valid),
       .ins_event_bank_o    (txq_ins_bank),
       .ins_event_row_o     (txq_ins_row),
-      .ins_event_conflict_o(txq_ins_conflict)
+      .ins_event_conflict_o(txq_ins_conflict),
+      .ins_fire_o          (txq_ins_fire),
+      .ins_slot_o          (txq_ins_slot),
+      .int_fire_o          (txq_int_fire),
+      .int_slot_o          (txq_int_slot)
   );
 
   bhm_sched #(
@@ -336,6 +344,11 @@ module bhm_pc
       .rst_ni        (rst_ni),
       .valid_i       (txq_valid),
       .entries_i     (txq_entries),
+      .ins_valid_i   ({txq_int_fire, txq_ins_fire}),
+      .ins_idx_i     ({txq_int_slot, txq_ins_slot}),
+      .ins_bank_i    ({int_req.bank, ins_req_i.bank}),
+      .ins_row_i     ({int_req.row, ins_req_i.row}),
+      .ins_slot_i    ({int_req.slot, ins_req_i.slot}),
       .hit_o         (chk_hit),
       .fill_o        (chk_fill),
       .block_o       (chk_block),

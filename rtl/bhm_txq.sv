@@ -54,7 +54,13 @@ module bhm_txq
     output logic                                          ins_event_valid_o,
     output logic       [ MAX_BANK_W-1:0]                  ins_event_bank_o,
     output logic       [  MAX_ROW_W-1:0]                  ins_event_row_o,
-    output logic                                          ins_event_conflict_o
+    output logic                                          ins_event_conflict_o,
+
+    // entries taken by this cycle's inserts
+    output logic              ins_fire_o,
+    output logic [QIDX_W-1:0] ins_slot_o,
+    output logic              int_fire_o,
+    output logic [QIDX_W-1:0] int_slot_o
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
@@ -224,6 +230,10 @@ module bhm_txq
   assign ins_ready_o   = ins_ready_q && !scrub_fire;
   assign alloc_idx     = QIDX_W'(alloc_host);
   assign ins_fire      = ins_valid_i && ins_ready_o;
+  assign ins_fire_o    = ins_fire;
+  assign ins_slot_o    = alloc_idx;
+  assign int_fire_o    = int_fire;
+  assign int_slot_o    = alloc_int_idx;
 
   // line of the ordered insert, a host line or a scrub line
   logic                cam_fire;

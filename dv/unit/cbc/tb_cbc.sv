@@ -24,44 +24,49 @@ module tb_cbc #(
   always #1.25 clk = ~clk;
 
   // design under test
-  logic       [    NUM_ENTRIES-1:0]                cbc_valid;
-  txq_entry_t [    NUM_ENTRIES-1:0]                cbc_entries;
-  logic       [    NUM_ENTRIES-1:0]                cbc_hit;
-  logic       [    NUM_ENTRIES-1:0]                cbc_fill;
-  logic       [    NUM_ENTRIES-1:0]                cbc_block;
-  logic       [    NUM_ENTRIES-1:0][CBC_IDX_W-1:0] cbc_idx;
-  logic                                            cbc_stall;
-  col_issue_t                                      pick;
-  logic                                            wb_valid;
-  int_req_t                                        wb_req;
-  logic                                            wb_ready;
-  logic                                            wb_rd_en;
-  logic       [      CBC_IDX_W-1:0]                wb_rd_idx;
-  logic       [        BURST_W-1:0]                wb_rd_data;
-  logic       [    BURST_BYTES-1:0]                wb_rd_ben;
-  logic                                            wb_ack_valid;
-  logic       [      CBC_IDX_W-1:0]                wb_ack_idx;
-  logic                                            dep_valid;
-  logic       [      CBC_IDX_W-1:0]                dep_idx;
-  logic       [                4:0]                dep_pos;
-  logic       [WORDS_PER_BURST-1:0]                dep_word;
-  logic       [WORDS_PER_BURST-1:0][  CHECK_W-1:0] dep_check;
-  logic                                            dep_unpin;
-  logic                                            fill_valid;
-  logic       [      CBC_IDX_W-1:0]                fill_idx;
-  logic       [        BURST_W-1:0]                fill_data;
-  logic       [      CBC_IDX_W-1:0]                look_idx;
-  logic       [                4:0]                look_pos;
-  logic       [WORDS_PER_BURST-1:0][  CHECK_W-1:0] look_check;
-  logic                                            unpin_valid;
-  logic       [      CBC_IDX_W-1:0]                unpin_idx;
-  logic                                            inval_valid;
-  logic       [      CBC_IDX_W-1:0]                inval_idx;
-  logic       [                4:0]                inval_pos;
-  logic                                            flush;
-  logic                                            flush_busy;
-  logic                                            stats_clear;
-  cbc_stats_t                                      stats;
+  logic       [    NUM_ENTRIES-1:0]                 cbc_valid;
+  txq_entry_t [    NUM_ENTRIES-1:0]                 cbc_entries;
+  logic       [    NUM_ENTRIES-1:0]                 cbc_hit;
+  logic       [    NUM_ENTRIES-1:0]                 cbc_fill;
+  logic       [    NUM_ENTRIES-1:0]                 cbc_block;
+  logic       [    NUM_ENTRIES-1:0][ CBC_IDX_W-1:0] cbc_idx;
+  logic                                             cbc_stall;
+  logic       [                1:0]                 ins_valid;
+  logic       [                1:0][    QIDX_W-1:0] ins_idx;
+  logic       [                1:0][MAX_BANK_W-1:0] ins_bank;
+  logic       [                1:0][ MAX_ROW_W-1:0] ins_row;
+  logic       [                1:0][    SLOT_W-1:0] ins_slot;
+  col_issue_t                                       pick;
+  logic                                             wb_valid;
+  int_req_t                                         wb_req;
+  logic                                             wb_ready;
+  logic                                             wb_rd_en;
+  logic       [      CBC_IDX_W-1:0]                 wb_rd_idx;
+  logic       [        BURST_W-1:0]                 wb_rd_data;
+  logic       [    BURST_BYTES-1:0]                 wb_rd_ben;
+  logic                                             wb_ack_valid;
+  logic       [      CBC_IDX_W-1:0]                 wb_ack_idx;
+  logic                                             dep_valid;
+  logic       [      CBC_IDX_W-1:0]                 dep_idx;
+  logic       [                4:0]                 dep_pos;
+  logic       [WORDS_PER_BURST-1:0]                 dep_word;
+  logic       [WORDS_PER_BURST-1:0][   CHECK_W-1:0] dep_check;
+  logic                                             dep_unpin;
+  logic                                             fill_valid;
+  logic       [      CBC_IDX_W-1:0]                 fill_idx;
+  logic       [        BURST_W-1:0]                 fill_data;
+  logic       [      CBC_IDX_W-1:0]                 look_idx;
+  logic       [                4:0]                 look_pos;
+  logic       [WORDS_PER_BURST-1:0][   CHECK_W-1:0] look_check;
+  logic                                             unpin_valid;
+  logic       [      CBC_IDX_W-1:0]                 unpin_idx;
+  logic                                             inval_valid;
+  logic       [      CBC_IDX_W-1:0]                 inval_idx;
+  logic       [                4:0]                 inval_pos;
+  logic                                             flush;
+  logic                                             flush_busy;
+  logic                                             stats_clear;
+  cbc_stats_t                                       stats;
 
   bhm_cbc #(
       .NUM_BANKS  (NUM_BANKS),
@@ -72,6 +77,11 @@ module tb_cbc #(
       .rst_ni        (rst_n),
       .valid_i       (cbc_valid),
       .entries_i     (cbc_entries),
+      .ins_valid_i   (ins_valid),
+      .ins_idx_i     (ins_idx),
+      .ins_bank_i    (ins_bank),
+      .ins_row_i     (ins_row),
+      .ins_slot_i    (ins_slot),
       .hit_o         (cbc_hit),
       .fill_o        (cbc_fill),
       .block_o       (cbc_block),
@@ -551,6 +561,8 @@ module tb_cbc #(
   bit exp_stall_known;
 
   txq_entry_t prev_entries[NUM_ENTRIES];
+  bit announced[NUM_ENTRIES];
+  longint announced_order[NUM_ENTRIES];
   bit prev_valid[NUM_ENTRIES];
   logic [1:0] stall_history;
   bit wb_seen;
@@ -586,6 +598,7 @@ module tb_cbc #(
     end
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       q[i].valid = 1'b0;
+      announced[i] = 1'b0;
       prev_valid[i] = 1'b0;
       exp_seen[i] = 1'b0;
     end
@@ -635,6 +648,11 @@ module tb_cbc #(
     inval_pos = 'x;
     flush = 1'b0;
     stats_clear = 1'b0;
+    ins_valid = '0;
+    ins_idx = 'x;
+    ins_bank = 'x;
+    ins_row = 'x;
+    ins_slot = 'x;
   endfunction
 
   function automatic int host_live();
@@ -1475,10 +1493,26 @@ module tb_cbc #(
     end
   endfunction
 
+  // As in the queue, a new entry is shown a cycle after its insert, which the cache sees
+  // on one port for host entries and one for internal ones. A slot reused in the cycle it
+  // was freed is shown empty for that cycle.
   function automatic void drive_queue();
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      cbc_valid[i]   = q[i].valid;
-      cbc_entries[i] = q[i].valid ? to_txq(i) : 'x;
+      int port = i < QUEUE_DEPTH ? 0 : 1;
+      bit shown = q[i].valid && announced[i] && announced_order[i] == q[i].order;
+      cbc_valid[i]   = shown;
+      cbc_entries[i] = shown ? to_txq(i) : 'x;
+      if (!shown) announced[i] = 1'b0;
+      if (q[i].valid && !shown && !ins_valid[port]) begin
+        ins_valid[port]    = 1'b1;
+        ins_idx[port]      = QIDX_W'(i);
+        ins_bank[port]     = MAX_BANK_W'(q[i].bank);
+        ins_row[port]      = MAX_ROW_W'(q[i].row);
+        ins_slot[port]     = SLOT_W'(q[i].slot);
+        announced[i]       = 1'b1;
+        announced_order[i] = q[i].order;
+        q[i].ins_cycle     = longint'(cycle) + 1;
+      end
     end
   endfunction
 
@@ -1970,7 +2004,9 @@ module tb_cbc #(
     int blocked = block_dirty;
     for (int n = 0; n < CBC_ENTRIES + 1; n++) gids.push_back(fresh_gid());
     for (int n = 0; n < CBC_ENTRIES; n++) begin
+      // the queue takes one host line per cycle
       while (add_request(REQ_WRITE, gids[n], 0, '1, 1'b0) < 0) @(posedge clk);
+      @(posedge clk);
       held.push_back(add_request(REQ_WRITE, gids[n], 1, '1, 1'b1));
       @(posedge clk);
     end
