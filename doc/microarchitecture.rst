@@ -1054,11 +1054,19 @@ dirty bit per byte, the mask of its write-back in flight, a count of the reads
 and writes that use it (the pin count), a count of fills in flight, and flags
 for a write-back that is queued or in flight.
 
-Every cycle the cache compares every queue entry with every tag and registers,
-per entry, whether its group is cached, whether it must issue a fill, whether
-it is blocked because no entry can be taken, and the entry index it uses (the
-match, or the entry that an allocation would take). These bits are one cycle
-behind the queue, like the scheduler's stage 1. An entry pick that allocates
+The cache keeps, for every queue entry, whether its group is cached and in
+which entry. The queue reports the slots that its host and internal inserts
+take, and each insert is compared with the 16 tags in its cycle. An
+allocation is applied in the cycle after the pick from registers: its tag is
+compared with every queue entry, and the entries that pointed at the evicted
+group lose their hit. The stored index is therefore as of the previous
+cycle's tags, and the lookup adds the previous cycle's allocation to it. This
+costs one compare per insert port and one per queue entry instead of one per
+queue entry and tag, and it keeps the pick off the lookup. From the index the
+cache registers, per entry, whether its group is cached, whether it must
+issue a fill, whether it is blocked, and the entry index it uses (the hit, or
+the entry that an allocation would take). These bits are one cycle behind the
+queue, like the scheduler's stage 1. An entry pick that allocates
 is always followed by at least one continuation burst, so the next pick sees
 the allocation in the registered lookup. Only picks take entries away, so the
 registered lookup never names an entry that has gone.
