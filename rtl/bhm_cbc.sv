@@ -394,8 +394,10 @@ module bhm_cbc
       end
       ins_hit[n]  = ins_match[n] != '0;
       ins_cidx[n] = encode(ins_match[n]);
+      // host lines take the host entries, internal ones the rest
       for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-        ins_sel[n][i] = ins_valid_i[n] && ins_idx_i[n] == QIDX_W'(i);
+        ins_sel[n][i] = ins_valid_i[n] && ins_idx_i[n] == QIDX_W'(i) &&
+            (i < QUEUE_DEPTH) == (n == 0);
       end
     end
   end
@@ -701,7 +703,10 @@ module bhm_cbc
   end
 `endif
 
-  `BHM_ASSERT(InsertsDistinct, !(ins_valid_i[0] && ins_valid_i[1] && ins_idx_i[0] == ins_idx_i[1]))
+  `BHM_ASSERT(InsertHost, ins_valid_i[0] |-> 32'(ins_idx_i[0]) < QUEUE_DEPTH)
+  `BHM_ASSERT(
+      InsertInternal,
+      ins_valid_i[1] |-> 32'(ins_idx_i[1]) >= QUEUE_DEPTH && 32'(ins_idx_i[1]) < NUM_ENTRIES)
   `BHM_ASSERT(PickIdxKnown, pick_first |-> !$isunknown(pick_i.cidx))
   `BHM_ASSERT(WbPickNoAlloc, pick_wb |-> !pick_i.alloc)
   `BHM_ASSERT(AllocIdle, pick_alloc |-> spare[pick_i.cidx] || idle[pick_i.cidx])
