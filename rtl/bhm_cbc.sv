@@ -7,6 +7,7 @@ module bhm_cbc
     parameter int unsigned ROW_BITS = 14,
     parameter int unsigned QUEUE_DEPTH = 64,
     localparam int unsigned NUM_ENTRIES = QUEUE_DEPTH + INT_ENTRIES,
+    localparam int unsigned NUM_INSERTS = 2,
     localparam int unsigned POS_W = $clog2(BURST_BYTES)
 ) (
     input logic clk_i,
@@ -15,6 +16,13 @@ module bhm_cbc
     // queue state, as registered in the queue
     input logic       [NUM_ENTRIES-1:0] valid_i,
     input txq_entry_t [NUM_ENTRIES-1:0] entries_i,
+
+    // inserts into the queue, a cycle ahead of valid_i (host line, internal entry)
+    input logic [NUM_INSERTS-1:0]                 ins_valid_i,
+    input logic [NUM_INSERTS-1:0][    QIDX_W-1:0] ins_idx_i,
+    input logic [NUM_INSERTS-1:0][MAX_BANK_W-1:0] ins_bank_i,
+    input logic [NUM_INSERTS-1:0][ MAX_ROW_W-1:0] ins_row_i,
+    input logic [NUM_INSERTS-1:0][    SLOT_W-1:0] ins_slot_i,
 
     // lookup, one cycle behind the queue
     output logic [NUM_ENTRIES-1:0]                hit_o,
@@ -65,8 +73,11 @@ module bhm_cbc
     input logic [CBC_IDX_W-1:0] inval_idx_i,
     input logic [    POS_W-1:0] inval_pos_i,
 
-    output logic [15:0] fill_count_o,
-    output logic [15:0] wb_count_o
+    // flush and counters
+    input  logic       flush_i,
+    output logic       flush_busy_o,
+    input  logic       stats_clear_i,
+    output cbc_stats_t stats_o
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
@@ -74,6 +85,8 @@ module bhm_cbc
   // the deposit, so the pins of one entry can briefly exceed the queue depth.
   localparam int unsigned PIN_W = $clog2(NUM_ENTRIES + 1) + 1;
   localparam int unsigned PEND_W = 3;
+  localparam logic [PEND_W-1:0] PEND_MAX = '1;
+  localparam int unsigned STATS_W = 32;
   localparam int unsigned GROUP_LSB = 2;
   localparam int unsigned WORD_POS_W = $clog2(WORDS_PER_BURST);
   localparam int unsigned LINE_POS_W = $clog2(WORDS_PER_LINE);
@@ -351,17 +364,89 @@ module bhm_cbc
   assign wb_rd_data_o = wb_rd_data_q;
   assign wb_rd_ben_o  = wb_rd_ben_q;
 
-  // tag compare of every queue entry with every cache entry
-  logic [NUM_ENTRIES-1:0][CBC_ENTRIES-1:0] match;
+  // Lookup by index. Each queue entry keeps the cache entry that holds its
+  // group, found by one tag compare at insert. An allocation is applied a
+  // cycle late from registers, by comparing its tag with every queue entry
+  // and dropping the entries that pointed at the evicted group, so the pick
+  // stays off this path. The stored index is as of the tags of the previous
+  // cycle, and the current lookup adds the previous cycle's allocation.
+  logic [NUM_ENTRIES-1:0]                  look_hit_q;
+  logic [NUM_ENTRIES-1:0]                  look_hit_d;
+  logic [NUM_ENTRIES-1:0][  CBC_IDX_W-1:0] look_idx_q;
+  logic [NUM_ENTRIES-1:0][  CBC_IDX_W-1:0] look_idx_d;
+  logic                                    alloc_q;
+  logic [     BANK_W-1:0]                  alloc_bank_q;
+  logic [   ROW_BITS-1:0]                  alloc_row_q;
+  logic [    GROUP_W-1:0]                  alloc_group_q;
+
+  // tag compare of each insert with every cache entry
+  logic [NUM_INSERTS-1:0][CBC_ENTRIES-1:0] ins_match;
+  logic [NUM_INSERTS-1:0]                  ins_hit;
+  logic [NUM_INSERTS-1:0][  CBC_IDX_W-1:0] ins_cidx;
+  logic [NUM_INSERTS-1:0][NUM_ENTRIES-1:0] ins_sel;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NUM_INSERTS; n++) begin
+      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+        ins_match[n][c] = tag_valid_q[c] && tag_bank_q[c] == ins_bank_i[n][BANK_W-1:0] &&
+            tag_row_q[c] == ins_row_i[n][ROW_BITS-1:0] &&
+            tag_group_q[c] == ins_slot_i[n][SLOT_W-1:GROUP_LSB];
+      end
+      ins_hit[n]  = ins_match[n] != '0;
+      ins_cidx[n] = encode(ins_match[n]);
+      // host lines take the host entries, internal ones the rest
+      for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+        ins_sel[n][i] = ins_valid_i[n] && ins_idx_i[n] == QIDX_W'(i) &&
+            (i < QUEUE_DEPTH) == (n == 0);
+      end
+    end
+  end
+
+  // current lookup of every queue entry
+  logic [NUM_ENTRIES-1:0]                cur_hit;
+  logic [NUM_ENTRIES-1:0][CBC_IDX_W-1:0] cur_idx;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
-        match[i][c] = tag_valid_q[c] &&
-            tag_bank_q[c] == entries_i[i].bank[BANK_W-1:0] &&
-            tag_row_q[c] == entries_i[i].row[ROW_BITS-1:0] &&
-            tag_group_q[c] == entries_i[i].slot[SLOT_W-1:GROUP_LSB];
+      logic new_tag;
+      logic evicted;
+      new_tag = alloc_q && alloc_bank_q == entries_i[i].bank[BANK_W-1:0] &&
+          alloc_row_q == entries_i[i].row[ROW_BITS-1:0] &&
+          alloc_group_q == entries_i[i].slot[SLOT_W-1:GROUP_LSB];
+      evicted = alloc_q && look_idx_q[i] == last_alloc_q;
+      cur_hit[i] = valid_i[i] && (new_tag || (look_hit_q[i] && !evicted));
+      cur_idx[i] = new_tag ? last_alloc_q : look_idx_q[i];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      look_hit_d[i] = cur_hit[i];
+      look_idx_d[i] = cur_hit[i] ? cur_idx[i] : '0;
+      for (int unsigned n = 0; n < NUM_INSERTS; n++) begin
+        if (ins_sel[n][i]) begin
+          look_hit_d[i] = ins_hit[n];
+          look_idx_d[i] = ins_cidx[n];
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_hit_q    <= '0;
+      look_idx_q    <= '0;
+      alloc_q       <= 1'b0;
+      alloc_bank_q  <= '0;
+      alloc_row_q   <= '0;
+      alloc_group_q <= '0;
+    end else begin
+      look_hit_q    <= look_hit_d;
+      look_idx_q    <= look_idx_d;
+      alloc_q       <= pick_alloc;
+      alloc_bank_q  <= pick_i.bank[BANK_W-1:0];
+      alloc_row_q   <= pick_i.row[ROW_BITS-1:0];
+      alloc_group_q <= pick_group;
     end
   end
 
@@ -404,26 +489,38 @@ module bhm_cbc
     end
   end
 
-  // an entry waiting for its merge is not pickable and never blocks
+  logic [CBC_ENTRIES-1:0] pend_full;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      pend_full[c] = fill_pend_q[c] == PEND_MAX;
+    end
+  end
+
+  // An entry waiting for its merge is not pickable and never blocks. A read
+  // that needs a fill on an entry whose fill count is full is held back as
+  // blocked until one of those fills returns, but it raises no stall because
+  // a write-back cannot help it.
   logic [NUM_ENTRIES-1:0] line_ok;
   logic [NUM_ENTRIES-1:0] read_dir;
   logic [NUM_ENTRIES-1:0] live;
+  logic [NUM_ENTRIES-1:0] no_entry;
+  logic [NUM_ENTRIES-1:0] fill_held;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      line_ok[i] = 1'b0;
-      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
-        if (match[i][c] && covered[c][entries_i[i].slot[GROUP_LSB-1:0]]) line_ok[i] = 1'b1;
-      end
+      line_ok[i] = cur_hit[i] && covered[cur_idx[i]][entries_i[i].slot[GROUP_LSB-1:0]];
+      fill_held[i] = cur_hit[i] && pend_full[cur_idx[i]];
       read_dir[i] = !entries_i[i].write && !entries_i[i].fwd &&
           entries_i[i].etype != ENTRY_CHECK_WB;
       live[i] = valid_i[i] && !entries_i[i].fwd && entries_i[i].phase != BURST_DONE &&
           entries_i[i].rmw != RMW_MERGE;
-      hit[i] = valid_i[i] && match[i] != '0;
+      hit[i] = cur_hit[i];
       fill[i] = valid_i[i] && read_dir[i] && !line_ok[i];
-      block[i] = live[i] && match[i] == '0 && !alloc_any;
+      no_entry[i] = live[i] && !cur_hit[i] && !alloc_any;
+      block[i] = no_entry[i] || (live[i] && fill[i] && fill_held[i]);
       if (!valid_i[i]) idx[i] = '0;
-      else if (match[i] != '0) idx[i] = encode(match[i]);
+      else if (cur_hit[i]) idx[i] = cur_idx[i];
       else idx[i] = alloc_idx;
     end
   end
@@ -442,7 +539,7 @@ module bhm_cbc
       fill_o  <= fill;
       block_o <= block;
       idx_o   <= idx;
-      stall_o <= block != '0;
+      stall_o <= no_entry != '0;
     end
   end
 
@@ -469,7 +566,7 @@ module bhm_cbc
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
       group_wait[c] = 1'b0;
       for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-        if (match[i][c] && write_wait[i]) group_wait[c] = 1'b1;
+        if (cur_hit[i] && cur_idx[i] == CBC_IDX_W'(c) && write_wait[i]) group_wait[c] = 1'b1;
       end
       wb_ready_entry[c] = tag_valid_q[c] && dirty_q[c] != '0 && !queued_q[c] &&
           !in_flight_q[c] && (!group_wait_q[c] || stall_o);
@@ -498,46 +595,118 @@ module bhm_cbc
     end
   end
 
-  // statistics, counted a cycle after the pick
-  logic        pick_fill_q;
-  logic        pick_wb_q;
-  logic [15:0] fill_count_q;
-  logic [15:0] wb_count_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_wait_q <= '0;
       wb_valid_q   <= 1'b0;
       wb_idx_q     <= '0;
       wb_req_q     <= '0;
-      pick_fill_q  <= 1'b0;
-      pick_wb_q    <= 1'b0;
-      fill_count_q <= '0;
-      wb_count_q   <= '0;
     end else begin
       group_wait_q <= group_wait;
       wb_valid_q   <= wb_valid_d;
       wb_idx_q     <= wb_idx_d;
       wb_req_q     <= wb_req_d;
-      pick_fill_q  <= pick_fill;
-      pick_wb_q    <= pick_wb;
-      fill_count_q <= fill_count_q + 16'(pick_fill_q);
-      wb_count_q   <= wb_count_q + 16'(pick_wb_q);
     end
   end
 
-  assign wb_valid_o   = wb_valid_q;
-  assign wb_req_o     = wb_req_q;
-  assign fill_count_o = fill_count_q;
-  assign wb_count_o   = wb_count_q;
+  assign wb_valid_o = wb_valid_q;
+  assign wb_req_o   = wb_req_q;
+
+  // Flush: busy until the queue holds no write, no write waits for its
+  // deposit, and no byte is dirty or on its way to the device.
+  logic [PIN_W-1:0] wr_open_q;
+  logic [PIN_W-1:0] wr_open_d;
+  logic             dep_close;
+  logic             drained;
+  logic             flush_q;
+  logic             flush_d;
+
+  assign dep_close = dep_valid_i && dep_unpin_i;
+  assign wr_open_d = wr_open_q + PIN_W'(pick_write && !pick_i.check) - PIN_W'(dep_close);
+
+  always_comb begin
+    drained = write_wait == '0 && wr_open_q == '0 && !wb_valid_q && queued_q == '0 &&
+        in_flight_q == '0;
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      if (dirty_q[c] != '0) drained = 1'b0;
+    end
+  end
+
+  assign flush_d = flush_i || (flush_q && !drained);
+
+  // counters, a cycle after the pick
+  logic       pick_hit_q;
+  logic       pick_miss_q;
+  logic       pick_fill_q;
+  logic       pick_wb_q;
+  cbc_stats_t stats_q;
+  cbc_stats_t stats_d;
+
+  function automatic logic [STATS_W-1:0] count_up(input logic [STATS_W-1:0] count,
+                                                  input logic event_seen);
+    return (event_seen && count != '1) ? count + 1'b1 : count;
+  endfunction
+
+  always_comb begin
+    stats_d.hit_count  = count_up(stats_q.hit_count, pick_hit_q);
+    stats_d.miss_count = count_up(stats_q.miss_count, pick_miss_q);
+    stats_d.fill_count = count_up(stats_q.fill_count, pick_fill_q);
+    stats_d.wb_count   = count_up(stats_q.wb_count, pick_wb_q);
+    if (stats_clear_i) stats_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_open_q   <= '0;
+      flush_q     <= 1'b0;
+      pick_hit_q  <= 1'b0;
+      pick_miss_q <= 1'b0;
+      pick_fill_q <= 1'b0;
+      pick_wb_q   <= 1'b0;
+      stats_q     <= '0;
+    end else begin
+      wr_open_q   <= wr_open_d;
+      flush_q     <= flush_d;
+      pick_hit_q  <= pick_use && !pick_i.alloc;
+      pick_miss_q <= pick_alloc;
+      pick_fill_q <= pick_fill;
+      pick_wb_q   <= pick_wb;
+      stats_q     <= stats_d;
+    end
+  end
+
+  assign flush_busy_o = flush_q;
+  assign stats_o      = stats_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{dep_pos_i[WORD_POS_W-1:0], inval_pos_i[LINE_POS_W-1:0],
                            look_pos_i[WORD_POS_W-1:0], pick_i.qidx, pick_i.rob_idx,
                            pick_i.wdb_idx, pick_i.half, pick_i.last, pick_i.retry, pick_i.etype,
-                           entries_i};
+                           entries_i, ins_bank_i, ins_row_i, ins_slot_i};
 
   // assertions
+
+`ifndef SYNTHESIS
+  // whole tag compare, for the checks of the lookup only
+  logic [NUM_ENTRIES-1:0] tag_hit;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      tag_hit[i] = 1'b0;
+      for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+        if (valid_i[i] && tag_valid_q[c] && tag_bank_q[c] == entries_i[i].bank[BANK_W-1:0] &&
+            tag_row_q[c] == entries_i[i].row[ROW_BITS-1:0] &&
+            tag_group_q[c] == entries_i[i].slot[SLOT_W-1:GROUP_LSB])
+          tag_hit[i] = 1'b1;
+      end
+    end
+  end
+`endif
+
+  `BHM_ASSERT(InsertHost, ins_valid_i[0] |-> 32'(ins_idx_i[0]) < QUEUE_DEPTH)
+  `BHM_ASSERT(
+      InsertInternal,
+      ins_valid_i[1] |-> 32'(ins_idx_i[1]) >= QUEUE_DEPTH && 32'(ins_idx_i[1]) < NUM_ENTRIES)
   `BHM_ASSERT(PickIdxKnown, pick_first |-> !$isunknown(pick_i.cidx))
   `BHM_ASSERT(WbPickNoAlloc, pick_wb |-> !pick_i.alloc)
   `BHM_ASSERT(AllocIdle, pick_alloc |-> spare[pick_i.cidx] || idle[pick_i.cidx])
@@ -562,6 +731,12 @@ module bhm_cbc
   `BHM_ASSERT(LookAligned, look_pos_i[WORD_POS_W-1:0] == '0)
   `BHM_ASSERT_KNOWN(WbValidKnown, wb_valid_o)
   `BHM_ASSERT_KNOWN(StallKnown, stall_o)
+  `BHM_ASSERT_KNOWN(FlushBusyKnown, flush_busy_o)
+  `BHM_ASSERT(WriteOpenNoUnderflow, dep_close |-> wr_open_q != '0 || (pick_write && !pick_i.check))
+  `BHM_ASSERT(WriteOpenNoOverflow, !(wr_open_q == '1 && pick_write && !pick_i.check && !dep_close))
+  `BHM_ASSERT(FillHeldBack, pick_fill |-> !pend_full[pick_i.cidx] || fill_sel[pick_i.cidx])
+  `BHM_COVER(FlushDone, flush_q && drained)
+  `BHM_COVER(FillCountFull, pend_full != '0)
 
   for (genvar c = 0; c < CBC_ENTRIES; c++) begin : g_entry_checks
     logic [PIN_W:0] pin_up;
@@ -591,7 +766,16 @@ module bhm_cbc
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_queue_checks
     `BHM_ASSERT(CheckWbHits,
                 valid_i[i] && entries_i[i].etype == ENTRY_CHECK_WB &&
-                entries_i[i].phase != BURST_DONE |-> match[i] != '0)
+                entries_i[i].phase != BURST_DONE |-> cur_hit[i])
+    `BHM_ASSERT(LookupHitsTag, cur_hit[i] == tag_hit[i])
+    `BHM_ASSERT(LookupIndexTag,
+                cur_hit[i] |-> tag_valid_q[cur_idx[i]] &&
+                tag_bank_q[cur_idx[i]] == entries_i[i].bank[BANK_W-1:0] &&
+                tag_row_q[cur_idx[i]] == entries_i[i].row[ROW_BITS-1:0] &&
+                tag_group_q[cur_idx[i]] == entries_i[i].slot[SLOT_W-1:GROUP_LSB])
+    `BHM_ASSERT(InsertIntoFree, ins_sel[0][i] || ins_sel[1][i] |-> !valid_i[i])
+    `BHM_ASSERT(InsertAnnounced,
+                valid_i[i] && !$past(valid_i[i]) |-> $past(ins_sel[0][i] || ins_sel[1][i]))
   end
 
 endmodule

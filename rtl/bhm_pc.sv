@@ -93,6 +93,10 @@ module bhm_pc
     // status
     output ref_status_t ref_status_o,
     output pc_stats_t   stats_o,
+    input  logic        cbc_flush_i,
+    output logic        cbc_busy_o,
+    input  logic        cbc_clear_i,
+    output cbc_stats_t  cbc_stats_o,
     output dlq_status_t dlq_status_o,
     output logic        dlq_missed_o,
     output logic        par_err_event_o,
@@ -209,8 +213,6 @@ module bhm_pc
   logic                                                                  cbc_inval_valid;
   logic       [              CBC_IDX_W-1:0]                              cbc_inval_idx;
   logic       [                        4:0]                              cbc_inval_pos;
-  logic       [                       15:0]                              cbc_fill_count;
-  logic       [                       15:0]                              cbc_wb_count;
 
   // internal insert port, the cache's write-backs ahead of scrub lines
   logic                                                                  int_valid;
@@ -230,6 +232,10 @@ module bhm_pc
   logic       [              MAX_ROW_W-1:0]                              txq_ins_row;
   logic                                                                  txq_ins_conflict;
   logic       [QUEUE_DEPTH+INT_ENTRIES-1:0]                              txq_issue;
+  logic                                                                  txq_ins_fire;
+  logic       [                 QIDX_W-1:0]                              txq_ins_slot;
+  logic                                                                  txq_int_fire;
+  logic       [                 QIDX_W-1:0]                              txq_int_slot;
 
   bhm_txq #(
       .NUM_BANKS  (NUM_BANKS),
@@ -266,7 +272,11 @@ module bhm_pc
       .ins_event_valid_o   (txq_ins_valid),
       .ins_event_bank_o    (txq_ins_bank),
       .ins_event_row_o     (txq_ins_row),
-      .ins_event_conflict_o(txq_ins_conflict)
+      .ins_event_conflict_o(txq_ins_conflict),
+      .ins_fire_o          (txq_ins_fire),
+      .ins_slot_o          (txq_ins_slot),
+      .int_fire_o          (txq_int_fire),
+      .int_slot_o          (txq_int_slot)
   );
 
   bhm_sched #(
@@ -338,6 +348,11 @@ module bhm_pc
       .rst_ni        (rst_ni),
       .valid_i       (txq_valid),
       .entries_i     (txq_entries),
+      .ins_valid_i   ({txq_int_fire, txq_ins_fire}),
+      .ins_idx_i     ({txq_int_slot, txq_ins_slot}),
+      .ins_bank_i    ({int_req.bank, ins_req_i.bank}),
+      .ins_row_i     ({int_req.row, ins_req_i.row}),
+      .ins_slot_i    ({int_req.slot, ins_req_i.slot}),
       .hit_o         (chk_hit),
       .fill_o        (chk_fill),
       .block_o       (chk_block),
@@ -370,8 +385,10 @@ module bhm_pc
       .inval_valid_i (cbc_inval_valid),
       .inval_idx_i   (cbc_inval_idx),
       .inval_pos_i   (cbc_inval_pos),
-      .fill_count_o  (cbc_fill_count),
-      .wb_count_o    (cbc_wb_count)
+      .flush_i       (cbc_flush_i),
+      .flush_busy_o  (cbc_busy_o),
+      .stats_clear_i (cbc_clear_i),
+      .stats_o       (cbc_stats_o)
   );
 
   assign int_valid         = wb_valid || scrub_ins_valid_i;
@@ -496,9 +513,6 @@ module bhm_pc
       .status_o     (dlq_status_o)
   );
 
-  // cache statistics have no register yet
-  logic unused_cbc_counts;
-  assign unused_cbc_counts = ^{cbc_fill_count, cbc_wb_count};
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_ret_i.mode, cfg_ret_i.exit_sweeps, cfg_ret_i.slot_period,
