@@ -115,6 +115,10 @@ mutants:
 mutants-draw:
 	python3 scripts/mutants.py draw
 
+# proofs, outside CI
+
+include dv/formal/formal.mk
+
 # protocol models, outside CI
 
 model:

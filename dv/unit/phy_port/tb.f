@@ -1,3 +1,5 @@
 +incdir+include
 -f dv/unit/phy_port/rtl.f
 dv/unit/phy_port/tb_phy_port.sv
+dv/formal/bhm_fifo_check.sv
+dv/formal/bhm_fifo_bind.sv

@@ -1,0 +1,20 @@
+[tasks]
+pow2
+odd
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+pow2: read_slang --no-synthesis-define -I . bhm_fifo.sv bhm_fifo_check.sv fv_fifo.sv --top fv_fifo -G DEPTH=4
+odd: read_slang --no-synthesis-define -I . bhm_fifo.sv bhm_fifo_check.sv fv_fifo.sv --top fv_fifo -G DEPTH=3
+prep -top fv_fifo
+
+[files]
+include/bhm_assert.svh
+rtl/bhm_fifo.sv
+dv/formal/bhm_fifo_check.sv
+dv/formal/fv_fifo.sv

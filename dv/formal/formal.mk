@@ -1,0 +1,36 @@
+# proofs of the shared units, outside CI: make formal [JOBS=n]
+# each proof is a task of dv/formal/UNIT.sby, named UNIT_TASK
+
+FORMAL_PROOFS := \
+  fifo_pow2 \
+  fifo_odd
+
+# a proof that runs longer than this fails
+FORMAL_TIMEOUT ?= 240
+
+FORMAL_DIR := $(BUILD)/formal
+
+formal_task = $(lastword $(subst _, ,$(1)))
+formal_unit = $(patsubst %_$(call formal_task,$(1)),%,$(1))
+
+.PHONY: formal
+
+formal:
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); \
+	  $(MAKE) -s -k -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS)); status=$$?; \
+	  echo "formal: $$(( $$(date +%s) - start )) s with JOBS=$(JOBS)"; \
+	  exit $$status
+
+formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); \
+	  timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* dv/formal/$(call formal_unit,$*).sby \
+	    $(call formal_task,$*) > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 0 ] && grep -q "DONE (PASS" $(FORMAL_DIR)/$*.log; then result=PASS; \
+	  elif [ $$rc -eq 124 ]; then result=TIMEOUT; \
+	  else result="FAIL (rc $$rc)"; fi; \
+	  printf "%-8s %-24s %4d s\n" "$$result" "$*" $$seconds; \
+	  if [ "$$result" != PASS ]; then grep -E "failed assertion|ERROR|error:" $(FORMAL_DIR)/$*.log | head -n 5; exit 1; fi
