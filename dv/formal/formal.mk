@@ -3,7 +3,9 @@
 
 FORMAL_PROOFS := \
   fifo_pow2 \
-  fifo_odd
+  fifo_odd \
+  rr_arb_n4 \
+  rr_arb_n5
 
 # a proof that runs longer than this fails
 FORMAL_TIMEOUT ?= 240

@@ -2,3 +2,5 @@
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 dv/unit/rob/tb_rob.sv
+dv/formal/bhm_rr_arb_check.sv
+dv/formal/bhm_rr_arb_bind.sv

@@ -2,3 +2,5 @@
 -f dv/unit/sched/rtl.f
 dv/unit/sched/sched_timing_checker.sv
 dv/unit/sched/tb_sched.sv
+dv/formal/bhm_rr_arb_check.sv
+dv/formal/bhm_rr_arb_bind.sv
