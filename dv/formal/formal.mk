@@ -5,7 +5,9 @@ FORMAL_PROOFS := \
   fifo_pow2 \
   fifo_odd \
   rr_arb_n4 \
-  rr_arb_n5
+  rr_arb_n5 \
+  age_matrix_n4 \
+  age_matrix_n8
 
 # a proof that runs longer than this fails
 FORMAL_TIMEOUT ?= 240

@@ -4,3 +4,5 @@ dv/unit/sched/sched_timing_checker.sv
 dv/unit/sched/tb_sched.sv
 dv/formal/bhm_rr_arb_check.sv
 dv/formal/bhm_rr_arb_bind.sv
+dv/formal/bhm_age_matrix_check.sv
+dv/formal/bhm_age_matrix_bind.sv
