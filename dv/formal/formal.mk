@@ -7,7 +7,8 @@ FORMAL_PROOFS := \
   rr_arb_n4 \
   rr_arb_n5 \
   age_matrix_n4 \
-  age_matrix_n8
+  age_matrix_n8 \
+  bresp_d4
 
 # a proof that runs longer than this fails
 FORMAL_TIMEOUT ?= 240

@@ -4,3 +4,5 @@ dv/formal/bhm_fifo_check.sv
 dv/formal/bhm_fifo_bind.sv
 dv/formal/bhm_rr_arb_check.sv
 dv/formal/bhm_rr_arb_bind.sv
+dv/formal/bhm_bresp_check.sv
+dv/formal/bhm_bresp_bind.sv

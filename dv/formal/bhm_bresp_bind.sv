@@ -1,0 +1,17 @@
+bind bhm_bresp bhm_bresp_check #(
+    .DEPTH(DEPTH)
+) u_bresp_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_valid_i (alloc_valid_i),
+    .alloc_id_i    (alloc_id_i),
+    .alloc_room_o  (alloc_room_o),
+    .retire_valid_i(retire_valid_i),
+    .retire_last_i (retire_last_i),
+    .retire_drop_i (retire_drop_i),
+    .b_id_o        (b_id_o),
+    .b_resp_o      (b_resp_o),
+    .b_valid_o     (b_valid_o),
+    .b_ready_i     (b_ready_i),
+    .track_i       (1'b1)
+);
