@@ -1,5 +1,5 @@
-# proofs of the shared units, outside CI: make formal [JOBS=n]
-# each proof is a task of dv/formal/UNIT.sby, named UNIT_TASK
+# proofs, outside CI
+# proof UNIT_TASK is task TASK of dv/formal/UNIT.sby
 
 FORMAL_PROOFS := \
   fifo_pow2 \
@@ -8,7 +8,8 @@ FORMAL_PROOFS := \
   rr_arb_n5 \
   age_matrix_n4 \
   age_matrix_n8 \
-  bresp_d4
+  bresp_d4 \
+  dlq_bmc
 
 # a proof that runs longer than this fails
 FORMAL_TIMEOUT ?= 240

@@ -6,3 +6,5 @@ dv/formal/bhm_rr_arb_check.sv
 dv/formal/bhm_rr_arb_bind.sv
 dv/formal/bhm_age_matrix_check.sv
 dv/formal/bhm_age_matrix_bind.sv
+dv/formal/bhm_dlq_check.sv
+dv/formal/bhm_dlq_bind.sv
