@@ -313,6 +313,83 @@ rules and the retention checker.
        pseudo channels, measured on one address list without weak rows and
        then with 1 % or 10 %; the loss must be at most 1 % and 4 %
 
+Formal proofs
+=============
+
+``make formal`` runs the proofs in ``dv/formal`` with SymbiYosys, in parallel
+(``JOBS``), outside CI. Each proof places one unit in a harness whose inputs
+are free. The unit's own input rules and a reset in the first cycle are
+assumed. The properties are in a checker module per unit, written with the
+assertion macros as single expressions, because the prover reads neither
+implications nor sequences. The same checker is bound to every instance of
+its unit in the unit tests, so the simulator checks the same properties:
+the host port tests carry the FIFO, arbiter and B-table checkers, the
+reorder-buffer tests the arbiter checker, the PHY port tests the FIFO
+checker, the scheduler tests the arbiter, age-matrix and deadline-queue
+checkers, and the retention tests the deadline-queue checker.
+
+Where a property concerns order or loss, the checker follows one entry and
+counts the entries ahead of it. The harness chooses that entry freely, so a
+proof covers every entry. In simulation the checker follows the next entry
+whenever it follows none, and the deadline-queue checker follows the row of
+the first push after reset. A proof is unbounded (PDR) unless a depth is
+given. A proof that fails, stops with an error or runs longer than 240 s fails
+the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Properties
+     - Kind
+     - Parameters
+     - Result
+   * - ``bhm_fifo``
+     - the count, full and empty follow the accepted pushes and pops; the
+       followed entry is at the head once every older entry has left, so
+       entries leave in order, once each, and none is lost
+     - proof
+     - WIDTH 2, DEPTH 4 and 3
+     - pass, 3 s and 3 s
+   * - ``bhm_rr_arb``
+     - the grant is one-hot, goes only to a requester and is given whenever
+       one requests, and its index matches it; a held request is granted
+       before N − 1 other grants are taken
+     - proof
+     - N 4 and 5
+     - pass, 2 s and 3 s
+   * - ``bhm_age_matrix``
+     - the order is irreflexive, antisymmetric and transitive; it matches the
+       allocation order of every pair allocated since reset, the higher index
+       being the older of two allocated together; the oldest request is
+       one-hot and no request is older
+     - proof
+     - N 4 and 8
+     - pass, 2 s and 4 s
+   * - ``bhm_bresp``
+     - there is room while fewer than DEPTH bursts are open; a response is
+       valid while a burst whose last line has left has no response; the
+       followed burst answers in AW order, not before its last line, with its
+       ID, and with DECERR exactly when one of its lines was dropped; a
+       response holds until it is taken
+     - proof
+     - DEPTH 4
+     - pass, 20 s
+   * - ``bhm_dlq``
+     - the count stays within 64, ready is high below 64 and empty at zero;
+       the count rises by at most one, and only after an accepted push; the
+       entries of the followed row that have not retired are in use; an ACT
+       of the followed row is requested only while one of its entries has
+       neither retired nor been issued, except in the cycle after the ACT is
+       acknowledged
+     - bounded, 16 cycles
+     - NUM_BANKS 2, ROW_BITS 1
+     - pass, 60 s
+
+``make formal JOBS=2`` took 70 s on the shared 8-core machine. The reorder buffer (per-ID order,
+each line returned once) and the PHY port's replay unit (no acknowledged
+command repeated) have no proof yet.
+
 Planned tests
 =============
 
