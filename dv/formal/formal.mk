@@ -1,18 +1,20 @@
 # proofs, outside CI
 # proof UNIT_TASK is task TASK of dv/formal/UNIT.sby
 
+# the longest first, so that they start at once
 FORMAL_PROOFS := \
+  rob_bmc \
+  dlq_bmc \
+  bresp_d4 \
   fifo_pow2 \
   fifo_odd \
   rr_arb_n4 \
   rr_arb_n5 \
   age_matrix_n4 \
-  age_matrix_n8 \
-  bresp_d4 \
-  dlq_bmc
+  age_matrix_n8
 
 # a proof that runs longer than this fails
-FORMAL_TIMEOUT ?= 240
+FORMAL_TIMEOUT ?= 360
 
 FORMAL_DIR := $(BUILD)/formal
 

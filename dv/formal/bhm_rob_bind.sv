@@ -1,0 +1,22 @@
+bind bhm_rob bhm_rob_check u_rob_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_valid_i (alloc_valid_i),
+    .alloc_ready_o (alloc_ready_o),
+    .alloc_id_i    (alloc_id_i),
+    .alloc_beats_i (alloc_beats_i),
+    .alloc_last_i  (alloc_last_i),
+    .alloc_decerr_i(alloc_decerr_i),
+    .alloc_idx_o   (alloc_idx_o),
+    .line_valid_i  (line_valid_i),
+    .line_i        (line_i),
+    .s_axi_rid_o   (s_axi_rid_o),
+    .s_axi_rdata_o (s_axi_rdata_o),
+    .s_axi_rresp_o (s_axi_rresp_o),
+    .s_axi_rlast_o (s_axi_rlast_o),
+    .s_axi_ruser_o (s_axi_ruser_o),
+    .s_axi_rvalid_o(s_axi_rvalid_o),
+    .s_axi_rready_i(s_axi_rready_i),
+    .key_id_i      ('0),
+    .track_i       (1'b1)
+);
