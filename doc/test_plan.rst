@@ -321,20 +321,20 @@ Formal proofs
 are free. The unit's own input rules and a reset in the first cycle are
 assumed. The properties are in a checker module per unit, written with the
 assertion macros as single expressions, because the prover reads neither
-implications nor sequences. The same checker is bound to every instance of
-its unit in the unit tests, so the simulator checks the same properties:
-the host port tests carry the FIFO, arbiter and B-table checkers, the
-reorder-buffer tests the arbiter checker, the PHY port tests the FIFO
-checker, the scheduler tests the arbiter, age-matrix and deadline-queue
+implications nor sequences. The same checker is bound to every instance of its
+unit in the unit tests, so the simulator checks the same properties. The host
+port tests carry the FIFO, arbiter and B-table checkers, the reorder-buffer
+tests the arbiter and reorder-buffer checkers, and the PHY port tests the FIFO
+checker. The scheduler tests carry the arbiter, age-matrix and deadline-queue
 checkers, and the retention tests the deadline-queue checker.
 
 Where a property concerns order or loss, the checker follows one entry and
 counts the entries ahead of it. The harness chooses that entry freely, so a
 proof covers every entry. In simulation the checker follows the next entry
-whenever it follows none, and the deadline-queue checker follows the row of
-the first push after reset. A proof is unbounded (PDR) unless a depth is
-given. A proof that fails, stops with an error or runs longer than 240 s fails
-the target.
+whenever it follows none. The deadline-queue checker follows the row of the
+first push after reset, and the reorder-buffer checker the ID of the first
+allocation. A proof is unbounded (PDR) unless a depth is given. A proof that
+fails, stops with an error or runs longer than 360 s fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -345,50 +345,59 @@ the target.
      - Parameters
      - Result
    * - ``bhm_fifo``
-     - the count, full and empty follow the accepted pushes and pops; the
+     - The count, full and empty follow the accepted pushes and pops. The
        followed entry is at the head once every older entry has left, so
-       entries leave in order, once each, and none is lost
+       entries leave in order, once each, and none is lost.
      - proof
      - WIDTH 2, DEPTH 4 and 3
-     - pass, 3 s and 3 s
+     - pass, 2 s and 1 s
    * - ``bhm_rr_arb``
-     - the grant is one-hot, goes only to a requester and is given whenever
-       one requests, and its index matches it; a held request is granted
-       before N − 1 other grants are taken
+     - The grant is one-hot, goes only to a requester, is given whenever one
+       requests and matches its index. A held request is granted before
+       N − 1 other grants are taken.
      - proof
      - N 4 and 5
-     - pass, 2 s and 3 s
+     - pass, 2 s and 2 s
    * - ``bhm_age_matrix``
-     - the order is irreflexive, antisymmetric and transitive; it matches the
-       allocation order of every pair allocated since reset, the higher index
-       being the older of two allocated together; the oldest request is
-       one-hot and no request is older
+     - The order is irreflexive, antisymmetric and transitive. It matches the
+       allocation order of every pair allocated since reset, and of two
+       allocated together the higher index is the older. The oldest request
+       is one-hot and no request is older.
      - proof
      - N 4 and 8
-     - pass, 2 s and 4 s
+     - pass, 1 s and 3 s
    * - ``bhm_bresp``
-     - there is room while fewer than DEPTH bursts are open; a response is
-       valid while a burst whose last line has left has no response; the
+     - There is room while fewer than DEPTH bursts are open. A response is
+       valid while a burst whose last line has left has no response. The
        followed burst answers in AW order, not before its last line, with its
-       ID, and with DECERR exactly when one of its lines was dropped; a
-       response holds until it is taken
+       ID, and with DECERR exactly when one of its lines was dropped. A
+       response holds until it is taken.
      - proof
      - DEPTH 4
-     - pass, 20 s
+     - pass, 17 s
    * - ``bhm_dlq``
-     - the count stays within 64, ready is high below 64 and empty at zero;
-       the count rises by at most one, and only after an accepted push; the
-       entries of the followed row that have not retired are in use; an ACT
-       of the followed row is requested only while one of its entries has
+     - The count stays within 64, ready is high below 64 and empty is high at
+       zero. The count rises by at most one, and only after an accepted push.
+       The entries of the followed row that have not retired are in use. An
+       ACT of the followed row is requested only while one of its entries has
        neither retired nor been issued, except in the cycle after the ACT is
-       acknowledged
+       acknowledged.
      - bounded, 16 cycles
      - NUM_BANKS 2, ROW_BITS 1
-     - pass, 60 s
+     - pass, 110 s
+   * - ``bhm_rob``
+     - No ID gets more beats than were allocated to it. The followed line
+       leaves in allocation order within its ID, after its line has arrived
+       and as one run of beats. It carries its data (zero for a decode
+       error), the response (DECERR, SLVERR with the poison flag, or OKAY)
+       and the last flag on its final beat when it ends its burst. A beat
+       holds until it is taken.
+     - bounded, 9 cycles
+     - 128 entries, the low 4 bits of each 64-bit word free
+     - pass, 180 s
 
-``make formal JOBS=2`` took 70 s on the shared 8-core machine. The reorder buffer (per-ID order,
-each line returned once) and the PHY port's replay unit (no acknowledged
-command repeated) have no proof yet.
+``make formal JOBS=2`` took 180 s on the shared 8-core machine. The PHY port's
+replay unit (no acknowledged command repeated) has no proof yet.
 
 Planned tests
 =============

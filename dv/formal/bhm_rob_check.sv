@@ -156,6 +156,10 @@ module bhm_rob_check
   logic [AXI_ID_W-1:0] held_id_q;
   logic [AXI_DATA_W-1:0] held_data_q;
   logic [3:0] held_side_q;
+  logic same_beat;
+
+  assign same_beat = s_axi_rid_o == held_id_q && s_axi_rdata_o == held_data_q &&
+      {s_axi_rresp_o, s_axi_rlast_o, s_axi_ruser_o} == held_side_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,8 +189,6 @@ module bhm_rob_check
       !(tracking_q && ahead_q == '0 && sent_q != '0 && s_axi_rvalid_o) || s_axi_rid_o == key)
 
   // a beat waits unchanged for ready
-  `BHM_ASSERT(
-      RobHeld,
-      !held_q || (s_axi_rvalid_o && s_axi_rid_o == held_id_q && s_axi_rdata_o == held_data_q && {s_axi_rresp_o, s_axi_rlast_o, s_axi_ruser_o} == held_side_q))
+  `BHM_ASSERT(RobHeld, !held_q || (s_axi_rvalid_o && same_beat))
 
 endmodule
