@@ -349,15 +349,15 @@ fails, stops with an error or runs longer than 360 s fails the target.
        followed entry is at the head once every older entry has left, so
        entries leave in order, once each, and none is lost.
      - proof
-     - WIDTH 2, DEPTH 4 and 3
-     - pass, 2 s and 1 s
+     - WIDTH 2, DEPTH 3, 4 and 8
+     - pass, 3 s, 2 s and 17 s
    * - ``bhm_rr_arb``
      - The grant is one-hot, goes only to a requester, is given whenever one
        requests and matches its index. A held request is granted before
        N − 1 other grants are taken.
      - proof
-     - N 4 and 5
-     - pass, 2 s and 2 s
+     - N 4, 5 and 16
+     - pass, 2 s, 3 s and 9 s
    * - ``bhm_age_matrix``
      - The order is irreflexive, antisymmetric and transitive. It matches the
        allocation order of every pair allocated since reset, and of two
@@ -365,7 +365,7 @@ fails, stops with an error or runs longer than 360 s fails the target.
        is one-hot and no request is older.
      - proof
      - N 4 and 8
-     - pass, 1 s and 3 s
+     - pass, 2 s and 4 s
    * - ``bhm_bresp``
      - There is room while fewer than DEPTH bursts are open. A response is
        valid while a burst whose last line has left has no response. The
@@ -374,7 +374,7 @@ fails, stops with an error or runs longer than 360 s fails the target.
        response holds until it is taken.
      - proof
      - DEPTH 4
-     - pass, 17 s
+     - pass, 21 s
    * - ``bhm_dlq``
      - The count stays within 64, ready is high below 64 and empty is high at
        zero. The count rises by at most one, and only after an accepted push.
@@ -384,7 +384,7 @@ fails, stops with an error or runs longer than 360 s fails the target.
        acknowledged.
      - bounded, 16 cycles
      - NUM_BANKS 2, ROW_BITS 1
-     - pass, 110 s
+     - pass, 117 s
    * - ``bhm_rob``
      - No ID gets more beats than were allocated to it. The followed line
        leaves in allocation order within its ID, after its line has arrived
@@ -394,9 +394,9 @@ fails, stops with an error or runs longer than 360 s fails the target.
        holds until it is taken.
      - bounded, 9 cycles
      - 128 entries, the low 4 bits of each 64-bit word free
-     - pass, 180 s
+     - pass, 210 s
 
-``make formal JOBS=2`` took 180 s on the shared 8-core machine. The PHY port's
+``make formal JOBS=2`` took 210 s on the shared 8-core machine. The PHY port's
 replay unit (no acknowledged command repeated) has no proof yet.
 
 Planned tests

@@ -1,6 +1,7 @@
 [tasks]
-pow2
-odd
+d3
+d4
+d8
 
 [options]
 mode prove
@@ -9,8 +10,9 @@ mode prove
 abc pdr
 
 [script]
-pow2: read_slang --no-synthesis-define -I . bhm_fifo.sv bhm_fifo_check.sv fv_fifo.sv --top fv_fifo -G DEPTH=4
-odd: read_slang --no-synthesis-define -I . bhm_fifo.sv bhm_fifo_check.sv fv_fifo.sv --top fv_fifo -G DEPTH=3
+d3: read_slang --no-synthesis-define -I . bhm_fifo.sv bhm_fifo_check.sv fv_fifo.sv --top fv_fifo -G DEPTH=3
+d4: read_slang --no-synthesis-define -I . bhm_fifo.sv bhm_fifo_check.sv fv_fifo.sv --top fv_fifo -G DEPTH=4
+d8: read_slang --no-synthesis-define -I . bhm_fifo.sv bhm_fifo_check.sv fv_fifo.sv --top fv_fifo -G DEPTH=8
 prep -top fv_fifo
 
 [files]

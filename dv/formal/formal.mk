@@ -6,10 +6,12 @@ FORMAL_PROOFS := \
   rob_bmc \
   dlq_bmc \
   bresp_d4 \
-  fifo_pow2 \
-  fifo_odd \
+  fifo_d3 \
+  fifo_d4 \
+  fifo_d8 \
   rr_arb_n4 \
   rr_arb_n5 \
+  rr_arb_n16 \
   age_matrix_n4 \
   age_matrix_n8
 

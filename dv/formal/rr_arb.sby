@@ -1,6 +1,7 @@
 [tasks]
 n4
 n5
+n16
 
 [options]
 mode prove
@@ -11,6 +12,7 @@ abc pdr
 [script]
 n4: read_slang --no-synthesis-define -I . fv_rr_arb_unit.sv bhm_rr_arb_check.sv fv_rr_arb.sv --top fv_rr_arb -G N=4
 n5: read_slang --no-synthesis-define -I . fv_rr_arb_unit.sv bhm_rr_arb_check.sv fv_rr_arb.sv --top fv_rr_arb -G N=5
+n16: read_slang --no-synthesis-define -I . fv_rr_arb_unit.sv bhm_rr_arb_check.sv fv_rr_arb.sv --top fv_rr_arb -G N=16
 prep -top fv_rr_arb
 
 [files]
