@@ -1163,8 +1163,9 @@ the ACT's source. A row that is open when it is pushed needs no entry. The
 queue offers one entry at a time to the scheduler's row slot, among the
 entries that have not retired and have not been issued. While the queue is
 urgent it offers the oldest of them. Otherwise it offers the oldest whose bank
-is closed, past tRP and tRC, and neither held for nor in a per-bank refresh,
-and the oldest of them when there is no such entry. The offer is an ACT when the entry's bank is
+is closed, past tRP and tRC, and neither held for nor in a per-bank refresh.
+Without such an entry it offers the oldest whose bank is neither held for nor
+in a per-bank refresh, and without one of those the oldest of them. The offer is an ACT when the entry's bank is
 closed, a PRE when the bank is open on another row, and nothing while its own
 row is open. A granted ACT marks the entry issued, and an issued entry is
 never offered again, even when its ACT is replayed after a parity error. The

@@ -373,7 +373,7 @@ the cycle after the write. Each
 acknowledged ACT is compared with all 64 entries and clears the pending flag
 of every match. The count of entries in use is the pointer difference.
 
-Three rotating priority encoders start at the head. Each finds the lowest set
+Four rotating priority encoders start at the head. Each finds the lowest set
 bit in groups of eight entries, so no borrow chain runs across the ring, and
 the mask of entries at or after the head is a register that is loaded with the
 next head. The first encoder finds the oldest pending entry. Its index moves
@@ -384,17 +384,19 @@ register. A per-entry missed flag keeps the event to one per entry. The flags
 hold their value in the cycle in which the entry they follow retires, so that
 they do not drop while the head moves on.
 
-The other two encoders choose the offer among the candidates, which are the
+The other encoders choose the offer among the candidates, which are the
 entries that are pending and not issued. A closed flag per entry is set when
 the tracker shows the entry's bank closed, past tRP and tRC, and refresh neither
 holds the bank nor has a REFpb running in it. The flag is registered, and a
 push takes it from the pushed bank. Without the refresh and timer terms, the
 offer would stay for tens of cycles on a bank that cannot take the ACT while
 other closed banks wait, and under a host load that fills every tFAW window
-the queue would lose most ACT slots to host misses. One
-encoder finds the oldest candidate, the other the oldest candidate whose closed
-flag is set. The second is taken unless the queue is urgent or no candidate
-bank is closed. The chosen entry's
+the queue would lose most ACT slots to host misses. A free flag
+per entry is set when refresh neither holds the entry's bank nor has a REFpb
+running in it. Three encoders find the oldest candidate, the oldest whose
+closed flag is set and the oldest whose free flag is set. While the queue is
+urgent the first is taken, and otherwise the second, or the third when no
+candidate bank is closed, or the first when none is free. The chosen entry's
 index, bank and row are registered with a flag that tells whether it is also
 the oldest candidate. In the next cycle the tracker's open flag and row of that
 bank choose ACT, PRE or no request, which is registered as the request to the
@@ -537,11 +539,7 @@ and holds all banks against ACT while it waits.
 In per-bank refresh the engine keeps a round mask of banks not yet refreshed and
 claims one bank of the round by the first matching tier below. It asks for PRE
 while the claimed bank is open and for REFpb once it is closed, and holds the
-claimed bank against ACT. The REFpb is chosen on the bank's own state (closed,
-past tRP, no REFpb running) and is shown while the tracker allows it. Choosing
-it only when tRRD and tFAW also allowed it would present it a cycle after
-the slot opened, and under a host load that fills every tFAW window a host
-ACT would take each slot first while the held bank blocked weak-row ACTs. A claim is given up when its bank is open with
+claimed bank against ACT. A claim is given up when its bank is open with
 queued hits, unless refresh is urgent. When urgent the engine claims up to
 three banks, so that some precharge while another refreshes. A commit in
 per-bank refresh makes the engine issue one all-bank REF, which pays for a full

@@ -22,6 +22,7 @@ module bhm_dlq
     input logic [NUM_BANKS-1:0]               bank_open_i,
     input logic [NUM_BANKS-1:0][ROW_BITS-1:0] open_row_i,
     input logic [NUM_BANKS-1:0]               bank_busy_i,
+    input logic [NUM_BANKS-1:0]               bank_ready_i,
 
     // row commands acknowledged by the PHY
     input row_cmd_t ack_row_cmd_i,
@@ -256,41 +257,66 @@ module bhm_dlq
   end
 
   // bank state of every entry, a cycle old; a new entry takes its bank from the push. A bank
-  // that a per-bank refresh holds or occupies counts as open, because it cannot take the ACT
-  // for tens of cycles and the offer would keep other closed banks waiting meanwhile.
+  // that a per-bank refresh holds or occupies is neither closed nor free, because it cannot
+  // take the ACT for tens of cycles and the offer would keep other banks waiting meanwhile.
   logic [NUM_BANKS-1:0] bank_free;
+  logic [NUM_BANKS-1:0] bank_closed;
+  logic [DLQ_DEPTH-1:0] free_q;
+  logic [DLQ_DEPTH-1:0] free_d;
   logic [DLQ_DEPTH-1:0] closed_q;
   logic [DLQ_DEPTH-1:0] closed_d;
 
-  assign bank_free = ~bank_open_i & ~bank_busy_i;
+  assign bank_free   = ~bank_busy_i;
+  assign bank_closed = ~bank_open_i & ~bank_busy_i & bank_ready_i;
 
   always_comb begin
     for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
-      if (alloc && tail_idx == IDX_W'(i)) closed_d[i] = bank_free[push_bank];
-      else closed_d[i] = bank_free[bank_q[i]];
+      if (alloc && tail_idx == IDX_W'(i)) begin
+        free_d[i]   = bank_free[push_bank];
+        closed_d[i] = bank_closed[push_bank];
+      end else begin
+        free_d[i]   = bank_free[bank_q[i]];
+        closed_d[i] = bank_closed[bank_q[i]];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) closed_q <= '0;
-    else closed_q <= closed_d;
+    if (!rst_ni) begin
+      free_q   <= '0;
+      closed_q <= '0;
+    end else begin
+      free_q   <= free_d;
+      closed_q <= closed_d;
+    end
   end
 
-  // offer pick: oldest candidate with a closed bank, or the oldest candidate while urgent or
-  // when no candidate bank is closed
+  // offer pick: while urgent the oldest candidate, otherwise the oldest with a closed bank,
+  // then the oldest with a bank that refresh leaves alone, then the oldest
   logic [DLQ_DEPTH-1:0] candidate;
   logic [DLQ_DEPTH-1:0] candidate_closed;
+  logic [DLQ_DEPTH-1:0] candidate_free;
   logic [DLQ_DEPTH-1:0] pick_any;
   logic [DLQ_DEPTH-1:0] pick_closed;
+  logic [DLQ_DEPTH-1:0] pick_free;
   logic [DLQ_DEPTH-1:0] pick;
   logic                 use_closed;
+  logic                 use_free;
 
   assign candidate        = pending_q & ~issued_q;
   assign candidate_closed = candidate & closed_q;
+  assign candidate_free   = candidate & free_q;
   assign pick_any         = first_onehot(candidate, from_head_q);
   assign pick_closed      = first_onehot(candidate_closed, from_head_q);
+  assign pick_free        = first_onehot(candidate_free, from_head_q);
   assign use_closed       = !urgent_q && candidate_closed != '0;
-  assign pick             = use_closed ? pick_closed : pick_any;
+  assign use_free         = !urgent_q && !use_closed && candidate_free != '0;
+
+  always_comb begin
+    if (use_closed) pick = pick_closed;
+    else if (use_free) pick = pick_free;
+    else pick = pick_any;
+  end
 
   // offer register ahead of the row decision
   logic                offer_valid_q;
@@ -323,7 +349,7 @@ module bhm_dlq
       offer_row_q    <= '0;
     end else begin
       offer_valid_q  <= candidate != '0;
-      offer_oldest_q <= !use_closed || (pick_any & closed_q) != '0;
+      offer_oldest_q <= (pick & pick_any) != '0;
       offer_idx_q    <= offer_idx_d;
       offer_bank_q   <= offer_bank_d;
       offer_row_q    <= offer_row_d;

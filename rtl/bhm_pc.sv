@@ -126,7 +126,6 @@ module bhm_pc
   logic        [NUM_BANKS-1:0][ROW_BITS-1:0] open_row;
   logic        [NUM_BANKS-1:0]               act_ok;
   logic        [NUM_BANKS-1:0]               act_bank_ok;
-  logic        [NUM_BANKS-1:0]               bank_idle;
   logic                                      dlq_empty;
   logic        [NUM_BANKS-1:0]               pre_ok;
   logic        [NUM_BANKS-1:0]               rd_ok;
@@ -396,7 +395,6 @@ module bhm_pc
       .bank_open_o      (bank_open),
       .open_row_o       (open_row),
       .act_ok_o         (act_ok),
-      .bank_idle_o      (bank_idle),
       .act_bank_ok_o    (act_bank_ok),
       .pre_ok_o         (pre_ok),
       .rd_ok_o          (rd_ok),
@@ -440,7 +438,6 @@ module bhm_pc
       .bank_open_i      (bank_open),
       .pre_ok_i         (pre_ok),
       .refpb_ok_i       (refpb_ok),
-      .bank_idle_i      (bank_idle),
       .prea_ok_i        (prea_ok),
       .ref_ok_i         (ref_ok),
       .ref_busy_i       (ref_busy),
@@ -462,11 +459,10 @@ module bhm_pc
 
   assign busy_timeout_event_o = busy_timeout;
 
-  // banks that cannot take an ACT soon: open, in or waiting for a per-bank refresh, or still
-  // in tRP or tRC
+  // banks in or waiting for a per-bank refresh
   logic [NUM_BANKS-1:0] dlq_bank_busy;
 
-  assign dlq_bank_busy = refpb_busy | ref_hold | ~act_bank_ok;
+  assign dlq_bank_busy = refpb_busy | ref_hold;
 
   bhm_dlq #(
       .NUM_BANKS(NUM_BANKS),
@@ -483,6 +479,7 @@ module bhm_pc
       .bank_open_i  (bank_open),
       .open_row_i   (open_row),
       .bank_busy_i  (dlq_bank_busy),
+      .bank_ready_i (act_bank_ok),
       .ack_row_cmd_i(ack_row_cmd),
       .req_valid_o  (wk_req_valid),
       .req_cmd_o    (wk_req_cmd),

@@ -27,6 +27,7 @@ module tb_retention;
   weak_row_t                                  direct_row;
   logic        [ NUM_BANKS-1:0]               bank_open;
   logic        [ NUM_BANKS-1:0]               bank_busy;
+  logic        [ NUM_BANKS-1:0]               bank_ready;
   logic        [ NUM_BANKS-1:0][ROW_BITS-1:0] open_row;
   row_cmd_t                                   ack_cmd;
   logic                                       gnt;
@@ -81,6 +82,7 @@ module tb_retention;
       .bank_open_i  (bank_open),
       .open_row_i   (open_row),
       .bank_busy_i  (bank_busy),
+      .bank_ready_i (bank_ready),
       .ack_row_cmd_i(ack_cmd),
       .req_valid_o  (req_valid),
       .req_cmd_o    (req_cmd),
@@ -235,12 +237,16 @@ module tb_retention;
     return NONE;
   endfunction
 
-  // outside urgency, the oldest candidate whose bank is closed and not busy with a refresh,
-  // else the oldest candidate
+  // outside urgency, the oldest candidate whose bank is closed, ready and not busy with a
+  // refresh, else the oldest whose bank is not busy, else the oldest candidate
   function automatic int normal_offer();
     foreach (q[k]) begin
-      if (!q[k].retired && !q[k].issued && !bank_open[q[k].bank] && !bank_busy[q[k].bank]) return k;
+      if (!q[k].retired && !q[k].issued && !bank_open[q[k].bank] && !bank_busy[q[k].bank] &&
+          bank_ready[q[k].bank]) begin
+        return k;
+      end
     end
+    foreach (q[k]) if (!q[k].retired && !q[k].issued && !bank_busy[q[k].bank]) return k;
     return oldest_offer();
   endfunction
 
@@ -574,9 +580,10 @@ module tb_retention;
     if (!rst_n) begin
       gnt = 1'b0;
       force_pending = 0;
-      bank_open <= '0;
-      bank_busy <= '0;
-      open_row  <= '0;
+      bank_open  <= '0;
+      bank_busy  <= '0;
+      bank_ready <= '1;
+      open_row   <= '0;
       foreach (ack_pipe[i]) ack_pipe[i] <= '0;
     end else begin
       chosen = '0;
@@ -608,6 +615,11 @@ module tb_retention;
         int b;
         b = $urandom_range(0, NUM_BANKS - 1);
         bank_busy[b] <= !bank_busy[b];
+      end
+      if ($urandom_range(0, 99) < busy_pct) begin
+        int b;
+        b = $urandom_range(0, NUM_BANKS - 1);
+        bank_ready[b] <= !bank_ready[b];
       end
       ack_pipe[0] <= chosen;
       if (chosen.op == ROW_ACT && drop_ack_next > 0) begin

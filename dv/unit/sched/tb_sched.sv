@@ -76,6 +76,7 @@ module tb_sched;
   logic       [  NUM_BANKS-1:0]                  bank_open;
   logic       [  NUM_BANKS-1:0][   ROW_BITS-1:0] open_row;
   logic       [  NUM_BANKS-1:0]                  act_ok;
+  logic       [  NUM_BANKS-1:0]                  act_bank_ok;
   logic       [  NUM_BANKS-1:0]                  pre_ok;
   logic       [  NUM_BANKS-1:0]                  rd_ok;
   logic       [  NUM_BANKS-1:0]                  wr_ok;
@@ -217,6 +218,7 @@ module tb_sched;
       .bank_open_o      (bank_open),
       .open_row_o       (open_row),
       .act_ok_o         (act_ok),
+      .act_bank_ok_o    (act_bank_ok),
       .pre_ok_o         (pre_ok),
       .rd_ok_o          (rd_ok),
       .wr_ok_o          (wr_ok),
@@ -254,6 +256,7 @@ module tb_sched;
       .bank_open_i  (bank_open),
       .open_row_i   (open_row),
       .bank_busy_i  (dlq_bank_busy),
+      .bank_ready_i (act_bank_ok),
       .ack_row_cmd_i(ack_cmd),
       .req_valid_o  (wk_valid),
       .req_cmd_o    (wk_cmd),
