@@ -112,8 +112,7 @@ it.
      - The specification limits table mode to 8,192 weak rows per channel;
        larger populations use a device-initiated mode.
      - ``top_ret_dr11_s1`` (8,192 entries, retention divided by 32, with
-       host traffic that fills every tFAW window), failing with 31 wheel
-       overflows and listed as a known issue
+       host traffic that fills every tFAW window)
    * - DR-12
      - At 32 banks per-bank refresh takes 10.2 % of the ACT slots, so random
        reads cannot reach 90 % of the tFAW bound.

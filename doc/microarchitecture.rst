@@ -235,8 +235,11 @@ or from the other one when the bank has no miss of the current direction. It
 is an ACT candidate when its bank is closed, and a PRE candidate when the bank
 is open and has no hits that block it. Hits of the current direction block a
 miss of the current direction, and any hit blocks a miss of the other
-direction. A starving miss of the current direction is not blocked unless one
-of those hits is older. Stage 1 also prepares the opcodes of both bursts of
+direction. A starving miss of the current direction is not blocked unless a hit
+of either direction is older. Counting only the hits of the current direction
+let a starving write and an older read of another row of one bank close and
+reopen the bank in turn while the direction changed every cycle, and no
+column command issued. Stage 1 also prepares the opcodes of both bursts of
 each entry, with RDA or WRA when the entry may close its row, never for the
 read phase of an RMW or SCRUB entry or for a write-back. It marks the
 write-back entries, registers each entry's bank as a one-hot vector, and
@@ -539,7 +542,12 @@ and holds all banks against ACT while it waits.
 In per-bank refresh the engine keeps a round mask of banks not yet refreshed and
 claims one bank of the round by the first matching tier below. It asks for PRE
 while the claimed bank is open and for REFpb once it is closed, and holds the
-claimed bank against ACT. A claim is given up when its bank is open with
+claimed bank against ACT. The REFpb is chosen on the bank's own state (closed,
+past tRP, no REFpb running) and is shown while the tracker allows it. Choosing
+it only when tRRD and tFAW also allowed it would present it a cycle after
+the slot opened, and under a host load that fills every tFAW window a host
+ACT would take each slot first while the claimed bank stayed held, with the
+weak-row entries of that bank. A claim is given up when its bank is open with
 queued hits, unless refresh is urgent. When urgent the engine claims up to
 three banks, so that some precharge while another refreshes. A commit in
 per-bank refresh makes the engine issue one all-bank REF, which pays for a full

@@ -110,7 +110,7 @@ module bhm_sched_stage1
     assign cur_first[i] = miss_cur[i] && (miss_cur & older_same) == '0;
     assign any_first[i] = miss_req[i] && (miss_req & older_same) == '0;
     assign other_hit[i] = (hit_live & same_bank[i]) != '0;
-    assign older_hit[i] = (dir_hit_live & older_same) != '0;
+    assign older_hit[i] = (hit_live & older_same) != '0;
   end
 
   // bank summaries
@@ -138,7 +138,8 @@ module bhm_sched_stage1
   // a bank serves a miss of the current direction first and opens a row for
   // the other direction only when it has none; a miss of the other direction
   // never closes a row that still has hits, and a starving miss closes one only
-  // when none of its hits is older, so two rows of one bank cannot take turns
+  // when none of its hits, of either direction, is older, so two rows of one
+  // bank cannot take turns while the direction changes
   logic [NUM_ENTRIES-1:0] miss_first;
   logic [NUM_ENTRIES-1:0] hits_block;
 
