@@ -11,38 +11,52 @@ package bhm_ecc_ref_pkg;
     HSIAO_UNCORRECTABLE
   } hsiao_result_e;
 
-  // parity-check column of data bit j: the weight-three sets in lexicographic order, then the
-  // five-bit runs
-  function automatic logic [7:0] hsiao_column(int unsigned j);
+  typedef logic [63:0][7:0] hsiao_columns_t;
+  typedef logic [7:0][63:0] hsiao_rows_t;
+
+  // parity-check columns of data bits 0 to 63: the weight-three sets in lexicographic order, then
+  // the five-bit runs
+  function automatic hsiao_columns_t hsiao_build_columns();
+    hsiao_columns_t columns;
     int unsigned index;
-    logic [7:0] column;
-    if (j >= 56) begin
-      column = '0;
-      for (int unsigned i = 0; i < 5; i++) column[(j-56+i)%8] = 1'b1;
-      return column;
-    end
-    index = 0;
+    columns = '0;
+    index   = 0;
     for (int unsigned a = 0; a < 8; a++) begin
       for (int unsigned b = a + 1; b < 8; b++) begin
         for (int unsigned c = b + 1; c < 8; c++) begin
-          if (index == j) begin
-            column = '0;
-            column[a] = 1'b1;
-            column[b] = 1'b1;
-            column[c] = 1'b1;
-            return column;
-          end
+          columns[index][a] = 1'b1;
+          columns[index][b] = 1'b1;
+          columns[index][c] = 1'b1;
           index++;
         end
       end
     end
-    return '0;
+    for (int unsigned k = 0; k < 8; k++) begin
+      for (int unsigned i = 0; i < 5; i++) columns[56+k][(k+i)%8] = 1'b1;
+    end
+    return columns;
+  endfunction
+
+  // data bits that feed each check bit
+  function automatic hsiao_rows_t hsiao_build_rows(hsiao_columns_t columns);
+    hsiao_rows_t rows;
+    for (int unsigned i = 0; i < 8; i++) begin
+      for (int unsigned j = 0; j < 64; j++) rows[i][j] = columns[j][i];
+    end
+    return rows;
+  endfunction
+
+  // built once at time 0, before any process encodes
+  hsiao_columns_t hsiao_columns = hsiao_build_columns();
+  hsiao_rows_t hsiao_rows = hsiao_build_rows(hsiao_build_columns());
+
+  function automatic logic [7:0] hsiao_column(int unsigned j);
+    return hsiao_columns[j];
   endfunction
 
   function automatic logic [7:0] hsiao_encode(logic [63:0] data);
     logic [7:0] check;
-    check = '0;
-    for (int unsigned j = 0; j < 64; j++) if (data[j]) check ^= hsiao_column(j);
+    for (int unsigned i = 0; i < 8; i++) check[i] = ^(data & hsiao_rows[i]);
     return check;
   endfunction
 
@@ -61,7 +75,7 @@ package bhm_ecc_ref_pkg;
     if (synd == '0) return HSIAO_CLEAN;
     if ($countones(synd) == 1) return HSIAO_CHECK_FIXED;
     for (int unsigned j = 0; j < 64; j++) begin
-      if (hsiao_column(j) == synd) begin
+      if (hsiao_columns[j] == synd) begin
         fixed[j] = ~fixed[j];
         return HSIAO_DATA_FIXED;
       end

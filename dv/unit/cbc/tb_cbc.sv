@@ -122,31 +122,8 @@ module tb_cbc #(
   endfunction
 
   // hsiao (72,64) encoder and decoder of the testbench
-  logic [CHECK_W-1:0] column[WORD_W];
-
-  function automatic void build_columns();
-    int n = 0;
-    for (int a = 0; a < 8; a++) begin
-      for (int b = a + 1; b < 8; b++) begin
-        for (int c = b + 1; c < 8; c++) begin
-          column[n] = '0;
-          column[n][a] = 1'b1;
-          column[n][b] = 1'b1;
-          column[n][c] = 1'b1;
-          n++;
-        end
-      end
-    end
-    for (int k = 0; k < 8; k++) begin
-      column[56+k] = '0;
-      for (int j = 0; j < 5; j++) column[56+k][(k+j)%8] = 1'b1;
-    end
-  endfunction
-
   function automatic logic [CHECK_W-1:0] encode(logic [WORD_W-1:0] data);
-    logic [CHECK_W-1:0] check = '0;
-    for (int j = 0; j < WORD_W; j++) if (data[j]) check ^= column[j];
-    return check;
+    return bhm_ecc_ref_pkg::hsiao_encode(data);
   endfunction
 
   typedef struct packed {
@@ -164,7 +141,7 @@ module tb_cbc #(
     result.ce = 1'b1;
     if ($countones(syndrome) == 1) return result;
     for (int j = 0; j < WORD_W; j++) begin
-      if (column[j] == syndrome) begin
+      if (bhm_ecc_ref_pkg::hsiao_column(j) == syndrome) begin
         result.data[j] = ~data[j];
         return result;
       end
@@ -1983,7 +1960,6 @@ module tb_cbc #(
   initial begin
     string name;
     trace = $test$plusargs("trace");
-    build_columns();
     check_ecc_package();
     bank_choice = '{0, 1, NUM_BANKS / 2 + 1, NUM_BANKS - 1};
     row_choice  = '{0, 5, (1 << ROW_BITS) - 1};

@@ -444,38 +444,11 @@ module tb_phy_port;
   int                                wb_acks;
   int                                replayed_writebacks;
 
-  // Hsiao (72,64) columns built from the code's definition: weight-three sets
-  // in lexicographic order, then five consecutive bits from k, modulo 8
-  logic         [       CHECK_W-1:0] h_col               [     WORD_W];
-
-  function automatic void build_columns();
-    int n;
-    n = 0;
-    for (int a = 0; a < CHECK_W; a++) begin
-      for (int b = a + 1; b < CHECK_W; b++) begin
-        for (int c = b + 1; c < CHECK_W; c++) begin
-          h_col[n] = '0;
-          h_col[n][a] = 1'b1;
-          h_col[n][b] = 1'b1;
-          h_col[n][c] = 1'b1;
-          n++;
-        end
-      end
-    end
-    for (int k = 0; k < 8; k++) begin
-      h_col[56+k] = '0;
-      for (int j = 0; j < 5; j++) h_col[56+k][(k+j)%8] = 1'b1;
-    end
-  endfunction
-
   function automatic logic [CHECK_W-1:0] encode(logic [WORD_W-1:0] data);
-    logic [CHECK_W-1:0] check;
-    for (int i = 0; i < CHECK_W; i++) begin
-      check[i] = 1'b0;
-      for (int j = 0; j < WORD_W; j++) if (h_col[j][i]) check[i] ^= data[j];
-    end
-    return check;
+    return bhm_ecc_ref_pkg::hsiao_encode(data);
   endfunction
+
+  bhm_ecc_ref_pkg::hsiao_columns_t h_col;
 
   function automatic logic [BURST_W-1:0] rand_burst();
     logic [BURST_W-1:0] value;
@@ -1931,7 +1904,7 @@ module tb_phy_port;
 
     void'($value$plusargs("debug_from=%d", debug_from));
     if (!$value$plusargs("rl=%d", seed_rl)) seed_rl = $urandom_range(RL_MAX, 1);
-    build_columns();
+    h_col = bhm_ecc_ref_pkg::hsiao_columns;
     if (h_col[0] != 8'b0000_0111 || h_col[1] != 8'b0000_1011 || h_col[5] != 8'b1000_0011 ||
         h_col[6] != 8'b0000_1101 || h_col[55] != 8'b1110_0000 || h_col[63] != 8'b1000_1111) begin
       fail("code columns differ from the examples of the code's definition");
