@@ -65,7 +65,8 @@ it.
      - Reports acknowledge nothing from an error until the clear pulse, and
        only commands issued after the clear are acknowledged again.
      - replay model; ``unit_phy_port_*`` (errors inside the report
-       latency), ``top_replay_dr6_s1``, ``top_replay_random_*``
+       latency), ``top_replay_dr6_s1``, ``top_replay_random_*``,
+       ``top_corner_dr6_weak_s1`` (weak-row ACTs inside the report latency)
    * - DR-7
      - A retried read inserted as a new entry lands behind a later write to
        its line, and an uncorrectable read-modify-write answers SLVERR after
@@ -134,7 +135,8 @@ it.
      - Self-refresh waits for idle receivers and empty deadline queues, and
        initialization starts with a parity-clear pulse.
      - ``unit_init_*`` (clear pulse first), ``unit_power_*``,
-       ``top_power_sr_supplemental_s1``, ``top_power_reset_sr_s1``,
+       ``top_power_sr_supplemental_s1``, ``top_corner_sr_frames_s1`` (frames
+       in self-refresh), ``top_power_reset_sr_s1``,
        ``top_power_reset_pd_s2``, ``top_replay_reset_s1``
    * - RC-1
      - With RL 8, WL 3 and no read-to-write rule, a WR five cycles after a RD

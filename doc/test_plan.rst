@@ -20,8 +20,11 @@ still due, no read burst outstanding and no write burst on the pins, no
 command is issued inside it, a PHY window closes within four cycles of the
 request falling and lasts at most UPD_WINDOW.MAX cycles, and a controller
 window ends only after the acknowledgement has risen and fallen or at the
-maximum. Every clear pulse after the one of initialization must follow a
-parity report.
+maximum. A window that opens while a refresh is held past tRFC or tRFCpb by
+``dev_busy_i`` is reported with its lanes. The specification does not forbid
+such a window, so the report is not a failure, and ``top_corner_upd_busy_s1``
+checks the owed count at each one. Every clear pulse after the one of
+initialization must follow a parity report.
 
 Unit tests
 ==========
@@ -171,6 +174,11 @@ Top-level tests
    * - ``top_replay_faw_partial_s1``
      - an error on a partial-strobe write with at least two ACTs in the tFAW
        window before it (requirement corner case)
+   * - ``top_corner_faw_act_s1``
+     - an error on an ACT with at least two ACTs before it in its tFAW window
+       and partial-strobe writes in flight behind it, until three such errors
+       have each left at least one partial write ignored by the device; every
+       error is counted once and every line written is read back
    * - ``top_replay_random_*``
      - random errors on both pseudo channels under random traffic at three
        settings; STATS_PAR_ERR must count every error, and PAR_REPLAY at least
@@ -189,6 +197,12 @@ Top-level tests
    * - ``top_power_reset_*``
      - reset with the channel in the self-refresh or power-down it entered
        itself, and an AR in the first cycle after reset (DR-14)
+   * - ``top_power_sr_supplemental_s1``
+     - self-refresh entry with supplemental refreshes pending: ten frames back
+       to back on one lane while the self-refresh idle time runs out. SRE must
+       come at least three cycles after the last frame and after the ACT of
+       every row the frames name, with no retention event and no fallback, and
+       traffic then wakes the channel with the data intact.
    * - ``top_power_parity_*``
      - an error on PDE, PDX, SRE or SRX, replayed as it was
    * - ``top_upd_owed_s1``
@@ -215,6 +229,28 @@ Top-level tests
        interval of 0
    * - ``top_upd_traffic_s1``
      - PHY and controller updates at random times under random traffic
+   * - ``top_corner_upd_busy_s1``
+     - PHY updates at random times, half of them just after a refresh, and
+       controller updates, under random traffic with busy-mode retention of a
+       10 % population at a retention scaled by 128. At least one window must
+       open while a refresh is held by busy, with at most one REFpb owed on
+       either lane when it opens (a bank interval can end during the drain),
+       and no weak row may be lost.
+   * - ``top_corner_reset_apb_s1``
+     - four resets under AXI and register traffic, each inside the access
+       phase of a register write, then a register read, an AR and a write
+       presented in the first cycle after it. The read must return the reset
+       value, both AXI requests must be accepted at once, and the written line
+       is read back.
+   * - ``top_ecc_dr3_s1``, ``top_ecc_dr4_s1``, ``top_ecc_dr5_*``,
+       ``top_ecc_dr7_s1``, ``top_ecc_mc1_s1``, ``top_ecc_mc2_s1``
+     - the review cases of the ECC datapath, each named after its case: a
+       write to a line whose read is in flight, whole-word writes that deposit
+       only their own check bytes, a line read while its dirty check burst is
+       written back, an uncorrectable read-modify-write and a retried read
+       ahead of a later write, a read of a line whose group entry was
+       allocated by a write without a fill, and a fill issued before a
+       write-back
    * - ``perf_*``
      - the performance figures of the README
 
@@ -301,40 +337,45 @@ rules and the retention checker.
        ``top_ret_crc_stretched_s1``, ``top_ret_open_row_s1``,
        ``top_ret_reset_s1``
      - the corner cases: a rise to 4X in table mode with refreshes owed
-       behind a stream of row hits; a frame for another row of a bank with a
+       behind a stream of row hits, RATE_SHIFT 2 after it and no more owed
+       than POSTPONE_MAX; a frame for another row of a bank with a
        stream of hits and an urgent threshold 50 cycles after arrival (the
        weak-row half of DR-2), with the ACT seen within 400 cycles; a CRC
-       error while busy stretches a REF; weak rows announced while a stream
-       keeps them open; a reset with frames in flight, AR in the first cycle
-       after it, stray frames until the mode is set again
+       error while busy stretches a REF by about 600 cycles, with the exact
+       counts, fallback at 4X, RET_FALLBACK, the stretch in BUSY_EXT_COUNT
+       and BUSY_EXT_MAX and no busy timeout; weak rows announced while a
+       stream keeps them open, with at least one frame ending while the
+       device holds its row open; a reset with frames in flight, AR in the
+       first cycle after it, stray frames until the mode is set again
+   * - ``top_corner_dr6_weak_s1`` (DR-6)
+     - message mode at a retention scaled by 128 with a 1 % population,
+       PAR_LAT 8 and every entry urgent from its push. Frames for chosen rows
+       are sent one at a time, and a bare parity report is placed one to seven
+       cycles before the row's weak-row ACT, from the lag measured on the
+       first frames. At least three ACTs must fall inside a report latency,
+       each such row must see exactly two ACTs (the one the device ignored and
+       its replay), every error must be counted once in STATS_PAR_ERR and
+       PAR_REPLAY, and the deadline queue must empty with no missed deadline,
+       no fallback and no weak row lost. Every line touched is read back.
+   * - ``top_corner_sr_frames_s1`` (DR-14)
+     - a frame sent by the base die while the channel is in self-refresh. In
+       mode none it is counted as stray and the channel stays in
+       self-refresh. In message mode it ends self-refresh with SRX on both
+       lanes, and its ACT follows the exit within the window. The first frame
+       after the exit is then lost, and the next good frame must set the
+       expected sequence number without a gap or any other retention event.
+   * - ``top_corner_bank_runs_*``
+     - message mode with the frames of each pseudo channel at the steady rate
+       of a 10 % population, the window at its bound, and the frames in runs
+       for one bank: runs of 64 at the default geometry, and runs of 1, 4, 8,
+       16, 32 and 64 at 32 banks of 65,536 rows (in ``make soak``). The least
+       slack of an entry at its ACT is reported, and no deadline may be missed
+       and no frame dropped. Runs of 64 at 32 banks fail (see the README).
    * - ``perf_ret_*``
      - message mode at the default geometry, 1X and the reference timing
        table: random 64-byte reads and sequential 4 KB streams on both
        pseudo channels, measured on one address list without weak rows and
        then with 1 % or 10 %; the loss must be at most 1 % and 4 %
-
-Planned tests
-=============
-
-These cover the ECC datapath, which is not built yet, and review cases that
-no test reaches yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Test
-   * - DR-3, DR-4, DR-5, DR-7, MC-1, MC-2
-     - read then write to one line released at once; word-granular narrow
-       writes then full reads; a write to one check group evicted by reads of
-       16 others, then read; a write allocating an entry followed by a read of
-       another line of its group; an uncorrectable read-modify-write with a
-       full write queued behind it
-   * - DR-6
-     - a weak-row ACT inside the report latency of a parity error
-   * - DR-14
-     - frames sent by the base-die model while the channel is in
-       self-refresh
 
 Cover points
 ============

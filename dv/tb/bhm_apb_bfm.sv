@@ -44,6 +44,32 @@ module bhm_apb_bfm
     penable_o <= 1'b0;
   endtask
 
+  // one transfer that a reset can cut short; the select is dropped at the first edge in reset
+  task automatic transfer_until_reset(
+      input logic [APB_ADDR_W-1:0] addr, input bit write, input logic [31:0] wdata,
+      input logic [3:0] strb, output logic [31:0] rdata, output bit slverr, output bit aborted);
+    @(posedge clk_i);
+    paddr_o   <= addr;
+    pwrite_o  <= write;
+    pwdata_o  <= write ? wdata : 32'($urandom());
+    pstrb_o   <= write ? strb : 4'h0;
+    pprot_o   <= 3'($urandom());
+    psel_o    <= 1'b1;
+    penable_o <= 1'b0;
+    @(posedge clk_i);
+    aborted = !rst_ni;
+    penable_o <= !aborted;
+    while (!aborted) begin
+      @(posedge clk_i);
+      aborted = !rst_ni;
+      if (pready_i) break;
+    end
+    rdata  = prdata_i;
+    slverr = pslverr_i;
+    psel_o    <= 1'b0;
+    penable_o <= 1'b0;
+  endtask
+
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
                        output bit slverr, input logic [3:0] strb = 4'hf);
     logic [31:0] ignored;

@@ -735,6 +735,7 @@ task automatic test_sr_supplemental();
   replay_traffic(60, 4, 50);
   read_back_pages();
   if (srx_count[pc] == srx_before) test_fail("sr_supplemental: no SRX for the traffic");
+  corner_expect_supplemental_clean(pc, sre_at, burst_end);
 endtask
 
 // a PHY update requested while weak-row entries sit behind a held REF with slack inside the window:

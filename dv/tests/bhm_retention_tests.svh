@@ -1416,6 +1416,7 @@ task automatic test_ret_4x_owed();
   if (owed == 0) test_fail("4X with refreshes owed: no refresh was owed when the rate rose");
   temp_rate = 2'd2;
   set_device_rate(2'd2);
+  corner_expect_rise_with_owed(owed);
   wait_idle();
   ret_run(2 * revolution_cycles());
   temp_rate = 2'd0;
@@ -1493,6 +1494,7 @@ task automatic test_ret_crc_stretched();
   expected.seq_gap = 1;
   ret_expect_counts(expected, "CRC error in a stretched REF");
   ret_expect_status(1'b1, CAUSE_CRC, RET_MSG, "CRC error in a stretched REF");
+  corner_expect_stretched_fallback(1);
   random_traffic(200, 16, 4, 4, 50);
   wait_idle();
 endtask
@@ -1525,6 +1527,7 @@ task automatic test_ret_open_row();
   end
   wait_cycles(2 * ret_window);
   if (dev_frames_sent(0) + dev_frames_sent(1) == 0) test_fail("open weak rows: no frame was sent");
+  corner_expect_open_frames("open weak rows");
   ret_expect_clean(RET_MSG, "open weak rows");
 endtask
 
