@@ -230,12 +230,12 @@ Top-level tests
    * - ``top_upd_traffic_s1``
      - PHY and controller updates at random times under random traffic
    * - ``top_corner_upd_busy_s1``
-     - PHY updates at random times, half of them just after a refresh, and
-       controller updates, under random traffic with busy-mode retention of a
-       10 % population at a retention scaled by 128. At least one window must
-       open while a refresh is held by busy, with at most one REFpb owed on
-       either lane when it opens (a bank interval can end during the drain),
-       and no weak row may be lost.
+     - PHY updates at random times, half of them as soon as a refresh is held
+       by busy, and controller updates, under random traffic with busy-mode
+       retention of a 10 % population at a retention scaled by 128. At least
+       one window must open while a refresh is held by busy, with at most one
+       REFpb owed on either lane when it opens (a bank interval can end during
+       the drain), and no weak row may be lost.
    * - ``top_corner_reset_apb_s1``
      - four resets under AXI and register traffic, each inside the access
        phase of a register write, then a register read, an AR and a write
@@ -343,9 +343,11 @@ rules and the retention checker.
        weak-row half of DR-2), with the ACT seen within 400 cycles; a CRC
        error while busy stretches a REF by about 600 cycles, with the exact
        counts, fallback at 4X, RET_FALLBACK, the stretch in BUSY_EXT_COUNT
-       and BUSY_EXT_MAX and no busy timeout; weak rows announced while a
-       stream keeps them open, with at least one frame ending while the
-       device holds its row open; a reset with frames in flight, AR in the
+       and BUSY_EXT_MAX and no busy timeout; weak rows announced, and a
+       frame sent for each, while a stream of reads keeps them open, with a
+       window of 600 so that deadlines come inside the stream, at least one
+       frame ending while the device holds its row open and no deadline
+       missed; a reset with frames in flight, AR in the
        first cycle after it, stray frames until the mode is set again
    * - ``top_corner_dr6_weak_s1`` (DR-6)
      - message mode at a retention scaled by 128 with a 1 % population,

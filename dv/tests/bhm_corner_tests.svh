@@ -114,6 +114,10 @@ function automatic bit corner_held_by_busy(int unsigned pc);
   return corner_ref_running[pc] && cycle >= corner_ref_end[pc] && dev_busy[pc];
 endfunction
 
+function automatic bit corner_any_held();
+  return corner_held_by_busy(0) || corner_held_by_busy(1);
+endfunction
+
 // every update window that opens while a refresh is held by busy is recorded with its lanes
 logic corner_phy_ack_q = 1'b0;
 logic corner_ctl_req_q = 1'b0;
@@ -377,11 +381,11 @@ task automatic test_sr_frames();
   read_back_pages();
 endtask
 
-// PHY and controller updates at random times under busy-mode retention. A window may open while a
-// refresh is held by busy, and then no refresh may be owed either. A bank interval can end between
-// the drain and the acknowledgement, so one owed REFpb is accepted.
+// PHY and controller updates under busy-mode retention, at random times and as soon as a refresh
+// is held by busy. A window may open while a refresh is held by busy, and then no refresh may be
+// owed either. A bank interval can end between the drain and the acknowledgement, so one owed
+// REFpb is accepted.
 task automatic test_upd_busy();
-  int unsigned held;
   longint waited;
   longint window;
   longint seen;
@@ -405,12 +409,11 @@ task automatic test_upd_busy();
       running = 1'b0;
     end
 
-    // requests land in busy holds more often when they follow a refresh closely
+    // half the requests are raised as soon as a refresh is held by busy
     while (running) begin
       if ($urandom_range(1) == 0) begin
-        seen = config_refresh_count[0] + config_refresh_count[1];
-        while (running && config_refresh_count[0] + config_refresh_count[1] == seen) @(posedge clk);
-        wait_cycles($urandom_range(TIMING_DEFAULT.trfc + 200, TIMING_DEFAULT.trfc - 8));
+        seen = cycle;
+        while (running && !corner_any_held() && cycle - seen < 20000) @(posedge clk);
       end else begin
         wait_cycles($urandom_range(3000, 100));
       end
@@ -420,7 +423,7 @@ task automatic test_upd_busy();
         begin
           @(posedge clk);
           while (!phy_upd_ack && phy_upd_req) @(posedge clk);
-          if (phy_upd_ack && (corner_held_by_busy(0) || corner_held_by_busy(1))) begin
+          if (phy_upd_ack && corner_any_held()) begin
             checked++;
             for (int pc = 0; pc < NUM_PC; pc++) begin
               u_apb.read(ref_stat(pc, 0), stat, slverr, pc == 0);

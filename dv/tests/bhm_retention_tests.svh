@@ -1509,6 +1509,11 @@ task automatic test_ret_open_row();
   set_open_page();
   ret_setup_scaled();
   ret_change(RET_MSG);
+
+  // host reads restore the row, so the base die may never announce it; a frame is also sent
+  // for it while the stream keeps it open, and its deadline comes before the stream ends
+  reg_write(REG_RET_WINDOW, 32'd600);
+  reg_write(REG_RET_URGENT, 32'd300);
   u_axi.set_gaps(0, 0, 0, 0, 0);
   for (int round = 0; round < 24; round++) begin
     pc   = round % 2;
@@ -1521,6 +1526,7 @@ task automatic test_ret_open_row();
       for (int slot = 0; slot < DATA_SLOTS; slot++) begin
         read_line(random_id(4), line_addr(pc, bank, row, slot));
       end
+      if (n == 1) dev_send_frame(pc, bank, row, 1'b0);
       wait_cycles(200);
     end
     wait_idle();
