@@ -80,7 +80,8 @@ always @(negedge clk) begin
   end
 end
 
-// refreshes held past tRFC or tRFCpb by dev_busy_i, from the pins and the busy inputs
+// refreshes held past tRFC or tRFCpb by dev_busy_i, from the pins and the busy inputs; the
+// reference timing is assumed, which only shifts the report in runs with another timing set
 bit corner_ref_running[NUM_PC];
 longint corner_ref_end[NUM_PC];
 longint corner_busy_windows = 0;
@@ -526,7 +527,7 @@ task automatic test_ret_bank_runs();
   join_none
   while (real'(cycle - start) < real'(total) * spacing) @(posedge clk);
   sb_wait_quiet();
-  wait_cycles(2 * window);
+  wait_cycles(window + 1000);
   config_traffic_on = 1'b0;
   wait_idle();
 
