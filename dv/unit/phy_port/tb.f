@@ -1,5 +1,6 @@
 +incdir+include
 -f dv/unit/phy_port/rtl.f
+dv/tb/bhm_ecc_ref_pkg.sv
 dv/unit/phy_port/tb_phy_port.sv
 dv/formal/bhm_fifo_check.sv
 dv/formal/bhm_fifo_bind.sv
