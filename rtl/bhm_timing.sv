@@ -513,8 +513,9 @@ module bhm_timing
 
   ext_slots_t             due_ext;
   ext_slots_t             limit_ext;
-  ext_stage_t             stage_ext_d;
-  ext_stage_t             stage_ext_q;
+  ext_stage_t             stage_due_q;
+  ext_stage_t             stage_limit_q;
+  logic                   stage_busy_q;
   logic       [EXT_W-1:0] longest_ext;
   logic                   any_end;
   logic                   any_timeout;
@@ -535,8 +536,9 @@ module bhm_timing
 
   // The longest of the extensions that end together is taken by a balanced tree split over
   // two cycles to meet the clock, so the report and the timeout trail the end by two cycles.
-  // Both possible sets of ends are reduced and dev_busy_i only picks one, because it comes
-  // straight from the pin.
+  // Both possible sets of ends are reduced and registered, and dev_busy_i is registered beside
+  // them to pick one in the second cycle. It comes straight from the pin, and synthesis
+  // otherwise folds the pick into the first compares.
   always_comb begin
     due_ext   = '0;
     limit_ext = '0;
@@ -544,12 +546,11 @@ module bhm_timing
       if (due[r]) due_ext[r] = ext_q[r];
       if (due[r] && limit_hit[r]) limit_ext[r] = ext_q[r];
     end
-    stage_ext_d = dev_busy_i ? first_levels(limit_ext) : first_levels(due_ext);
   end
 
   always_comb begin
     ext_stage_t tree;
-    tree = stage_ext_q;
+    tree = stage_busy_q ? stage_limit_q : stage_due_q;
     for (int width = EXT_STAGE_SLOTS / 2; width >= 1; width /= 2) begin
       for (int i = 0; i < width; i++) begin
         tree[i] = (tree[2*i] > tree[2*i+1]) ? tree[2*i] : tree[2*i+1];
@@ -565,14 +566,18 @@ module bhm_timing
     if (!rst_ni) begin
       stage_valid_q   <= 1'b0;
       stage_timeout_q <= 1'b0;
-      stage_ext_q     <= '0;
+      stage_due_q     <= '0;
+      stage_limit_q   <= '0;
+      stage_busy_q    <= 1'b0;
       ext_valid_q     <= 1'b0;
       ext_cycles_q    <= '0;
       timeout_q       <= 1'b0;
     end else begin
       stage_valid_q   <= any_end;
       stage_timeout_q <= any_timeout;
-      stage_ext_q     <= stage_ext_d;
+      stage_due_q     <= first_levels(due_ext);
+      stage_limit_q   <= first_levels(limit_ext);
+      stage_busy_q    <= dev_busy_i;
       ext_valid_q     <= stage_valid_q && longest_ext > EXT_W'(EXT_OFFSET);
       if (stage_valid_q) begin
         ext_cycles_q <= (longest_ext > EXT_W'(EXT_OFFSET)) ? longest_ext - EXT_W'(EXT_OFFSET) : '0;
