@@ -484,10 +484,30 @@ module bhm_refresh
     end
   end
 
+  // The hold is built from the claim register and registered wants, to keep the queue
+  // summaries off the scheduler's row pick. A new claim still holds its bank at once,
+  // because it is only made while per-bank refresh is wanted. An all-bank hold starts
+  // and every hold ends a cycle late, and a claim given up for hits is still held in
+  // that cycle, while its bank is open.
+  logic all_bank_want_q;
+  logic per_bank_want_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      all_bank_want_q <= 1'b0;
+      per_bank_want_q <= 1'b0;
+    end else begin
+      all_bank_want_q <= all_bank_want;
+      per_bank_want_q <= per_bank_want;
+    end
+  end
+
   // the registered request still has to be wanted and legal in the cycle it is shown
   always_comb begin
     req_cmd_o = '{op: req_op_q, bank: MAX_BANK_W'(req_bank_q), row: '0, par: 1'b0};
-    hold_o    = all_bank_want ? '1 : (per_bank_want ? claim_live : '0);
+    hold_o    = '0;
+    if (running && all_bank_want_q) hold_o = '1;
+    else if (running && per_bank_want_q) hold_o = claim_q;
     case (req_op_q)
       ROW_PREA: req_valid_o = all_bank_want && prea_ok_i;
       ROW_REF: req_valid_o = all_bank_want && all_bank_due && ref_ok_i;
