@@ -345,23 +345,30 @@ module bhm_txq
   // forwarding is settled a cycle after the column command: a write whose first
   // burst went out in the cycle a read attached to it is no source, so the
   // attach is undone and the read waits behind the write like any other
-  logic              issue_q;
-  logic              issue_fwd_last_q;
-  logic              issue_write_first_q;
-  logic              issue_auto_q;
-  logic [BANK_W-1:0] issue_bank_q;
-  logic [QIDX_W-1:0] issue_entry_q;
-  logic              attach_q;
-  logic [QIDX_W-1:0] attach_entry_q;
-  logic [QIDX_W-1:0] attach_src_q;
-  logic              fwd_release;
-  logic [QIDX_W-1:0] fwd_release_src;
-  logic              attach_cancel;
+  logic                   issue_q;
+  logic                   issue_fwd_last_q;
+  logic                   issue_write_first_q;
+  logic                   issue_auto_q;
+  logic [     BANK_W-1:0] issue_bank_q;
+  logic [     QIDX_W-1:0] issue_entry_q;
+  logic                   attach_q;
+  logic [     QIDX_W-1:0] attach_entry_q;
+  logic [     QIDX_W-1:0] attach_src_q;
+  logic                   fwd_release;
+  logic [     QIDX_W-1:0] fwd_release_src;
+  logic                   attach_cancel;
+
+  // the read whose attach is undone, one-hot, settled before the register so that the
+  // compare stays off the ready flags that the picks read
+  logic [NUM_ENTRIES-1:0] attach_undo_q;
+  logic                   attach_undo_d;
 
   assign fwd_release = issue_q && issue_fwd_last_q;
   assign fwd_release_src = fwd_src_q[issue_entry_q];
   assign attach_cancel   = attach_q && issue_q && issue_write_first_q &&
       issue_entry_q == attach_src_q;
+  assign attach_undo_d = ins_attach && is_col && col_is_write && col_issue_i.first &&
+      col_issue_i.qidx == last_write_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,6 +381,7 @@ module bhm_txq
       attach_q            <= 1'b0;
       attach_entry_q      <= '0;
       attach_src_q        <= '0;
+      attach_undo_q       <= '0;
     end else begin
       issue_q             <= is_col;
       issue_fwd_last_q    <= col_is_fwd && col_issue_i.last;
@@ -384,6 +392,7 @@ module bhm_txq
       attach_q            <= ins_attach;
       attach_entry_q      <= alloc_idx;
       attach_src_q        <= last_write_idx;
+      attach_undo_q       <= attach_undo_d ? NUM_ENTRIES'(1) << alloc_idx : '0;
     end
   end
 
@@ -600,7 +609,7 @@ module bhm_txq
       if (entry_q[i].write) begin
         entries_o[i].ready = !pred_valid_q[i] && fwd_count_q[i] == '0;
       end else begin
-        entries_o[i].fwd   = entry_q[i].fwd && !(attach_cancel && 32'(attach_entry_q) == i);
+        entries_o[i].fwd   = entry_q[i].fwd && !attach_undo_q[i];
         entries_o[i].ready = entries_o[i].fwd || !pred_valid_q[i];
       end
     end
@@ -679,6 +688,8 @@ module bhm_txq
   `BHM_ASSERT_KNOWN(ReadyKnown, ins_ready_o)
   `BHM_ASSERT_KNOWN(InternalReadyKnown, int_ready_o)
   `BHM_COVER(ForwardAttach, ins_attach)
+  `BHM_ASSERT(AttachUndoMatches,
+              attach_undo_q == (attach_cancel ? NUM_ENTRIES'(1) << attach_entry_q : '0))
   `BHM_COVER(ForwardAttachUndone, attach_cancel)
   `BHM_COVER(QueueFull, valid_q[QUEUE_DEPTH-1:0] == '1)
   `BHM_COVER(WriteBackWithHostLine, wb_fire && ins_fire)
