@@ -118,6 +118,7 @@ module bhm_sched_stage1
   logic [NUM_BANKS-1:0] open_hits;
   logic [NUM_BANKS-1:0] dir_hits;
   logic [NUM_BANKS-1:0] bank_cur_miss;
+  logic [NUM_BANKS-1:0] bank_miss;
   logic [NUM_BANKS-1:0] bank_req;
 
   always_comb begin
@@ -125,6 +126,7 @@ module bhm_sched_stage1
     open_hits     = '0;
     dir_hits      = '0;
     bank_cur_miss = '0;
+    bank_miss     = '0;
     bank_req      = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       if (valid_i[i] && entries_i[i].phase != BURST_DONE) bank_req = bank_req | bank_onehot[i];
@@ -132,6 +134,7 @@ module bhm_sched_stage1
       if (hit_open[i]) open_hits = open_hits | bank_onehot[i];
       if (dir_hit_live[i]) dir_hits = dir_hits | bank_onehot[i];
       if (miss_cur[i]) bank_cur_miss = bank_cur_miss | bank_onehot[i];
+      if (miss_req[i]) bank_miss = bank_miss | bank_onehot[i];
     end
   end
 
@@ -159,10 +162,10 @@ module bhm_sched_stage1
   col_op_e [NUM_ENTRIES-1:0] first_op;
   col_op_e [NUM_ENTRIES-1:0] second_op;
   logic [NUM_ENTRIES-1:0] single;
-  logic [NUM_BANKS-1:0] pre_want;
+  logic [NUM_BANKS-1:0] starving_clear;
 
   always_comb begin
-    pre_want = '0;
+    starving_clear = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       starving[i] = entries_i[i].starving;
       act_cand[i] = miss_first[i] && (bank_onehot[i] & bank_open_i) == '0;
@@ -170,7 +173,9 @@ module bhm_sched_stage1
           (!hits_block[i] || (starving[i] && miss_cur[i] && !older_hit[i]));
       auto_pre[i] = auto_pre_i && !other_hit[i] && (bank_onehot[i] & auto_bank_ok_i) != '0;
       single[i] = entries_i[i].etype == ENTRY_CHECK_WB;
-      if (pre_cand[i]) pre_want = pre_want | bank_onehot[i];
+      if (cur_first[i] && starving[i] && !older_hit[i]) begin
+        starving_clear = starving_clear | bank_onehot[i];
+      end
       if (entries_i[i].write) begin
         first_op[i]  = COL_WR;
         second_op[i] = auto_pre[i] && !single[i] ? COL_WRA : COL_WR;
@@ -183,6 +188,15 @@ module bhm_sched_stage1
       end
     end
   end
+
+  // Banks with a PRE candidate, from the bank summaries rather than from the candidates, to
+  // save a reduction over the queue. A bank with a miss of the current direction offers its
+  // oldest one, which may close the row unless hits of that direction block it, and any
+  // other bank offers its oldest miss, which any open hit blocks.
+  logic [NUM_BANKS-1:0] pre_want;
+
+  assign pre_want = bank_open_i & ~act_bank_i & ((bank_cur_miss & ~dir_hits) | starving_clear |
+      (~bank_cur_miss & bank_miss & ~open_hits));
 
   // direction summaries
   logic rd_ready_any;
@@ -243,13 +257,25 @@ module bhm_sched_stage1
       rd_ready_any_o     <= rd_ready_any;
       wr_ready_any_o     <= wr_ready_any;
       wb_ready_any_o     <= wb_ready_any;
-      rd_hit_any_o       <= rd_first != '0;
-      wr_hit_any_o       <= wr_first != '0;
+      rd_hit_any_o       <= rd_req != '0;
+      wr_hit_any_o       <= wr_req != '0;
       rd_head_starving_o <= rd_head_starving;
       wr_head_starving_o <= wr_head_starving;
     end
   end
 
+  logic [NUM_BANKS-1:0] pre_cand_banks;
+
+  always_comb begin
+    pre_cand_banks = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      if (pre_cand_o[i]) pre_cand_banks = pre_cand_banks | bank_onehot_o[i];
+    end
+  end
+
+  `BHM_ASSERT(PreWantIsCandidateBanks, pre_want_o == pre_cand_banks)
+  `BHM_ASSERT(HitAnyIsFirstAny,
+              rd_hit_any_o == (rd_cand_o != '0) && wr_hit_any_o == (wr_cand_o != '0))
   `BHM_ASSERT(CandidateOnePerBankRead, $countones(rd_cand_o) <= NUM_BANKS)
   `BHM_ASSERT(CandidateOnePerBankMiss, $countones(act_cand_o | pre_cand_o) <= NUM_BANKS)
   `BHM_ASSERT(CandidateDisjoint, (act_cand_o & pre_cand_o) == '0)
