@@ -302,7 +302,7 @@ module bhm_sched
   always_comb begin
     col_block = pre_want_q | close_want_q | ref_pre_bank_q | {NUM_BANKS{ref_prea_q}} |
         ref_urgent_hold_q | wk_pre_bank_q;
-    bank_rd_ready = rd_ok_i & ~col_block & {NUM_BANKS{rd_credit_ok_i}};
+    bank_rd_ready = rd_ok_i & ~col_block;
     bank_wr_ready = wr_ok_i & ~col_block;
   end
 
@@ -323,6 +323,7 @@ module bhm_sched
   // column pick
   logic [NUM_ENTRIES-1:0] col_req;
   logic [NUM_ENTRIES-1:0] col_pick;
+  logic                   col_enable;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
@@ -334,17 +335,21 @@ module bhm_sched
         col_req[i] = rd_cand_q[i] && (bank_onehot_q[i] & bank_rd_ready) != '0;
       end
       // a read may attach to a write after stage 1 picked it, so ready is checked again
-      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && !blocked[i] && run &&
-          !cont_valid_q && !host_block_i;
+      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && !blocked[i];
     end
   end
+
+  // Terms shared by every request gate the pick instead, which keeps them off the age
+  // compare. The read credit is one of them, because a forward credit is only given
+  // with a read credit.
+  assign col_enable = run && !cont_valid_q && !host_block_i && (dir_write_q || rd_credit_ok_i);
 
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_col_pick
     logic [NUM_ENTRIES-1:0] older_req;
     for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_term
       assign older_req[j] = col_req[j] && older_i[j][i];
     end
-    assign col_pick[i] = col_req[i] && older_req == '0;
+    assign col_pick[i] = col_enable && col_req[i] && older_req == '0;
   end
 
   // column command mux, an and-or over the one-hot pick
@@ -482,16 +487,20 @@ module bhm_sched
   logic [NUM_ENTRIES-1:0] pre_ready;
   logic [NUM_ENTRIES-1:0] row_req;
   logic [NUM_ENTRIES-1:0] row_pick;
+  logic                   row_enable;
   logic                   starving_ready;
+
+  // as for the column pick, the terms shared by every request gate the pick
+  assign row_enable = run && !host_block_i;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       act_ready[i] = act_cand_q[i] && !ref_urgent_q &&
           (bank_onehot_q[i] & act_ok_i & ~ref_hold_i & ~wk_hold_q) != '0;
       pre_ready[i] = pre_cand_q[i] && (bank_onehot_q[i] & pre_ok_i & ~cont_bank) != '0;
-      row_req[i] = (act_ready[i] || pre_ready[i]) && run && !host_block_i;
+      row_req[i] = act_ready[i] || pre_ready[i];
     end
-    starving_ready = (row_req & row_starving_q) != '0;
+    starving_ready = row_enable && (row_req & row_starving_q) != '0;
   end
 
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_row_pick
@@ -499,7 +508,7 @@ module bhm_sched
     for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_term
       assign older_req[j] = row_req[j] && older_i[j][i];
     end
-    assign row_pick[i] = row_req[i] && older_req == '0;
+    assign row_pick[i] = row_enable && row_req[i] && older_req == '0;
   end
 
   row_cmd_t entry_row_cmd;
@@ -795,6 +804,7 @@ module bhm_sched
   assign unused_inputs = ^{cfg_sched_i.age_cap, ins_event_bank_i, ins_event_row_i, close_gnt,
                            ref_req_cmd_i.row, ref_req_cmd_i.par, wk_req_cmd_i};
 
+  `BHM_ASSERT(ForwardCreditHasReadCredit, fwd_credit_ok_i |-> rd_credit_ok_i)
   `BHM_ASSERT(ColPickOneHot, $onehot0(col_pick))
   `BHM_ASSERT(IssueEntryMatches,
               col_issue_o.op != COL_NOP |-> issue_entry_o == (NUM_ENTRIES'(1) << col_issue_o.qidx))

@@ -740,8 +740,10 @@ module tb_sched;
   int last_due;
   int done_id;
 
-  assign rd_credit_ok  = rd_outstanding < rd_credit_limit && !credit_stall;
-  assign fwd_credit_ok = fwd_outstanding + 2 <= FWD_CREDITS && !credit_stall;
+  // like the read return, a forward credit needs a read credit to spare
+  assign rd_credit_ok = rd_outstanding < rd_credit_limit && !credit_stall;
+  assign fwd_credit_ok = fwd_outstanding + 2 <= FWD_CREDITS && rd_outstanding + 1 < rd_credit_limit &&
+      !credit_stall;
 
   always @(posedge clk) begin
     if (!rst_n) begin
