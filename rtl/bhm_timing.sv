@@ -118,6 +118,10 @@ module bhm_timing
   logic [NUM_BANKS-1:0] rc_done;
   logic [NUM_BANKS-1:0] rp_done;
   logic [NUM_BANKS-1:0] pre_done;
+  logic [NUM_BANKS-1:0] rcd_done_next;
+  logic [NUM_BANKS-1:0] rc_done_next;
+  logic [NUM_BANKS-1:0] rp_done_next;
+  logic [NUM_BANKS-1:0] pre_done_next;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -162,7 +166,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (is_act && row_hit[b]),
         .cycles_i(cfg_i.trcd),
-        .done_o  (rcd_done[b])
+        .done_o  (rcd_done[b]),
+        .done_next_o(rcd_done_next[b])
     );
 
     bhm_timing_timer #(
@@ -173,7 +178,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (is_act && row_hit[b]),
         .cycles_i(cfg_i.trc),
-        .done_o  (rc_done[b])
+        .done_o  (rc_done[b]),
+        .done_next_o(rc_done_next[b])
     );
 
     bhm_timing_timer #(
@@ -184,7 +190,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (precharge[b]),
         .cycles_i(cfg_i.trp),
-        .done_o  (rp_done[b])
+        .done_o  (rp_done[b]),
+        .done_next_o(rp_done_next[b])
     );
 
     bhm_timing_timer #(
@@ -195,7 +202,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  ({is_act && row_hit[b], is_rd && col_hit[b], is_wr && col_hit[b]}),
         .cycles_i({SUM_W'(cfg_i.tras), SUM_W'(cfg_i.trtp), wr_to_pre}),
-        .done_o  (pre_done[b])
+        .done_o  (pre_done[b]),
+        .done_next_o(pre_done_next[b])
     );
   end
 
@@ -206,6 +214,12 @@ module bhm_timing
   logic [NUM_GROUPS-1:0] ccd_rd_s_done;
   logic [NUM_GROUPS-1:0] ccd_wr_l_done;
   logic [NUM_GROUPS-1:0] ccd_wr_s_done;
+  logic [NUM_GROUPS-1:0] rrd_l_done_next;
+  logic [NUM_GROUPS-1:0] rrd_s_done_next;
+  logic [NUM_GROUPS-1:0] ccd_rd_l_done_next;
+  logic [NUM_GROUPS-1:0] ccd_rd_s_done_next;
+  logic [NUM_GROUPS-1:0] ccd_wr_l_done_next;
+  logic [NUM_GROUPS-1:0] ccd_wr_s_done_next;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     logic row_in_group;
@@ -222,7 +236,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (act_event && row_in_group),
         .cycles_i(cfg_i.trrd_l),
-        .done_o  (rrd_l_done[g])
+        .done_o  (rrd_l_done[g]),
+        .done_next_o(rrd_l_done_next[g])
     );
 
     bhm_timing_timer #(
@@ -233,7 +248,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (act_event && !row_in_group),
         .cycles_i(cfg_i.trrd_s),
-        .done_o  (rrd_s_done[g])
+        .done_o  (rrd_s_done[g]),
+        .done_next_o(rrd_s_done_next[g])
     );
 
     bhm_timing_timer #(
@@ -244,7 +260,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (is_rd && col_in_group),
         .cycles_i(cfg_i.tccd_l),
-        .done_o  (ccd_rd_l_done[g])
+        .done_o  (ccd_rd_l_done[g]),
+        .done_next_o(ccd_rd_l_done_next[g])
     );
 
     bhm_timing_timer #(
@@ -255,7 +272,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (is_rd && !col_in_group),
         .cycles_i(cfg_i.tccd_s),
-        .done_o  (ccd_rd_s_done[g])
+        .done_o  (ccd_rd_s_done[g]),
+        .done_next_o(ccd_rd_s_done_next[g])
     );
 
     bhm_timing_timer #(
@@ -266,7 +284,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (is_wr && col_in_group),
         .cycles_i(cfg_i.tccd_l),
-        .done_o  (ccd_wr_l_done[g])
+        .done_o  (ccd_wr_l_done[g]),
+        .done_next_o(ccd_wr_l_done_next[g])
     );
 
     bhm_timing_timer #(
@@ -277,13 +296,15 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (is_wr && !col_in_group),
         .cycles_i(cfg_i.tccd_s),
-        .done_o  (ccd_wr_s_done[g])
+        .done_o  (ccd_wr_s_done[g]),
+        .done_next_o(ccd_wr_s_done_next[g])
     );
   end
 
   // four-activation window, one slot per activation in turn
   logic [FAW_PTR_W-1:0] faw_ptr_q;
   logic [ FAW_ACTS-1:0] faw_done;
+  logic [ FAW_ACTS-1:0] faw_done_next;
   logic                 faw_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,7 +324,8 @@ module bhm_timing
         .rst_ni  (rst_ni),
         .load_i  (act_event && faw_ptr_q == FAW_PTR_W'(i)),
         .cycles_i(cfg_i.tfaw),
-        .done_o  (faw_done[i])
+        .done_o  (faw_done[i]),
+        .done_next_o(faw_done_next[i])
     );
   end
 
@@ -318,6 +340,14 @@ module bhm_timing
   logic xs_done;
   logic pd_done;
   logic cksre_done;
+  logic wtr_done_next;
+  logic rtw_done_next;
+  logic mrd_done_next;
+  logic flight_done_next;
+  logic xp_done_next;
+  logic xs_done_next;
+  logic pd_done_next;
+  logic cksre_done_next;
 
   bhm_timing_timer #(
       .WIDTH  (SUM_W),
@@ -327,7 +357,8 @@ module bhm_timing
       .rst_ni  (rst_ni),
       .load_i  (is_wr),
       .cycles_i(wr_to_rd),
-      .done_o  (wtr_done)
+      .done_o  (wtr_done),
+      .done_next_o(wtr_done_next)
   );
 
   bhm_timing_timer #(
@@ -338,7 +369,8 @@ module bhm_timing
       .rst_ni  (rst_ni),
       .load_i  (is_rd),
       .cycles_i(cfg_i.trtw),
-      .done_o  (rtw_done)
+      .done_o  (rtw_done),
+      .done_next_o(rtw_done_next)
   );
 
   bhm_timing_timer #(
@@ -349,7 +381,8 @@ module bhm_timing
       .rst_ni  (rst_ni),
       .load_i  (is_mrs),
       .cycles_i(cfg_i.tmrd),
-      .done_o  (mrd_done)
+      .done_o  (mrd_done),
+      .done_next_o(mrd_done_next)
   );
 
   bhm_timing_timer #(
@@ -360,7 +393,8 @@ module bhm_timing
       .rst_ni  (rst_ni),
       .load_i  ({is_rd, is_wr}),
       .cycles_i({rd_flight, wr_flight}),
-      .done_o  (flight_done)
+      .done_o  (flight_done),
+      .done_next_o(flight_done_next)
   );
 
   bhm_timing_timer #(
@@ -371,7 +405,8 @@ module bhm_timing
       .rst_ni  (rst_ni),
       .load_i  (is_pdx),
       .cycles_i(cfg_i.txp),
-      .done_o  (xp_done)
+      .done_o  (xp_done),
+      .done_next_o(xp_done_next)
   );
 
   bhm_timing_timer #(
@@ -382,7 +417,8 @@ module bhm_timing
       .rst_ni  (rst_ni),
       .load_i  (is_srx),
       .cycles_i(cfg_i.txs),
-      .done_o  (xs_done)
+      .done_o  (xs_done),
+      .done_next_o(xs_done_next)
   );
 
   bhm_timing_timer #(
@@ -393,7 +429,8 @@ module bhm_timing
       .rst_ni  (rst_ni),
       .load_i  (is_pde),
       .cycles_i(cfg_i.tpd),
-      .done_o  (pd_done)
+      .done_o  (pd_done),
+      .done_next_o(pd_done_next)
   );
 
   bhm_timing_timer #(
@@ -404,7 +441,8 @@ module bhm_timing
       .rst_ni  (rst_ni),
       .load_i  (is_sre),
       .cycles_i(cfg_i.tcksre),
-      .done_o  (cksre_done)
+      .done_o  (cksre_done),
+      .done_next_o(cksre_done_next)
   );
 
   // power state
@@ -437,14 +475,22 @@ module bhm_timing
   logic [NUM_REFRESH-1:0]            limit_hit;
   logic [NUM_REFRESH-1:0]            refresh_end;
   logic [NUM_REFRESH-1:0][EXT_W-1:0] ext_q;
+  logic [NUM_REFRESH-1:0][EXT_W-1:0] ext_over_q;
 
-  // a refresh is due one cycle ahead, so that it ends exactly at tRFC when busy is low
+  // A refresh is due one cycle ahead, so that it ends exactly at tRFC when busy is low. The
+  // flag is a register loaded from the next count, which keeps the compare off the report
+  // tree.
+  logic [NUM_REFRESH-1:0]            due_now;
+  logic [NUM_REFRESH-1:0]            due_q;
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      due[b] = refpb_busy_q[b] && rfcpb_q[b] <= RFC_W'(1);
+      due_now[b] = refpb_busy_q[b] && rfcpb_q[b] <= RFC_W'(1);
     end
-    due[ALL_BANK] = ref_busy_q && rfc_q <= RFC_W'(1);
+    due_now[ALL_BANK] = ref_busy_q && rfc_q <= RFC_W'(1);
   end
+
+  assign due = due_q;
 
   // The count starts one cycle ahead of tRFC in the cycle of choice, while dev_busy_i
   // follows the REF on the pins, so the extension is measured against the pins.
@@ -468,13 +514,16 @@ module bhm_timing
       else ext_d = ext_q[r];
     end
 
+    // the count less the offset to the pins, for the report tree
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ext_q[r]     <= '0;
-        limit_hit[r] <= 1'b0;
+        ext_q[r]      <= '0;
+        ext_over_q[r] <= '0;
+        limit_hit[r]  <= 1'b0;
       end else begin
-        ext_q[r]     <= ext_d;
-        limit_hit[r] <= ((EXT_W + 1)'(ext_d) >= limit_at_pins) || (ext_d == '1);
+        ext_q[r]      <= ext_d;
+        ext_over_q[r] <= (ext_d > EXT_W'(EXT_OFFSET)) ? ext_d - EXT_W'(EXT_OFFSET) : '0;
+        limit_hit[r]  <= ((EXT_W + 1)'(ext_d) >= limit_at_pins) || (ext_d == '1);
       end
     end
   end
@@ -538,13 +587,14 @@ module bhm_timing
   // two cycles to meet the clock, so the report and the timeout trail the end by two cycles.
   // Both possible sets of ends are reduced and registered, and dev_busy_i is registered beside
   // them to pick one in the second cycle. It comes straight from the pin, and synthesis
-  // otherwise folds the pick into the first compares.
+  // otherwise folds the pick into the first compares. The tree takes each count less the
+  // offset to the pins, which gives the same longest value.
   always_comb begin
     due_ext   = '0;
     limit_ext = '0;
     for (int r = 0; r < NUM_REFRESH; r++) begin
-      if (due[r]) due_ext[r] = ext_q[r];
-      if (due[r] && limit_hit[r]) limit_ext[r] = ext_q[r];
+      if (due[r]) due_ext[r] = ext_over_q[r];
+      if (due[r] && limit_hit[r]) limit_ext[r] = ext_over_q[r];
     end
   end
 
@@ -578,10 +628,8 @@ module bhm_timing
       stage_due_q     <= first_levels(due_ext);
       stage_limit_q   <= first_levels(limit_ext);
       stage_busy_q    <= dev_busy_i;
-      ext_valid_q     <= stage_valid_q && longest_ext > EXT_W'(EXT_OFFSET);
-      if (stage_valid_q) begin
-        ext_cycles_q <= (longest_ext > EXT_W'(EXT_OFFSET)) ? longest_ext - EXT_W'(EXT_OFFSET) : '0;
-      end
+      ext_valid_q     <= stage_valid_q && longest_ext != '0;
+      if (stage_valid_q) ext_cycles_q <= longest_ext;
       timeout_q <= stage_timeout_q;
     end
   end
@@ -591,6 +639,10 @@ module bhm_timing
   logic                 refresh_idle;
   logic                 all_closed;
   logic [NUM_BANKS-1:0] bank_idle;
+  logic [NUM_BANKS-1:0] act_ok_now;
+  logic [NUM_BANKS-1:0] pre_ok_now;
+  logic [NUM_BANKS-1:0] rd_ok_now;
+  logic [NUM_BANKS-1:0] wr_ok_now;
 
   always_comb begin
     any_cmd_ok = mrd_done && xp_done && xs_done && !power_down_q && !self_refresh_q && !ref_busy_q;
@@ -599,14 +651,14 @@ module bhm_timing
     all_closed = &bank_idle;
 
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_ok_o[b] = any_cmd_ok && bank_idle[b] && rc_done[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
+      act_ok_now[b] = any_cmd_ok && bank_idle[b] && rc_done[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
           rrd_s_done[b/BANKS_PER_GROUP] && faw_ok;
       refpb_ok_o[b] = any_cmd_ok && bank_idle[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
           rrd_s_done[b/BANKS_PER_GROUP] && faw_ok;
-      pre_ok_o[b] = any_cmd_ok && open_q[b] && !auto_q[b] && pre_done[b];
-      rd_ok_o[b] = any_cmd_ok && open_q[b] && !auto_q[b] && rcd_done[b] &&
+      pre_ok_now[b] = any_cmd_ok && open_q[b] && !auto_q[b] && pre_done[b];
+      rd_ok_now[b] = any_cmd_ok && open_q[b] && !auto_q[b] && rcd_done[b] &&
           ccd_rd_l_done[b/BANKS_PER_GROUP] && ccd_rd_s_done[b/BANKS_PER_GROUP] && wtr_done;
-      wr_ok_o[b] = any_cmd_ok && open_q[b] && !auto_q[b] && rcd_done[b] &&
+      wr_ok_now[b] = any_cmd_ok && open_q[b] && !auto_q[b] && rcd_done[b] &&
           ccd_wr_l_done[b/BANKS_PER_GROUP] && ccd_wr_s_done[b/BANKS_PER_GROUP] && rtw_done;
     end
 
@@ -619,6 +671,91 @@ module bhm_timing
     srx_ok_o  = self_refresh_q ? cksre_done : any_cmd_ok;
   end
 
+  // The bank readiness that the picks read comes from flops, loaded with the same terms
+  // taken from the next state of the banks and timers. It is the readiness of the current
+  // state, which an assertion checks, and the picks start a cycle with it.
+  logic                 ref_busy_next;
+  logic [NUM_BANKS-1:0] refpb_busy_next;
+  logic                 power_down_next;
+  logic                 self_refresh_next;
+  logic [FAW_PTR_W-1:0] faw_ptr_next;
+  logic                 any_cmd_ok_next;
+  logic [NUM_BANKS-1:0] bank_idle_next;
+  logic [NUM_BANKS-1:0] act_ok_d;
+  logic [NUM_BANKS-1:0] pre_ok_d;
+  logic [NUM_BANKS-1:0] rd_ok_d;
+  logic [NUM_BANKS-1:0] wr_ok_d;
+  logic [NUM_BANKS-1:0] act_ok_q;
+  logic [NUM_BANKS-1:0] pre_ok_q;
+  logic [NUM_BANKS-1:0] rd_ok_q;
+  logic [NUM_BANKS-1:0] wr_ok_q;
+
+  always_comb begin
+    ref_busy_next = is_ref || (ref_busy_q && !refresh_end[ALL_BANK]);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      refpb_busy_next[b] = (is_refpb && row_hit[b]) || (refpb_busy_q[b] && !refresh_end[b]);
+    end
+    power_down_next = is_pde || (power_down_q && !is_pdx);
+    self_refresh_next = is_sre || (self_refresh_q && !is_srx);
+    faw_ptr_next = act_event ? faw_ptr_q + 1'b1 : faw_ptr_q;
+
+    any_cmd_ok_next = mrd_done_next && xp_done_next && xs_done_next && !power_down_next &&
+        !self_refresh_next && !ref_busy_next;
+    bank_idle_next = ~open_d & rp_done_next & ~refpb_busy_next;
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      act_ok_d[b] = any_cmd_ok_next && bank_idle_next[b] && rc_done_next[b] &&
+          rrd_l_done_next[b/BANKS_PER_GROUP] && rrd_s_done_next[b/BANKS_PER_GROUP] &&
+          faw_done_next[faw_ptr_next];
+      pre_ok_d[b] = any_cmd_ok_next && open_d[b] && !auto_d[b] && pre_done_next[b];
+      rd_ok_d[b] = any_cmd_ok_next && open_d[b] && !auto_d[b] && rcd_done_next[b] &&
+          ccd_rd_l_done_next[b/BANKS_PER_GROUP] && ccd_rd_s_done_next[b/BANKS_PER_GROUP] &&
+          wtr_done_next;
+      wr_ok_d[b] = any_cmd_ok_next && open_d[b] && !auto_d[b] && rcd_done_next[b] &&
+          ccd_wr_l_done_next[b/BANKS_PER_GROUP] && ccd_wr_s_done_next[b/BANKS_PER_GROUP] &&
+          rtw_done_next;
+    end
+  end
+
+  logic [RFC_W-1:0] rfc_load;
+  logic [RFC_W-1:0] rfcpb_load;
+  logic [NUM_REFRESH-1:0] due_d;
+
+  assign rfc_load   = cfg_i.trfc - 1'b1;
+  assign rfcpb_load = cfg_i.trfcpb - 1'b1;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      due_d[b] = refpb_busy_next[b] &&
+          ((is_refpb && row_hit[b]) ? rfcpb_load <= RFC_W'(1) : rfcpb_q[b] <= RFC_W'(2));
+    end
+    due_d[ALL_BANK] = ref_busy_next && (is_ref ? rfc_load <= RFC_W'(1) : rfc_q <= RFC_W'(2));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) due_q <= '0;
+    else due_q <= due_d;
+  end
+
+  // after reset every bank is closed and every timer done
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_ok_q <= '1;
+      pre_ok_q <= '0;
+      rd_ok_q  <= '0;
+      wr_ok_q  <= '0;
+    end else begin
+      act_ok_q <= act_ok_d;
+      pre_ok_q <= pre_ok_d;
+      rd_ok_q  <= rd_ok_d;
+      wr_ok_q  <= wr_ok_d;
+    end
+  end
+
+  assign act_ok_o          = act_ok_q;
+  assign pre_ok_o          = pre_ok_q;
+  assign rd_ok_o           = rd_ok_q;
+  assign wr_ok_o           = wr_ok_q;
   assign bank_open_o       = open_q;
   assign open_row_o        = row_q;
   assign ref_busy_o        = ref_busy_q;
@@ -628,7 +765,7 @@ module bhm_timing
   assign busy_timeout_o    = timeout_q;
 
   logic unused_fields;
-  assign unused_fields = ^{row_cmd_i.bank, row_cmd_i.row, row_cmd_i.par, col_cmd_i.bank,
+  assign unused_fields = ^{flight_done_next, pd_done_next, cksre_done_next, row_cmd_i.bank, row_cmd_i.row, row_cmd_i.par, col_cmd_i.bank,
                            col_cmd_i.col, col_cmd_i.par, cfg_i.trefi};
 
   // every command chosen must be legal now
@@ -657,6 +794,15 @@ module bhm_timing
   `BHM_ASSERT(RefpbLongEnough, is_refpb |-> cfg_i.trfcpb >= RFC_W'(2))
 
   // readiness invariants
+  `BHM_ASSERT(DueFromNextCount, due_q == due_now)
+  for (genvar r = 0; r < NUM_REFRESH; r++) begin : g_ext_check
+    `BHM_ASSERT(
+        ExtOverFollowsCount,
+        ext_over_q[r] == ((ext_q[r] > EXT_W'(EXT_OFFSET)) ? ext_q[r] - EXT_W'(EXT_OFFSET) : '0))
+  end
+  `BHM_ASSERT(
+      ReadinessFromNextState,
+      act_ok_q == act_ok_now && pre_ok_q == pre_ok_now && rd_ok_q == rd_ok_now && wr_ok_q == wr_ok_now)
   `BHM_ASSERT(ColOkOpen, ((pre_ok_o | rd_ok_o | wr_ok_o) & ~open_q) == '0)
   `BHM_ASSERT(ActOkClosed, ((act_ok_o | refpb_ok_o) & open_q) == '0)
   `BHM_ASSERT(RefreshBankClosed, (refpb_busy_q & open_q) == '0)

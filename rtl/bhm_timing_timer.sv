@@ -8,7 +8,8 @@ module bhm_timing_timer #(
     input  logic                          rst_ni,
     input  logic [SOURCES-1:0]            load_i,
     input  logic [SOURCES-1:0][WIDTH-1:0] cycles_i,
-    output logic                          done_o
+    output logic                          done_o,
+    output logic                          done_next_o
 );
 
   `BHM_ASSERT_INIT(TimerWidthLegal, WIDTH >= 2)
@@ -60,7 +61,8 @@ module bhm_timing_timer #(
     end
   end
 
-  assign done_o = done_q;
+  assign done_o      = done_q;
+  assign done_next_o = done_d;
 
   `BHM_ASSERT(DoneMatchesCount, done_q == (count_q == '0))
   `BHM_ASSERT(PickOneHot, $onehot0(pick))
