@@ -162,13 +162,20 @@ module bhm_rob
   assign alloc_fire = alloc_valid_i && free_valid_q;
   assign alloc_onehot = decode(free_idx_q) & {ROB_DEPTH{alloc_fire}};
 
+  // lowest free entry by a prefix OR in log steps, since a priority chain over all
+  // entries is built as a ripple
+  logic [ROB_DEPTH-1:0] free_below;
+  logic [ROB_DEPTH-1:0] free_first;
+
   always_comb begin
     free_search  = ~valid_q & ~alloc_onehot;
     free_valid_d = |free_search;
-    free_idx_d   = '0;
-    for (int i = ROB_DEPTH - 1; i >= 0; i--) begin
-      if (free_search[i]) free_idx_d = ROB_IDX_W'(i);
+    free_below   = free_search << 1;
+    for (int unsigned step = 1; step < ROB_DEPTH; step *= 2) begin
+      free_below = free_below | (free_below << step);
     end
+    free_first = free_search & ~free_below;
+    free_idx_d = onehot_index(free_first);
   end
 
   // chain tail lookup on the live tails
@@ -447,6 +454,7 @@ module bhm_rob
   `BHM_ASSERT(AllocOnceOnly, alloc_fire |-> !valid_q[free_idx_q])
   `BHM_ASSERT(OneTailPerId, $onehot0(tail_match))
   `BHM_ASSERT(FreeIdxIsFree, free_valid_q |-> !valid_q[free_idx_q])
+  `BHM_ASSERT(FreeFirstOneHot, $onehot0(free_first) && (free_first != '0) == free_valid_d)
 
   // lines arrive once for a waiting entry
   `BHM_ASSERT(LineForLiveEntry, wr_valid |-> valid_q[wr_line.rob_idx])
