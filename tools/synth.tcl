@@ -32,5 +32,6 @@ synthesize
 report_results
 report_checks -path_count 20 -format end
 report_checks
+report_estimate -path_count 4
 report_cell_usage
 write_netlist $out_dir/$top.v
