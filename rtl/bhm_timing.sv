@@ -465,7 +465,7 @@ module bhm_timing
   localparam int unsigned NUM_REFRESH = NUM_BANKS + 1;
   localparam int unsigned ALL_BANK = NUM_BANKS;
   localparam int unsigned EXT_SLOTS = 2 ** $clog2(NUM_REFRESH);
-  localparam int unsigned EXT_STAGE_SLOTS = EXT_SLOTS / 8;
+  localparam int unsigned EXT_STAGE_SLOTS = EXT_SLOTS / 4;
 
   logic                              ref_busy_q;
   logic [      RFC_W-1:0]            rfc_q;
@@ -598,9 +598,16 @@ module bhm_timing
     end
   end
 
+  // an extension is reported when any slot is above zero, which the longest then is too
+  ext_stage_t ext_chosen;
+  logic       ext_any;
+
+  assign ext_chosen = stage_busy_q ? stage_limit_q : stage_due_q;
+  assign ext_any    = ext_chosen != '0;
+
   always_comb begin
     ext_stage_t tree;
-    tree = stage_busy_q ? stage_limit_q : stage_due_q;
+    tree = ext_chosen;
     for (int width = EXT_STAGE_SLOTS / 2; width >= 1; width /= 2) begin
       for (int i = 0; i < width; i++) begin
         tree[i] = (tree[2*i] > tree[2*i+1]) ? tree[2*i] : tree[2*i+1];
@@ -628,7 +635,7 @@ module bhm_timing
       stage_due_q     <= first_levels(due_ext);
       stage_limit_q   <= first_levels(limit_ext);
       stage_busy_q    <= dev_busy_i;
-      ext_valid_q     <= stage_valid_q && longest_ext != '0;
+      ext_valid_q     <= stage_valid_q && ext_any;
       if (stage_valid_q) ext_cycles_q <= longest_ext;
       timeout_q <= stage_timeout_q;
     end
