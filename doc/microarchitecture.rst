@@ -176,8 +176,10 @@ and issues two forwarded bursts. The write counts its attached reads and is
 not ready until each has issued its last forwarded burst. The attach is
 settled a cycle after the insert, from registered commands. When the write
 issued its first burst in the cycle of the insert, the attach is undone and
-the read waits behind the write like any other. A read that meets any other
-write waits behind it.
+the read waits behind the write like any other. The compare with the write's
+first burst is made before the register, which holds the undone read one-hot,
+so the forward and ready flags that the picks read stay one gate from a flop.
+A read that meets any other write waits behind it.
 
 An entry advances on each burst the scheduler itself issues (phase DATA1, or
 DONE on the last burst). RMW and SCRUB entries start in a read phase, which is
@@ -221,31 +223,42 @@ Scheduler
 =========
 
 ``bhm_sched_stage1`` reads the registered queue state and registers candidate
-flags for stage 2. Only ready entries that have issued no burst take part,
-and an entry that the check-burst cache reports as blocked is left out too, so
+flags for stage 2. Only ready entries that have issued no burst take part, and
+an entry that the check-burst cache reports as blocked is left out too, so
 that its row hits cannot keep the write-back that would free an entry from
 opening its own row. The blocked flags arrive a cycle behind the queue state,
-which is harmless because the column pick checks them again. In
-each bank it marks the oldest read that hits or forwards, the oldest write
-that hits, and the oldest miss. The miss is taken from the current direction,
-or from the other one when the bank has no miss of the current direction. It
-is an ACT candidate when its bank is closed, and a PRE candidate when the bank
-is open and has no hits that block it. Hits of the current direction block a
-miss of the current direction, and any hit blocks a miss of the other
-direction. A starving miss of the current direction is not blocked unless one
-of those hits is older. Stage 1 also prepares the opcodes of both bursts of
-each entry, with RDA or WRA when the entry may close its row, never for the
-read phase of an RMW or SCRUB entry or for a write-back. It marks the
-write-back entries, registers each entry's bank as a one-hot vector, and
-summarizes the banks with a PRE candidate, the banks with hits and the state
-of each direction, including whether a write-back is ready. A candidate is
-still the same entry a cycle later, so the picks take its bank from that
-register and the bank decode of the queue entries stays off their paths.
+which is harmless because the column pick checks them again. In each bank it
+marks the oldest read that hits or forwards, the oldest write that hits, and
+the oldest miss. The miss is taken from the current direction, or from the
+other one when the bank has no miss of the current direction. It is an ACT
+candidate when its bank is closed, and a PRE candidate when the bank is open
+and has no hits that block it. Hits of the current direction block a miss of
+the current direction, and any hit blocks a miss of the other direction. A
+starving miss of the current direction is not blocked unless one of those hits
+is older. Stage 1 also prepares the opcodes of both bursts of each entry, with
+RDA or WRA when the entry may close its row, never for the read phase of an
+RMW or SCRUB entry or for a write-back. It marks the write-back entries,
+registers each entry's bank as a one-hot vector, and summarizes the banks with
+a PRE candidate, the banks with hits and the state of each direction,
+including whether a write-back is ready. The banks with a PRE candidate are
+formed from the bank summaries rather than from the candidates, which saves a
+reduction over the queue. An open bank with a miss of the current direction
+wants a PRE when it has no hit of that direction, or when its oldest such miss
+is starving with no older hit of that direction. An open bank with only misses
+of the other direction wants one when it has no open hit. The read and write
+hit flags of a direction are taken from the requests, because a bank with a
+request also has an oldest one. A candidate is still the same entry a cycle
+later, so the picks take its bank from that register and the bank decode of
+the queue entries stays off their paths.
 
 Stage 2 in ``bhm_sched`` makes the choice against the live readiness. The
 column pick takes the oldest candidate of the current direction whose bank is
 ready for WR, or ready for RD with a tag credit. A forwarded read needs only a
-forward credit. Banks that may take a precharge (a PRE candidate, an idle
+forward credit, which the read return grants only with a tag credit to spare.
+The terms that every request shares (enable, hold, host block, a waiting
+burst and, in the read direction, the tag credit) gate the one-hot pick
+instead of each request, so they stay off the age compare. The same holds for
+the row pick. Banks that may take a precharge (a PRE candidate, an idle
 close, or a refresh PRE or PREA) are left out, and so are the banks held by an
 urgent refresh. All of these come from registers, so a refresh PRE or PREA is
 granted only after it has been shown for a cycle. The entry picked in the
@@ -435,7 +448,17 @@ PDX, SRE and SRX. Forwarded bursts do not reach it.
 Each counter is a ``bhm_timing_timer``, a down counter that a command loads
 with its time minus one. When several commands load it in one cycle the
 largest value wins, and a load does not shorten the running count. The done
-flag is a register, so readiness depends only on flops and settings.
+flag is a register, and the timer also gives the value that the flag takes at
+the next edge.
+
+The per-bank readiness for ACT, PRE, RD and WR, which the scheduler's picks
+read, is itself a register. It is loaded with the same terms taken from the
+next state (the open and auto-precharge flags, the next done flags, the busy
+flags and the FAW pointer), so it equals the readiness of the current state,
+and an assertion checks that. The picks then start from flops, and the loop
+from a chosen command back to the next choice closes through the timers'
+next state instead of through their outputs. The other readiness signals are
+formed from the current state.
 
 ========================  ==========================  ==================================
 Timer                     Instances                   Loaded by, with
@@ -458,21 +481,26 @@ loaded by the fourth ACT back.
 
 A REF marks the pseudo channel busy for tRFC, and a REFpb marks its bank busy
 for tRFCpb. A refresh becomes due one cycle before its time has passed and
-ends at the next edge if ``dev_busy_i`` is low or its own extension has reached
-``busy_limit`` cycles. The all-bank REF and every bank have an extension
-counter that runs while that refresh is due. The count starts one cycle
-before tRFC has passed, counted from the cycle of choice, while ``dev_busy_i``
-follows the command on the pins PHY_PORT_LATENCY cycles later, so the counter
-is compared with ``busy_limit`` + PHY_PORT_LATENCY + 1. The compare is made on
-the next count and registered. When busy falls, every due refresh ends in
-the same cycle. When one counter reaches the limit, only its refresh ends, and
-an overlapping REFpb that became due later keeps its bank busy.
+ends at the next edge if ``dev_busy_i`` is low or its own extension has
+reached ``busy_limit`` cycles. The due flags are registers, loaded from the
+next count. The all-bank REF and every bank have an extension counter that
+runs while that refresh is due. The count starts one cycle before tRFC has
+passed, counted from the cycle of choice, while ``dev_busy_i`` follows the
+command on the pins PHY_PORT_LATENCY cycles later, so the counter is compared
+with ``busy_limit`` + PHY_PORT_LATENCY + 1. The compare is made on the next
+count and registered. When busy falls, every due refresh ends in the same
+cycle. When one counter reaches the limit, only its refresh ends, and an
+overlapping REFpb that became due later keeps its bank busy.
 
 The refresh engine receives one report for each cycle in which refreshes end.
 It holds the longest extension among them and a timeout flag that is set when
 any of them ended at the limit with busy still high. The longest extension is
 found by a balanced tree of compares split over two register stages, so the
-report and the timeout follow the end by two cycles.
+report and the timeout follow the end by two cycles. The first stage reduces
+both the set of due refreshes and the set of those at the limit, and
+``dev_busy_i`` is registered beside them and picks one in the second stage,
+because the pin arrives late. The offset to the pins is taken off each count
+before the tree.
 
 The tracker is stricter than the device rules in two places. No command is
 ready during an all-bank REF, and PRE is ready only for an open bank.
@@ -529,14 +557,19 @@ owed or may pull in and the queue is empty, and whenever one is owed while a
 switch to per-bank refresh waits. It asks for PREA first when a bank is open,
 and holds all banks against ACT while it waits.
 
-In per-bank refresh the engine keeps a round mask of banks not yet refreshed and
-claims one bank of the round by the first matching tier below. It asks for PRE
-while the claimed bank is open and for REFpb once it is closed, and holds the
-claimed bank against ACT. A claim is given up when its bank is open with
-queued hits, unless refresh is urgent. When urgent the engine claims up to
-three banks, so that some precharge while another refreshes. A commit in
-per-bank refresh makes the engine issue one all-bank REF, which pays for a full
-round of the balance.
+In per-bank refresh the engine keeps a round mask of banks not yet refreshed
+and claims one bank of the round by the first matching tier below. It asks for
+PRE while the claimed bank is open and for REFpb once it is closed, and holds
+the claimed bank against ACT. A claim is given up when its bank is open with
+queued hits, unless refresh is urgent. The hold is formed from the claim
+register and the wants of the previous cycle, which keeps the queue summaries
+off the scheduler's row pick. A new claim holds its bank at once, because
+claims are only made while per-bank refresh is wanted. An all-bank hold starts
+a cycle late, every hold ends a cycle late, and a claim given up for hits is
+still held in the cycle it is given up, while its bank is open. When urgent
+the engine claims up to three banks, so that some precharge while another
+refreshes. A commit in per-bank refresh makes the engine issue one all-bank
+REF, which pays for a full round of the balance.
 
 ====  ==========================================================
 Tier  Bank of the round, not busy and not claimed, that is
