@@ -80,14 +80,14 @@ test-top: $(REGS_OFFSETS)
 
 # one unit's tests, and a compile check of its RTL, as the mutant runner uses them
 test-unit-%: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS)
+	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS) $(RUN_FLAGS)
 
 build-test-unit-%: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS) --compile-only
 
 # top-level tests by name prefix, for mutants that only the full design reaches
 test-top-%: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --prefix top_$* --build $(BUILD)/tests --jobs $(JOBS)
+	python3 scripts/run_tests.py --list dv/tests.txt --prefix top_$* --build $(BUILD)/tests --jobs $(JOBS) $(RUN_FLAGS)
 
 build-test-top-%: $(REGS_OFFSETS)
 	python3 scripts/run_tests.py --list dv/tests.txt --prefix top_$* --build $(BUILD)/tests --jobs $(JOBS) --compile-only

@@ -212,7 +212,7 @@ def run_one(row, build):
         return row, "nobuild", build_log.stdout[-400:] + build_log.stderr[-400:]
     try:
         result = subprocess.run(
-            ["make", "-s", "-C", root, row["test"]],
+            ["make", "-s", "-C", root, row["test"], "RUN_FLAGS=--fail-fast"],
             capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""

@@ -3,9 +3,16 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
+
+# a failure under --fail-fast stops the runs still going
+STOPPING = threading.Event()
+RUNNING = set()
+LOCK = threading.Lock()
 
 
 def read_list(path, groups, prefix):
@@ -40,12 +47,21 @@ def run_test(test, build, timeout, target):
         f"SIM_LOG={log}",
     ]
     start = time.time()
+    if STOPPING.is_set():
+        return test, False, 0.0, [], "not run after an earlier failure\n"
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
+    with LOCK:
+        RUNNING.add(process)
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
-        code = result.returncode
-        output = result.stdout + result.stderr
+        output, _ = process.communicate(timeout=timeout)
+        code = process.returncode
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         code, output = -1, "wall-clock time-out\n"
+    with LOCK:
+        RUNNING.discard(process)
     seconds = time.time() - start
     text = output
     if os.path.exists(log):
@@ -70,6 +86,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--compile-only", action="store_true")
+    parser.add_argument("--fail-fast", action="store_true")
     args = parser.parse_args()
 
     os.makedirs(args.build, exist_ok=True)
@@ -95,6 +112,14 @@ def main():
                 verdict = "FAIL"
                 failed += 1
             print(f"{verdict:<5} {test['name']:<32} {seconds:6.1f} s", flush=True)
+            if verdict == "FAIL" and args.fail_fast and not STOPPING.is_set():
+                STOPPING.set()
+                with LOCK:
+                    for process in RUNNING:
+                        try:
+                            os.killpg(process.pid, signal.SIGKILL)
+                        except ProcessLookupError:
+                            pass
             for figure in figures:
                 print("      " + figure)
             if verdict != "PASS":
