@@ -878,7 +878,8 @@ task automatic test_ecc_dr3();
     do
     @(posedge clk);
     while (!(phy_col_cmd[line.pc].op inside {COL_RD, COL_RDA} && phy_col_cmd[line.pc].bank ==
-             line.bank && phy_col_cmd[line.pc].col inside {2 * line.slot, 2 * line.slot + 1}));
+             line.bank && (phy_col_cmd[line.pc].col == 2 * line.slot ||
+                           phy_col_cmd[line.pc].col == 2 * line.slot + 1)));
     delay = $urandom_range(3);
     wait_cycles(delay);
     new_data = random_data();
