@@ -373,6 +373,7 @@ module tb_dev_model;
     int unsigned               reports;
     int unsigned               injected;
     longint                    failing;
+    row_cmd_t                  logged;
     data     = random_burst();
     reports  = par_seen.size();
     injected = u_dev.injected_parity_errors();
@@ -385,8 +386,8 @@ module tb_dev_model;
     idle(PAR_LAT);
     check("report for the second ACT",
           par_seen.size() - reports == 1 && par_seen[reports] == failing + PAR_LAT);
-    check("injected ACT logged",
-          u_dev.last_injected_row().op == ROW_ACT && u_dev.last_injected_row().bank == 4);
+    logged = u_dev.last_injected_row();
+    check("injected ACT logged", logged.op == ROW_ACT && logged.bank == 4);
     check("ignoring after the injected ACT", u_dev.ignoring_commands());
     pulse_clear();
     after(2, row(ROW_ACT, 8, 2));
