@@ -13,30 +13,31 @@ package bhm_ecc_ref_pkg;
 
   // parity-check column of data bit j: the weight-three sets in lexicographic order, then the
   // five-bit runs
-  function automatic logic [7:0] hsiao_column(int unsigned j);
+  function automatic logic [64*8-1:0] hsiao_column_table();
+    logic [64*8-1:0] table_bits;
     int unsigned index;
-    logic [7:0] column;
-    if (j >= 56) begin
-      column = '0;
-      for (int unsigned i = 0; i < 5; i++) column[(j-56+i)%8] = 1'b1;
-      return column;
-    end
+    table_bits = '0;
     index = 0;
     for (int unsigned a = 0; a < 8; a++) begin
       for (int unsigned b = a + 1; b < 8; b++) begin
         for (int unsigned c = b + 1; c < 8; c++) begin
-          if (index == j) begin
-            column = '0;
-            column[a] = 1'b1;
-            column[b] = 1'b1;
-            column[c] = 1'b1;
-            return column;
-          end
+          table_bits[index*8+a] = 1'b1;
+          table_bits[index*8+b] = 1'b1;
+          table_bits[index*8+c] = 1'b1;
           index++;
         end
       end
     end
-    return '0;
+    for (int unsigned j = 56; j < 64; j++) begin
+      for (int unsigned i = 0; i < 5; i++) table_bits[j*8+(j-56+i)%8] = 1'b1;
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [64*8-1:0] HSIAO_COLUMNS = hsiao_column_table();
+
+  function automatic logic [7:0] hsiao_column(int unsigned j);
+    return j < 64 ? HSIAO_COLUMNS[j*8+:8] : '0;
   endfunction
 
   function automatic logic [7:0] hsiao_encode(logic [63:0] data);
