@@ -135,3 +135,5 @@ synth:
 	$(call synth_run,$(SYNTH_TOP),$(RTL_LIST),syn/bhm.sdc,$(BUILD)/synth/$(SYNTH_TOP),$(SYNTH_PARAMS)) \
 	  > $(BUILD)/synth/$(SYNTH_TOP)/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/$(SYNTH_TOP)/synth.log; exit 1; }
 	@grep -i -E "slack|area|cells" $(BUILD)/synth/$(SYNTH_TOP)/synth.log | head -n 20
+
+include dv/coverage.mk
