@@ -340,6 +340,24 @@ Cover points
 ============
 
 The assertion modules carry cover properties (for example the reorder
-buffer's bypass, a full buffer and a stalled R channel). Coverage is not yet
-collected: the Verilator build of the testbench is not set up in the flow, so
-no cover figure is claimed.
+buffer's bypass, a full buffer and a stalled R channel), 77 in all. Verilator
+counts them with ``--coverage-user`` in ``make coverage``, which writes each
+with its count to ``build/coverage/cover_points.txt``. In the partial run
+recorded in the README, 49 were hit. The 28 that were not are:
+
+- ``bhm_dlq``: ``Full``, ``Missed``
+- ``bhm_errlog``: ``BothChannels``, ``BucketReached``, ``LeakWithEvent``
+- ``bhm_init``: ``ChannelsTakeApart``
+- ``bhm_phy_port``: ``WriteFreedAfterReplay``
+- ``bhm_power``: ``ChannelsTakeApart``, ``EntryWithdrawn``, ``Overrun``,
+  ``SelfRefresh``
+- ``bhm_rd_return``: ``RdCreditLow``, ``RetriedLine``, ``StrayData``
+- ``bhm_replay``: ``ErrorInDrain``, ``ErrorInReopen``, ``ErrorInReplay``,
+  ``ForwardSkipped``, ``WakeIssued``
+- ``bhm_sb_rx``: ``GapDiscard``, ``SequenceGap``
+- ``bhm_scrub``: ``AllocWaits``, ``BothFixed``, ``LoadAtTake``,
+  ``OfferWaits``, ``RowWraps``, ``SlotHeld``
+- ``bhm_wdb``: ``ScrubWaitsForW``
+
+Most belong to units whose rows were not in that run (the power, errlog and
+retention units) or to top-level rows that were not run.

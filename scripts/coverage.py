@@ -226,7 +226,8 @@ def summarize(merged, args):
                 else:
                     runs.append([number, number])
             text = ", ".join(f"{a}" if a == b else f"{a}-{b}" for a, b in runs)
-            handle.write(f"{file_name}: {len(missed)} lines missed: {text}\n")
+            if missed:
+                handle.write(f"{file_name}: {len(missed)} lines missed: {text}\n")
             if missed_branches:
                 text = ", ".join(f"{line} {kind}" for line, kind in missed_branches)
                 handle.write(f"{file_name}: {len(missed_branches)} branches missed: {text}\n")
