@@ -343,21 +343,16 @@ The assertion modules carry cover properties (for example the reorder
 buffer's bypass, a full buffer and a stalled R channel), 77 in all. Verilator
 counts them with ``--coverage-user`` in ``make coverage``, which writes each
 with its count to ``build/coverage/cover_points.txt``. In the partial run
-recorded in the README, 49 were hit. The 28 that were not are:
+recorded in the README, 61 were hit. The 16 that were not are:
 
 - ``bhm_dlq``: ``Full``, ``Missed``
-- ``bhm_errlog``: ``BothChannels``, ``BucketReached``, ``LeakWithEvent``
+- ``bhm_errlog``: ``LeakWithEvent``
 - ``bhm_init``: ``ChannelsTakeApart``
-- ``bhm_phy_port``: ``WriteFreedAfterReplay``
-- ``bhm_power``: ``ChannelsTakeApart``, ``EntryWithdrawn``, ``Overrun``,
-  ``SelfRefresh``
-- ``bhm_rd_return``: ``RdCreditLow``, ``RetriedLine``, ``StrayData``
+- ``bhm_rd_return``: ``RdCreditLow``, ``StrayData``
 - ``bhm_replay``: ``ErrorInDrain``, ``ErrorInReopen``, ``ErrorInReplay``,
   ``ForwardSkipped``, ``WakeIssued``
 - ``bhm_sb_rx``: ``GapDiscard``, ``SequenceGap``
-- ``bhm_scrub``: ``AllocWaits``, ``BothFixed``, ``LoadAtTake``,
-  ``OfferWaits``, ``RowWraps``, ``SlotHeld``
-- ``bhm_wdb``: ``ScrubWaitsForW``
+- ``bhm_scrub``: ``BothFixed``, ``RowWraps``, ``SlotHeld``
 
-Most belong to units whose rows were not in that run (the power, errlog and
-retention units) or to top-level rows that were not run.
+Several belong to units whose rows were not in that run (the errlog, init
+and retention units) or to top-level rows that were not run.
