@@ -513,6 +513,9 @@ task automatic run_limit_phase(logic per_bank, int unsigned postpone_max, int un
   real per_command;
   real balance;
   real first_balance[NUM_PC];
+  real balance_high;
+  longint late_cycle;
+  longint late_count;
   longint stop;
   int unsigned owed;
   int unsigned pulled;
@@ -550,8 +553,10 @@ task automatic run_limit_phase(logic per_bank, int unsigned postpone_max, int un
       sample_cycle = cycle;
       sample_count = config_refresh_count[pc];
       reg_read(ref_stat(pc, 0), data);
-      owed   = data[4:0];
+      owed = data[4:0];
       pulled = data[12:8];
+      late_cycle = cycle;
+      late_count = config_refresh_count[pc];
       if (owed > owed_limit) begin
         test_fail($sformatf(
                   "pc%0d owes %0d refreshes at cycle %0d, POSTPONE_MAX %0d",
@@ -571,12 +576,16 @@ task automatic run_limit_phase(logic per_bank, int unsigned postpone_max, int un
                   ));
       end
 
-      // issued plus owed less pulled in, against the commands due by the clock
+      // Issued plus owed less pulled in, against the commands due by the clock. The status is
+      // taken somewhere inside the register read, and refreshes issued meanwhile move the
+      // count, so the balance is known only between the bounds from either end of the read.
       balance = real'(sample_count - start_count[pc]) + real'(owed) - real'(pulled) -
+          real'(late_cycle - start_cycle) / per_command;
+      balance_high = real'(late_count - start_count[pc]) + real'(owed) - real'(pulled) -
           real'(sample_cycle - start_cycle) / per_command;
       if (first) begin
-        first_balance[pc] = balance;
-      end else if (balance - first_balance[pc] > 2.0 || first_balance[pc] - balance > 2.0) begin
+        first_balance[pc] = (balance + balance_high) / 2.0;
+      end else if (balance - first_balance[pc] > 2.0 || first_balance[pc] - balance_high > 2.0) begin
         test_fail($sformatf(
                   "pc%0d refresh balance drifted from %0.2f to %0.2f commands in %0d cycles",
                   pc,
