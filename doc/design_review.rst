@@ -113,7 +113,8 @@ it.
      - The specification limits table mode to 8,192 weak rows per channel;
        larger populations use a device-initiated mode.
      - ``top_ret_dr11_s1`` (8,192 entries, retention divided by 32, with
-       host traffic that fills every tFAW window)
+       host traffic that fills every tFAW window), failing and listed as a
+       known issue
    * - DR-12
      - At 32 banks per-bank refresh takes 10.2 % of the ACT slots, so random
        reads cannot reach 90 % of the tFAW bound.
