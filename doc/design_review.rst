@@ -6,8 +6,11 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review of the plan added the
 cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2. Each row
-gives the failing case, its severity, the fix, and the test or run that covers
-it.
+gives the failing case, its severity, the fix, and the tests and runs that cover
+it now. A test is named as its row in ``dv/tests.txt``, where the group tells
+whether ``make test`` or ``make soak`` runs it, and a unit test's phase or step
+is named where only that part drives the case. The Murphi models run with
+``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -41,14 +44,14 @@ it.
      - high
      - A read keeps its place in the queue until its data has returned, so a
        later write to its line waits.
-     - ``unit_sched_*`` (same-line order); pipeline model;
+     - ``unit_sched_*`` (same-line order), ``make model`` (pipeline),
        ``top_ecc_dr3_s1``
    * - DR-4
      - A write that strobes only word 0 skips the read but deposits all eight
        check bytes from stale buffer contents.
      - high
      - Only the check bytes of written words are deposited and written back.
-     - pipeline model; ``unit_cbc_*`` (step ``write_alloc``);
+     - ``make model`` (pipeline), ``unit_cbc_*`` (step ``write_alloc``),
        ``top_ecc_dr4_s1``, ``top_ecc_strobes_*``
    * - DR-5
      - A dirty check burst evicted into a queued write-back is invisible to
@@ -56,15 +59,16 @@ it.
      - high
      - The entry stays in the cache until its write-back is acknowledged, and
        write-backs are not held by the watermark while a read waits.
-     - pipeline model; ``unit_cbc_*`` (lookups of entries being written back,
-       step ``stall_dirty``); ``top_ecc_dr5_s1``, ``top_ecc_dr5_small_s2``
+     - ``make model`` (pipeline), ``unit_cbc_*`` (lookups of entries being
+       written back, step ``stall_dirty``), ``top_ecc_dr5_s1``,
+       ``top_ecc_dr5_small_s2``
    * - DR-6
      - Commands issued after a parity error are ignored by the device, but
        their clean reports would acknowledge them, so they are never replayed.
      - high
      - Reports acknowledge nothing from an error until the clear pulse, and
        only commands issued after the clear are acknowledged again.
-     - replay model; ``unit_phy_port_*`` (errors inside the report
+     - ``make model`` (replay), ``unit_phy_port_*`` (errors inside the report
        latency), ``top_replay_dr6_s1``, ``top_replay_random_*``,
        ``top_corner_dr6_weak_s1`` (weak-row ACTs inside the report latency)
    * - DR-7
@@ -74,8 +78,9 @@ it.
      - high
      - The same entry retries, B stays at queue time, and old words that stay
        uncorrectable are written poisoned and logged.
-     - pipeline model (same entry); ``unit_sched_*`` (retry by the same
-       entry); ``top_ecc_dr7_s1``, ``top_ecc_retry_s1``
+     - ``unit_sched_*`` (retry by the same entry), ``top_ecc_dr7_s1`` (both
+       halves), ``top_ecc_retry_s1`` (re-read by the same entry). The
+       pipeline model leaves retries out.
    * - DR-8
      - A change from message mode to table mode stops messages while the 4X
        sweep and the wheel can reach a weak row 8 ms later.
@@ -128,17 +133,18 @@ it.
      - medium
      - Each chain latches its successor and its data-present bit a cycle
        ahead.
-     - ``unit_rob_dr13_s4``, ``perf_dr13``; synthesis of the reorder buffer
+     - ``unit_rob_dr13_s4``, ``perf_dr13``, ``make synth
+       SYNTH_TOP=bhm_rob``
    * - DR-14
      - A frame arriving after self-refresh entry has no rule, and a reset
        after a parity error leaves the device ignoring commands.
      - medium
      - Self-refresh waits for idle receivers and empty deadline queues, and
        initialization starts with a parity-clear pulse.
-     - ``unit_init_*`` (clear pulse first), ``unit_power_*``,
+     - ``unit_power_*`` (entry waits for idle receivers and empty queues),
        ``top_power_sr_supplemental_s1``, ``top_corner_sr_frames_s1`` (frames
-       in self-refresh), ``top_power_reset_sr_s1``,
-       ``top_power_reset_pd_s2``, ``top_replay_reset_s1``
+       in self-refresh), ``unit_init_*`` (clear pulse first),
+       ``top_replay_reset_s1`` (reset during a recovery)
    * - RC-1
      - With RL 8, WL 3 and no read-to-write rule, a WR five cycles after a RD
        drives the data pins in the same cycle as the read burst.
@@ -162,7 +168,9 @@ it.
      - Initialization issues PDX and SRX after the clear pulse and waits the
        longer exit time before the programmed steps.
      - ``unit_init_*``, ``top_reset_self_refresh_s1``,
-       ``top_reset_power_down_s1``
+       ``top_reset_power_down_s1`` (device placed in the state at the reset),
+       ``top_power_reset_sr_s1``, ``top_power_reset_pd_s2`` (state entered by
+       the controller)
    * - RC-4
      - At 2X or 4X the wheel keeps its slot period and fallback adds nothing at
        4X, so weak rows decay with every deadline met.
@@ -180,7 +188,7 @@ it.
      - high
      - The open-row table is updated only by acknowledged commands of the
        original stream and of replay, never by the recovery's own commands.
-     - replay model; ``unit_phy_port_*`` (second errors),
+     - ``make model`` (replay), ``unit_phy_port_*`` (second errors),
        ``top_replay_rc5_prea_s1``, ``top_replay_rc5_act_s2``,
        ``top_replay_rc5_wr_s3``
    * - MC-1
@@ -190,7 +198,7 @@ it.
      - high
      - A hit whose check bytes are not valid issues a fill, which never
        overwrites a dirty byte.
-     - pipeline model; ``unit_cbc_*`` (step ``write_alloc``);
+     - ``make model`` (pipeline), ``unit_cbc_*`` (step ``write_alloc``),
        ``top_ecc_mc1_s1``
    * - MC-2
      - A fill issued before a write-back's write returns after the write-back
@@ -198,5 +206,6 @@ it.
        values.
      - high
      - A fill also skips every byte that was dirty when the fill was issued.
-     - pipeline model; ``unit_cbc_*`` (steps ``fill_after_write_back`` and
-       ``retry_skipped_fill``); ``top_ecc_mc2_s1``
+     - ``make model`` (pipeline), ``unit_cbc_*`` (steps
+       ``fill_after_write_back`` and ``retry_skipped_fill``),
+       ``top_ecc_mc2_s1``
