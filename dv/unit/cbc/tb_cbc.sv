@@ -135,7 +135,7 @@ module tb_cbc #(
     if (error_count >= MAX_ERRORS) $fatal(1, "FAIL tb_cbc: stopping after %0d errors", error_count);
   endfunction
 
-  // hsiao (72,64) encoder and decoder of the testbench
+  // hsiao (72,64) code of the shared reference
   function automatic logic [CHECK_W-1:0] encode(logic [WORD_W-1:0] data);
     return bhm_ecc_ref_pkg::hsiao_encode(data);
   endfunction
@@ -148,20 +148,13 @@ module tb_cbc #(
 
   function automatic word_result_t decode(logic [WORD_W-1:0] data, logic [CHECK_W-1:0] check);
     word_result_t result;
+    bhm_ecc_ref_pkg::hsiao_result_e kind;
+    logic [WORD_W-1:0] fixed;
     logic [CHECK_W-1:0] syndrome;
-    result   = '{ce: 1'b0, ue: 1'b0, data: data};
-    syndrome = check ^ encode(data);
-    if (syndrome == '0) return result;
-    result.ce = 1'b1;
-    if ($countones(syndrome) == 1) return result;
-    for (int j = 0; j < WORD_W; j++) begin
-      if (bhm_ecc_ref_pkg::hsiao_column(j) == syndrome) begin
-        result.data[j] = ~data[j];
-        return result;
-      end
-    end
-    result.ce = 1'b0;
-    result.ue = 1'b1;
+    kind = bhm_ecc_ref_pkg::hsiao_decode(data, check, fixed, syndrome);
+    result.data = fixed;
+    result.ce = kind inside {bhm_ecc_ref_pkg::HSIAO_DATA_FIXED, bhm_ecc_ref_pkg::HSIAO_CHECK_FIXED};
+    result.ue = kind == bhm_ecc_ref_pkg::HSIAO_UNCORRECTABLE;
     return result;
   endfunction
 
