@@ -1230,9 +1230,116 @@ At a fraction *p* of weak rows, a pseudo channel receives about
 3 · *p* · ``NUM_BANKS`` · 2\ :sup:`ROW_BITS` / 8,192 frames per tREFI, because
 each weak row needs three extra refreshes per nominal retention. The window
 must not exceed 64 · tREFI divided by that rate, so that the queue cannot
-overflow at the steady message rate. The table below gives the bound at 10 %
-weak rows. Entries of one bank are served at most one per tRC, so the bound
-also assumes that the frames of one bank are spread out in time.
+overflow at the steady message rate. The table under Budgets gives the bound
+at 10 % weak rows. The bound assumes that the frames are spread over the banks, and
+the limit for the frames of one bank follows.
+
+Frames of one bank
+------------------
+
+The controller guarantees service to an entry only while the queue is urgent.
+Before that, weak-row requests rank below host misses until more than 32
+entries are in use, and an entry whose bank is open on another row waits for
+that bank to close. An urgent queue offers only its oldest entry, so the entries of
+one bank are then served one per tRC while the other entries wait. The frames
+of one bank must therefore fit into the urgent part of the window. The base
+die must send at most *N* = *U* / tRC frames for one bank (rounded down) in any
+span of *W* cycles, where *W* is ``RET_WINDOW`` and *U* is
+``RET_URGENT.SLACK``, and *N* is never more than the 64 frames that one window
+holds at the steady rate. The table gives *N* with the window at its bound for
+10 % weak rows, *U* at a quarter of the window as in the reset values (25,000
+and 6,250 cycles), and tRC at its default of 24 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Banks
+     - Rows per bank
+     - *W*
+     - *U*
+     - *U* / tRC
+     - Frames of one bank per window
+   * - 8
+     - 8,192
+     - 41,653
+     - 10,413
+     - 433
+     - 64
+   * - 8
+     - 16,384
+     - 20,826
+     - 5,206
+     - 216
+     - 64
+   * - 8
+     - 32,768
+     - 10,413
+     - 2,603
+     - 108
+     - 64
+   * - 8
+     - 65,536
+     - 5,206
+     - 1,301
+     - 54
+     - 54
+   * - 16
+     - 8,192
+     - 20,826
+     - 5,206
+     - 216
+     - 64
+   * - 16
+     - 16,384
+     - 10,413
+     - 2,603
+     - 108
+     - 64
+   * - 16
+     - 32,768
+     - 5,206
+     - 1,301
+     - 54
+     - 54
+   * - 16
+     - 65,536
+     - 2,603
+     - 650
+     - 27
+     - 27
+   * - 32
+     - 8,192
+     - 10,413
+     - 2,603
+     - 108
+     - 64
+   * - 32
+     - 16,384
+     - 5,206
+     - 1,301
+     - 54
+     - 54
+   * - 32
+     - 32,768
+     - 2,603
+     - 650
+     - 27
+     - 27
+   * - 32
+     - 65,536
+     - 1,301
+     - 325
+     - 13
+     - 13
+
+A threshold *U* at or above the window makes every entry urgent from its push,
+so entries are served strictly in arrival order and the table does not hold.
+
+Beyond the limit the controller serves the entries as usual. An entry that
+reaches its deadline first is a missed deadline, and a good frame that finds 64
+entries in use is dropped as an overflow, both as described above. Either event
+is counted and enters fallback (see Fallback), which raises RET_FALLBACK. The
+row of a dropped frame is never refreshed for its message.
 
 Controller-held table
 ---------------------
