@@ -381,11 +381,17 @@ rules and the retention checker.
        expected sequence number without a gap or any other retention event.
    * - ``top_corner_bank_runs_*``
      - message mode with the frames of each pseudo channel at the steady rate
-       of a 10 % population, the window at its bound, and the frames in runs
-       for one bank: runs of 64 at the default geometry, and runs of 1, 4, 8,
-       16, 32 and 64 at 32 banks of 65,536 rows (in ``make soak``). The least
-       slack of an entry at its ACT is reported, and no deadline may be missed
-       and no frame dropped. Runs of 64 at 32 banks fail (see the README).
+       of a 10 % population, the window at its bound, the urgent threshold at
+       a quarter of it, and the frames in runs for one bank: runs of 64 at the
+       default geometry, runs of 13 at 32 banks of 65,536 rows, which is the
+       specification's limit of frames for one bank per window, and runs of
+       1, 4, 8, 16, 32 and 64 at that geometry in ``make soak``. The run at
+       the limit (``SPREAD``) lets a bank come back only after a window's
+       frames without it and fails when a window holds more frames of one
+       bank than a run. The least slack of an entry at its ACT, the mean and
+       longest ACT spacing within a run and the most frames of one bank within
+       a window are reported, and no deadline may be missed and no frame
+       dropped. Runs of 64 at 32 banks fail (see the README).
    * - ``perf_ret_*``
      - message mode at the default geometry, 1X and the reference timing
        table: random 64-byte reads and sequential 4 KB streams on both

@@ -466,11 +466,19 @@ task automatic test_ret_bank_runs();
   real rate;
   real spacing;
   int unsigned window;
+  int unsigned urgent;
+  int unsigned limit;
+  int unsigned spread;
+  int unsigned crowd;
   longint start;
   longint slack;
   longint worst;
   longint worst_pc[NUM_PC];
   longint ends[$];
+  longint previous;
+  longint gap_sum;
+  longint gap_max;
+  int unsigned gap_count;
   int unsigned late;
   int unsigned sent[NUM_PC];
   int unsigned rows[NUM_PC][$];
@@ -484,10 +492,20 @@ task automatic test_ret_bank_runs();
   rate = 3.0 * real'(ret_permille) / 1000.0 * real'(NUM_BANKS) * real'(1 << ROW_BITS) /
       real'(SWEEP_REFRESHES);
   window = int'($floor(64.0 * real'(TIMING_DEFAULT.trefi) / rate));
+  if (!$value$plusargs("URGENT=%d", urgent)) urgent = window / 4;
+  if (!$value$plusargs("SPREAD=%d", spread)) spread = 0;
+  if (spread != 0 && run * NUM_BANKS < 2 * DLQ_DEPTH) begin
+    test_fail($sformatf("bank_runs: too few banks to spread runs of %0d frames", run));
+    return;
+  end
   spacing = real'(TIMING_DEFAULT.trefi) / rate;
   if (spacing < real'(SB_NIBBLES)) spacing = real'(SB_NIBBLES);
+  limit = (urgent >= window) ? 0 : urgent / int'(TIMING_DEFAULT.trc);
+  if (limit > DLQ_DEPTH) limit = DLQ_DEPTH;
   $display("bank_runs: runs of %0d frames, %0d frames a lane, %0.1f frames per tREFI, window %0d",
            run, total, rate, window);
+  $display("bank_runs: urgent below %0d cycles, at most %0d frames of one bank per window", urgent,
+           limit);
   wait_init();
   if (NUM_BANKS == 32) set_all_bank_refresh();
 
@@ -497,7 +515,7 @@ task automatic test_ret_bank_runs();
   ret_window = window;
   reg_write(REG_RET_SWEEP, ret_intervals);
   reg_write(REG_RET_WINDOW, window);
-  reg_write(REG_RET_URGENT, window / 4);
+  reg_write(REG_RET_URGENT, urgent);
   ret_change(RET_MSG);
   u_axi.set_gaps(20, 20, 20, 10, 10);
   config_traffic_on = 1'b1;
@@ -512,7 +530,20 @@ task automatic test_ret_bank_runs();
           for (int n = 0; n < total; n++) begin
             if (n % run == 0 && n != 0) begin
               int unsigned next;
-              do next = $urandom_range(NUM_BANKS - 1); while (next == bank[lane]);
+              bit taken;
+              do begin
+                next  = $urandom_range(NUM_BANKS - 1);
+                taken = (next == bank[lane]);
+
+                // with SPREAD, a bank comes back only after a window's frames without it
+                if (spread) begin
+                  foreach (banks[lane][k]) begin
+                    if (k + DLQ_DEPTH >= banks[lane].size() && banks[lane][k] == next) begin
+                      taken = 1'b1;
+                    end
+                  end
+                end
+              end while (taken);
               bank[lane] = next;
             end
             while (real'(cycle - start) < real'(n) * spacing) @(posedge clk);
@@ -543,17 +574,49 @@ task automatic test_ret_bank_runs();
       continue;
     end
     ends = ends[ends.size()-rows[pc].size():$];
+    gap_sum = 0;
+    gap_count = 0;
+    gap_max = 0;
+    previous = -1;
     foreach (rows[pc][i]) begin
       longint act;
       act   = corner_first_act(pc, banks[pc][i], rows[pc][i], ends[i] - SB_NIBBLES);
       slack = (act < 0) ? -1 : ends[i] + longint'(window) - act;
       if (slack < 0) late++;
       if (slack < worst_pc[pc]) worst_pc[pc] = slack;
+
+      // spacing of the ACTs of one run, in frame order
+      if (i % run != 0 && act >= 0 && previous >= 0) begin
+        gap_sum += act - previous;
+        gap_count++;
+        if (act - previous > gap_max) gap_max = act - previous;
+      end
+      previous = act;
     end
     if (worst_pc[pc] < worst) worst = worst_pc[pc];
+
+    // most frames of one bank that ended within one window
+    crowd = 0;
+    foreach (ends[i]) begin
+      int unsigned count;
+      count = 0;
+      for (int j = i; j < ends.size() && ends[j] - ends[i] < longint'(window); j++) begin
+        if (banks[pc][j] == banks[pc][i]) count++;
+      end
+      if (count > crowd) crowd = count;
+    end
+    $display("bank_runs: pc%0d at most %0d frames of one bank within one window", pc, crowd);
+    if (spread != 0 && crowd > run) begin
+      test_fail($sformatf(
+                "bank_runs: pc%0d sent %0d frames of one bank within one window", pc, crowd));
+    end
     reg_read(REG_RET_DLQ0 + APB_ADDR_W'(4 * pc), dlq);
     $display("bank_runs: pc%0d least slack %0d cycles of %0d, deadline queue peak %0d", pc,
              worst_pc[pc], window, dlq[14:8]);
+    if (gap_count != 0) begin
+      $display("bank_runs: pc%0d ACTs of one bank %0.1f cycles apart on average, at most %0d", pc,
+               real'(gap_sum) / real'(gap_count), gap_max);
+    end
   end
   figure($sformatf("ret_bank_runs_%0d_least_slack", run), real'(worst), "cycles", ">= 0");
   ret_read_counts(counts);
