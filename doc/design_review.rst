@@ -106,11 +106,15 @@ is named where only that part drives the case. The Murphi models run with
        carries 187 % of its capacity, and a table entry needs 33 bits.
      - high
      - A four-wire sideband, 39-bit table entries, deadline entries above host
-       misses while the queue is more than half full, and a window bound per
-       geometry in the specification.
+       misses while the queue is more than half full, and a window bound and
+       a limit of frames for one bank per window for each geometry in the
+       specification.
      - ``top_ret_dr10_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %), with
        the base die sending at the specification's rate in steady state and in
-       no bank order; frames clustered by bank are a known weakness
+       no bank order, and ``top_corner_bank_runs_l13_s8``, with the frames in
+       runs for one bank at the limit. Longer runs are measured in
+       ``make soak`` (``top_corner_bank_runs_l*``), where runs of 64 fail and
+       are listed as a known issue.
    * - DR-11
      - 10 % weak rows at the default geometry is six times the 8,192-entry
        table.
