@@ -1231,8 +1231,8 @@ At a fraction *p* of weak rows, a pseudo channel receives about
 each weak row needs three extra refreshes per nominal retention. The window
 must not exceed 64 · tREFI divided by that rate, so that the queue cannot
 overflow at the steady message rate. The table under Budgets gives the bound
-at 10 % weak rows. The bound assumes that the frames are spread over the banks, and
-the limit for the frames of one bank follows.
+at 10 % weak rows. The bound assumes that the frames are spread over the
+banks, and the limit for the frames of one bank follows.
 
 Frames of one bank
 ------------------
@@ -1240,11 +1240,11 @@ Frames of one bank
 The controller guarantees service to an entry only while the queue is urgent.
 Before that, weak-row requests rank below host misses until more than 32
 entries are in use, and an entry whose bank is open on another row waits for
-that bank to close. An urgent queue offers only its oldest entry, so the entries of
-one bank are then served one per tRC while the other entries wait. The frames
-of one bank must therefore fit into the urgent part of the window. The base
-die must send at most *N* = *U* / tRC frames for one bank (rounded down) in any
-span of *W* cycles, where *W* is ``RET_WINDOW`` and *U* is
+that bank to close. An urgent queue offers only its oldest entry, so the
+entries of one bank are then served one per tRC while the other entries wait.
+The frames of one bank must therefore fit into the urgent part of the window.
+The base die must send at most *N* = *U* / tRC frames for one bank (rounded
+down) in any span of *W* cycles, where *W* is ``RET_WINDOW`` and *U* is
 ``RET_URGENT.SLACK``, and *N* is never more than the 64 frames that one window
 holds at the steady rate. The table gives *N* with the window at its bound for
 10 % weak rows, *U* at a quarter of the window as in the reset values (25,000
