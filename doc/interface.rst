@@ -1552,28 +1552,38 @@ PHY update
 
 When ``phy_upd_req_i`` rises, the controller stops choosing host row and column
 commands on both pseudo channels, while refresh, weak-row and idle-close
-commands continue. It waits until no refresh is owed and no deadline entry is
-soon on either pseudo channel. An entry is soon when its slack is below
+commands continue. It waits until no refresh is owed or urgent and no deadline
+entry is soon on either pseudo channel. An entry is soon when its slack is below
 ``RET_URGENT.SLACK`` + ``UPD_WINDOW.MAX``, so that it cannot turn urgent during
 the window. Scheduling then stops, and once both PHY command ports have no
-command in flight and no read outstanding, ``phy_upd_ack_o`` rises. The
-acknowledgement therefore follows the request within the time needed to issue
-at most ``postpone_max`` owed refreshes, serve the soon deadline entries and
-return the reads in flight.
+command in flight and no read outstanding, ``phy_upd_ack_o`` rises. A refresh
+that turns urgent before that point resumes scheduling until it has been
+issued. The acknowledgement therefore follows the request within the time
+needed to issue at most ``postpone_max`` owed refreshes, serve the soon deadline
+entries and return the reads in flight.
 
 The acknowledgement stays high while the request is held, for at most
-``UPD_WINDOW.MAX`` cycles (0 acts as 1). It falls in the cycle after the
-request falls, and scheduling resumes. A request still high at the maximum is
-an overrun: the acknowledgement falls, ``UPD_OVERRUN.COUNT`` counts it,
-interrupt bit 8 (UPD_OVERRUN) is set, and scheduling resumes. That request gets
-no second window, so the PHY must lower it before it asks again. A request
-that falls before the acknowledgement ends the drain.
+``UPD_WINDOW.MAX`` cycles (0 acts as 1), and it falls in the cycle after the
+request falls, after which scheduling resumes. Refreshes fall due during the
+window and can only be issued after it, so the acknowledgement also falls in
+the cycle after refresh turns urgent on either pseudo channel (see Refresh). A
+request still high when either limit is reached is an overrun: the
+acknowledgement falls, ``UPD_OVERRUN.COUNT`` counts it, interrupt bit 8
+(UPD_OVERRUN) is set, and scheduling resumes. That request gets no second
+window, so the PHY must lower it before it asks again. A request that falls
+before the acknowledgement ends the drain.
 
-Refreshes fall due during the window and are issued after it, so
-``UPD_WINDOW.MAX`` must not exceed ``postpone_max`` refresh intervals of the
-mode at the highest rate in use. In per-bank mode with the default timing and
-``postpone_max`` of 8 that is 776 cycles at 1X, 384 at 2X and 192 at 4X, so the
-reset value of 400 suits all-bank refresh and per-bank refresh at 1X only.
+The refresh limit keeps the owed count within ``postpone_max`` and the
+retention window at every rate, including the four times higher rate of a
+retention fallback, in both refresh modes and for every value of
+``UPD_WINDOW.MAX``. A window opened with nothing owed or pulled in lasts fewer
+than max(``postpone_max``, 1) refresh intervals of the mode at the current rate,
+where the interval is tREFI / rate for all-bank refresh and
+tREFI / (``NUM_BANKS`` · rate) for per-bank refresh. With the default timing,
+16 banks and ``postpone_max`` of 8, per-bank refresh allows a window of at most
+780 cycles at 1X, 390 at 2X and 195 at 4X, and all-bank refresh at most 3,123
+cycles at 4X. A PHY that needs a longer window must be served at a lower
+rate or with a higher ``postpone_max``.
 
 Controller update
 -----------------
@@ -1581,8 +1591,9 @@ Controller update
 With ``UPD_INTERVAL`` not 0, a controller update falls due every
 ``UPD_INTERVAL`` cycles, counted without pause from the end of initialization.
 The controller drains as for a PHY update, raises ``ctl_upd_req_o`` and holds
-it until ``ctl_upd_ack_i`` has risen and fallen, or for at most
-``UPD_WINDOW.MAX`` cycles, which counts as an overrun. An interval that ends
+it until ``ctl_upd_ack_i`` has risen and fallen. It lowers the request earlier
+after ``UPD_WINDOW.MAX`` cycles or in the cycle after refresh turns urgent, as
+for a PHY update, and either counts as an overrun. An interval that ends
 while a controller update is pending or in progress is merged into it. A
 pending PHY request is served first.
 

@@ -819,11 +819,13 @@ SR_PREA    low       low           offer PREA, withdrawn while untaken
 SRE        low       low           offer SRE, withdrawn while untaken
 SR         low       low           wait for an exit condition
 SRX        low       low           offer SRX, then pulse the sideband resync
-DRAIN      high      high          wait for no owed refresh and no soon deadline entry, or
-                                   for idle ports before the mode-register write
-QUIESCE    low       high          wait for idle ports
-UPD_PHY    low       high          ``phy_upd_ack_o`` high
-UPD_CTL    low       high          ``ctl_upd_req_o`` high
+DRAIN      high      high          wait for no owed or urgent refresh and no soon deadline
+                                   entry, or for idle ports before the mode-register write
+QUIESCE    low       high          wait for idle ports, back to DRAIN on urgent refresh
+UPD_PHY    low       high          ``phy_upd_ack_o`` high until the request falls, the
+                                   maximum or urgent refresh
+UPD_CTL    low       high          ``ctl_upd_req_o`` high until the acknowledgement ends,
+                                   the maximum or urgent refresh
 MRS_PREA   low       low           offer PREA
 MRS        low       low           offer MRS of mode register 15, then pulse done
 =========  ========  ============  ========================================================

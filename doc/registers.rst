@@ -579,7 +579,7 @@ IRQ_ENABLE, so it follows a change of either register by one cycle.
      - A row's leaky bucket reached ERR_BUCKET.THRESHOLD.
    * - 8
      - UPD_OVERRUN
-     - A PHY or controller update window ran past UPD_WINDOW.MAX.
+     - A PHY or controller update window ended with the request still high.
 
 Bits 31:9 are reserved.
 
@@ -1324,7 +1324,7 @@ Power and updates
      - 15:0
      - RW
      - 400
-     - Longest update window in cycles
+     - Longest update window in cycles, shorter when refresh turns urgent
    * - UPD_INTERVAL
      - INTERVAL
      - 31:0
@@ -1338,8 +1338,11 @@ Power and updates
      - 0
      - Update windows that ran past MAX
 
-UPD_OVERRUN counts from reset, saturates at 65535 and is not cleared by
-software. Each overrun also sets interrupt bit 8.
+An update window ends after UPD_WINDOW.MAX cycles or in the cycle after
+refresh turns urgent on either pseudo channel, whichever comes first, so no
+value of MAX can make the owed refreshes pass POSTPONE_MAX. Either end with the
+request still high is an overrun. UPD_OVERRUN counts from reset, saturates at
+65535 and is not cleared by software. Each overrun also sets interrupt bit 8.
 
 Patrol scrub
 ------------

@@ -84,6 +84,7 @@ module bhm_pc
     output logic queue_empty_o,
     output logic host_empty_o,
     output logic ref_due_o,
+    output logic ref_urgent_o,
     output logic banks_closed_o,
     output logic port_idle_o,
     output logic recovering_o,
@@ -521,6 +522,7 @@ module bhm_pc
   // a refresh is due while any is owed, also while a busy extension holds the request back;
   // pull-ins are not, so they neither wake power-down nor stretch an update drain
   assign ref_due_o = (ref_status_o.owed != '0) || (ref_req_valid && ref_req_urgent);
+  assign ref_urgent_o = ref_req_urgent;
   assign banks_closed_o = bank_open == '0;
 
   // write data leaves the pins WL + 1 cycles after its record, so the port is

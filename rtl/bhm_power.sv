@@ -13,6 +13,7 @@ module bhm_power
     input logic [NUM_PC-1:0] queue_empty_i,
     input logic [NUM_PC-1:0] host_empty_i,
     input logic [NUM_PC-1:0] ref_due_i,
+    input logic [NUM_PC-1:0] ref_urgent_i,
     input logic [NUM_PC-1:0] banks_closed_i,
     input logic [NUM_PC-1:0] port_idle_i,
     input logic [NUM_PC-1:0] recovering_i,
@@ -156,6 +157,7 @@ module bhm_power
   logic sr_wake;
   logic window_done;
   logic interval_done;
+  logic ref_urgent;
 
   // a frame that has just ended may not have reached its deadline queue yet, so the
   // receivers must have been idle for a few cycles before self-refresh is entered
@@ -184,6 +186,7 @@ module bhm_power
   assign pd_wake = !host_idle || ref_due_i != '0 || !dlq_idle || request || !cfg_i.pd_enable;
   assign sr_wake = !host_idle || !dlq_idle || request || !cfg_i.sr_enable;
 
+  assign ref_urgent = ref_urgent_i != '0;
   assign window_done = window_q >= window_limit_q;
   assign interval_done = state_q != ST_INIT && interval_on_q && interval_q >= interval_limit_q;
 
@@ -331,23 +334,28 @@ module bhm_power
             cmd_d   = make_cmd(ROW_PREA);
             state_d = ST_MRS_PREA;
           end
-        end else if (ref_due_i == '0 && dlq_soon_i == '0 && !any_recovering) begin
+        end else if (ref_due_i == '0 && !ref_urgent && dlq_soon_i == '0 && !any_recovering) begin
           state_d = ST_QUIESCE;
         end
       end
 
+      // a refresh that turns urgent before the window opens is issued first
       ST_QUIESCE: begin
         if (drain_q == DRAIN_PHY && !phy_upd_req_i) begin
           state_d = ST_ACTIVE;
+        end else if (ref_urgent) begin
+          state_d = ST_DRAIN;
         end else if (&port_idle_i && !any_recovering) begin
           state_d = (drain_q == DRAIN_PHY) ? ST_UPD_PHY : ST_UPD_CTL;
         end
       end
 
+      // Both windows also close as an overrun once refresh turns urgent on either pseudo
+      // channel. The refreshes owed meanwhile then still fit the postponement at any rate.
       ST_UPD_PHY: begin
         if (!phy_upd_req_i) begin
           state_d = ST_ACTIVE;
-        end else if (window_done) begin
+        end else if (window_done || ref_urgent) begin
           overrun_d   = 1'b1;
           phy_stale_d = 1'b1;
           state_d     = ST_ACTIVE;
@@ -360,7 +368,7 @@ module bhm_power
         if (ctl_ack_seen_q && !ctl_upd_ack_i) begin
           ctl_due_d = 1'b0;
           state_d   = ST_ACTIVE;
-        end else if (window_done) begin
+        end else if (window_done || ref_urgent) begin
           overrun_d = 1'b1;
           ctl_due_d = 1'b0;
           state_d   = ST_ACTIVE;
@@ -509,6 +517,10 @@ module bhm_power
   `BHM_ASSERT(AckOnlyStopped, phy_upd_ack_o || ctl_upd_req_o |-> sched_enable_o == '0)
   `BHM_ASSERT(AckStartsIdle, $rose(phy_upd_ack_o) || $rose(ctl_upd_req_o) |-> $past(&port_idle_i))
   `BHM_ASSERT(NotBothWindows, !(phy_upd_ack_o && ctl_upd_req_o))
+  `BHM_ASSERT(WindowEndsAtUrgentRefresh,
+              (phy_upd_ack_o || ctl_upd_req_o) && ref_urgent |=> !(phy_upd_ack_o || ctl_upd_req_o))
+  `BHM_ASSERT(WindowOpensWithoutUrgentRefresh, $rose(phy_upd_ack_o) || $rose(ctl_upd_req_o)
+                                               |-> !$past(ref_urgent))
   `BHM_ASSERT(PulsesAreSingle,
               resync_q || mrs_done_q || overrun_q |=> !(resync_q || mrs_done_q || overrun_q))
   `BHM_ASSERT(CmdParityZero, cmd_q.par == 1'b0)
@@ -533,5 +545,6 @@ module bhm_power
   `BHM_COVER(EntryWithdrawn, withdraw)
   `BHM_COVER(EntryWaitsForScrubOffer, sr_pending && scrub_hold_q && !scrub_idle_i)
   `BHM_COVER(Overrun, overrun_q)
+  `BHM_COVER(WindowClosedByRefresh, (phy_upd_ack_o || ctl_upd_req_o) && ref_urgent && !window_done)
 
 endmodule

@@ -203,6 +203,7 @@ module bhm_top
   logic         [    NUM_PC-1:0]                                     host_empty;
   logic                                                              scrub_hold;
   logic         [    NUM_PC-1:0]                                     ref_due;
+  logic         [    NUM_PC-1:0]                                     ref_urgent;
   logic         [    NUM_PC-1:0]                                     banks_closed;
   logic         [    NUM_PC-1:0]                                     port_idle;
   logic         [    NUM_PC-1:0]                                     recovering;
@@ -372,6 +373,7 @@ module bhm_top
         .queue_empty_o         (queue_empty[pc]),
         .host_empty_o          (host_empty[pc]),
         .ref_due_o             (ref_due[pc]),
+        .ref_urgent_o          (ref_urgent[pc]),
         .banks_closed_o        (banks_closed[pc]),
         .port_idle_o           (port_idle[pc]),
         .recovering_o          (recovering[pc]),
@@ -498,6 +500,7 @@ module bhm_top
       .queue_empty_i  (queue_empty),
       .host_empty_i   (host_empty),
       .ref_due_i      (ref_due),
+      .ref_urgent_i   (ref_urgent),
       .banks_closed_i (banks_closed),
       .port_idle_i    (port_idle),
       .recovering_i   (recovering),

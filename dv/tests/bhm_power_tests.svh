@@ -903,6 +903,151 @@ task automatic test_upd_deadline();
   ret_expect_clean(RET_MSG, "upd_deadline");
 endtask
 
+// A PHY update held far past the refresh budget with UPD_WINDOW.MAX at its largest, at a high
+// rate and with the device's retention check scaled into the run. The window must close as an
+// overrun once refresh turns urgent (PHY update, Refresh), so the owed count never passes
+// POSTPONE_MAX and no row is lost.
+localparam int unsigned UPD_REFRESH_SCALE = 128;
+localparam int unsigned UPD_REFRESH_POSTPONE = 8;
+localparam int unsigned UPD_REFRESH_LEAD = 16;
+
+task automatic test_upd_refresh();
+  int unsigned per_bank;
+  int unsigned code;
+  int unsigned rate;
+  int unsigned hold;
+  int unsigned owed;
+  int unsigned owed_max;
+  int unsigned limit_intervals;
+  real bank_interval;
+  real mode_interval;
+  real upper;
+  real lower;
+  longint start;
+  longint ack_at;
+  longint window;
+  longint windows_before;
+  logic [31:0] stat;
+  logic [31:0] count_before;
+  logic [31:0] count_after;
+  logic [31:0] status;
+  bit slverr;
+  bit watching;
+  if (!$value$plusargs("PER_BANK=%d", per_bank)) per_bank = 1;
+  if (!$value$plusargs("CODE=%d", code)) code = 2;
+  rate = 1 << shift_of(2'(code));
+
+  // the budget in bank intervals (Refresh): POSTPONE_MAX REFpb, or in all-bank refresh the
+  // first balance past POSTPONE_MAX - 1 REFs
+  bank_interval = real'(TIMING_DEFAULT.trefi) / real'(NUM_BANKS * rate);
+  mode_interval = (per_bank != 0) ? bank_interval : real'(TIMING_DEFAULT.trefi) / real'(rate);
+  limit_intervals = (per_bank != 0) ? UPD_REFRESH_POSTPONE :
+      (UPD_REFRESH_POSTPONE - 1) * NUM_BANKS + 1;
+
+  // Opened with nothing owed or pulled in, the window lasts fewer than POSTPONE_MAX intervals
+  // of the mode. It cannot close before the balance is one short of the limit with the next
+  // interval within the lead, less one interval that may end between the drain and the
+  // acknowledgement, and the cycle in which the acknowledgement falls.
+  upper = real'(UPD_REFRESH_POSTPONE) * mode_interval;
+  lower = real'(limit_intervals - 2) * bank_interval - real'(UPD_REFRESH_LEAD) - 2.0;
+  hold = 4 * int'(upper) + 2000;
+  $display(
+      "upd_refresh: per-bank %0d, rate %0dX, bank interval %0.2f, window between %0.1f and %0.1f cycles, request held %0d",
+      per_bank, rate, bank_interval, lower, upper, hold);
+
+  // no pull-in, so every window opens with a balance of zero
+  reg_write(REG_REF_CTRL, {12'd0, 4'd0, 4'd0, 4'(UPD_REFRESH_POSTPONE), 7'd0, 1'(per_bank)});
+  reg_write(REG_UPD_WINDOW, 32'hffff);
+  reg_expect(REG_UPD_WINDOW, 32'hffff, "UPD_WINDOW");
+  tb_upd_max = 32'hffff;
+  reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_UPD_OVERRUN);
+  set_device_postpone(UPD_REFRESH_POSTPONE);
+  wait_init();
+  set_device_scale(UPD_REFRESH_SCALE);
+  temp_rate = 2'(code);
+  set_device_rate(2'(code));
+  wait_cycles(2000);
+  ret_expect_rate(shift_of(2'(code)), "upd_refresh");
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+
+  for (int round = 0; round < 3; round++) begin
+    replay_traffic(60, 4, 50);
+    wait_idle();
+    reg_read(REG_UPD_OVERRUN, count_before);
+    windows_before = upd_ack_windows;
+    phy_upd_req <= 1'b1;
+    start = cycle;
+    while (!phy_upd_ack && cycle - start < tb_upd_ack_bound) @(posedge clk);
+    if (!phy_upd_ack) begin
+      phy_upd_req <= 1'b0;
+      test_fail("upd_refresh: no acknowledgement");
+      break;
+    end
+
+    // the owed count is read on both lanes throughout the window and shortly after it
+    ack_at   = cycle;
+    owed_max = 0;
+    watching = 1'b1;
+    fork
+      begin
+        while (phy_upd_ack && cycle - ack_at < hold) @(posedge clk);
+        window = cycle - ack_at;
+        wait_cycles(int'(2.0 * mode_interval));
+        watching = 1'b0;
+      end
+      while (watching) begin
+        for (int pc = 0; pc < NUM_PC; pc++) begin
+          u_apb.read(ref_stat(pc, 0), stat, slverr);
+          owed = stat[4:0];
+          if (owed > owed_max) owed_max = owed;
+        end
+      end
+    join
+    $display(
+        "upd_refresh: round %0d, acknowledged after %0d cycles, window %0d cycles, most owed %0d",
+        round, ack_at - start, window, owed_max);
+    if (real'(window) >= upper || real'(window) < lower) begin
+      test_fail($sformatf(
+                "upd_refresh: window of %0d cycles, the refresh rule gives %0.1f to %0.1f",
+                window,
+                lower,
+                upper
+                ));
+    end
+    if (owed_max > UPD_REFRESH_POSTPONE) begin
+      test_fail($sformatf(
+                "upd_refresh: %0d refreshes owed around the window, POSTPONE_MAX %0d",
+                owed_max,
+                UPD_REFRESH_POSTPONE
+                ));
+    end
+
+    // the request stays high: traffic runs and no second window opens
+    replay_traffic(20, 2, 50);
+    wait_idle();
+    while (cycle - start < longint'(hold)) @(posedge clk);
+    if (upd_ack_windows != windows_before + 1) begin
+      test_fail($sformatf(
+                "upd_refresh: %0d windows for one request", upd_ack_windows - windows_before));
+    end
+    phy_upd_req <= 1'b0;
+    wait_cycles(4);
+    reg_read(REG_UPD_OVERRUN, count_after);
+    if (count_after[15:0] != count_before[15:0] + 16'd1) begin
+      test_fail($sformatf(
+                "upd_refresh: UPD_OVERRUN went from %0d to %0d for one window closed by refresh",
+                count_before[15:0],
+                count_after[15:0]
+                ));
+    end
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_UPD_OVERRUN]) test_fail($sformatf("upd_refresh: IRQ_STATUS %h", status));
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_UPD_OVERRUN);
+  end
+  read_back_pages();
+  if (dev_retention_violations() != 0) test_fail("upd_refresh: rows lost");
+endtask
+
 task automatic run_power_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -916,6 +1061,7 @@ task automatic run_power_test(string name, output bit found);
     "upd_traffic": test_upd_traffic();
     "sr_supplemental": test_sr_supplemental();
     "upd_deadline": test_upd_deadline();
+    "upd_refresh": test_upd_refresh();
     default: found = 1'b0;
   endcase
 endtask

@@ -48,6 +48,7 @@ module tb_power;
   logic                    init_done_i;
   logic       [NUM_PC-1:0] queue_empty_i;
   logic       [NUM_PC-1:0] ref_due_i;
+  logic       [NUM_PC-1:0] ref_urgent_i;
   logic       [NUM_PC-1:0] banks_closed_i;
   logic       [NUM_PC-1:0] port_idle_i;
   logic       [NUM_PC-1:0] recovering_i;
@@ -84,6 +85,7 @@ module tb_power;
       .queue_empty_i  (entries_empty),
       .host_empty_i   (queue_empty_i),
       .ref_due_i      (ref_due_i),
+      .ref_urgent_i   (ref_urgent_i),
       .banks_closed_i (banks_closed_i),
       .port_idle_i    (port_idle_i),
       .recovering_i   (recovering_i),
@@ -261,6 +263,7 @@ module tb_power;
     bit                        window_full;
     bit                        tick;
     bit                        ctl_busy;
+    bit                        urgent;
     longint                    window_max;
     model_state_e              next;
 
@@ -283,6 +286,7 @@ module tb_power;
     sr_wake = !host_idle || !dlq_idle || request || !cfg_i.sr_enable;
     window_max = (m_cfg.upd_window == 0) ? 1 : longint'(m_cfg.upd_window);
     window_full = m_window + 1 >= window_max;
+    urgent = ref_urgent_i != '0;
     tick = m_cfg.upd_interval != 0 && m_state != M_INIT &&
         (m_interval + 1 >= longint'(m_cfg.upd_interval));
     ctl_busy = m_drain == FOR_CTL && m_state inside {M_DRAIN, M_QUIESCE, M_UPD_CTL};
@@ -387,18 +391,19 @@ module tb_power;
             m_op = ROW_PREA;
             next = M_MRS_PREA;
           end
-        end else if (ref_due_i == '0 && dlq_soon_i == '0 && !recovering) begin
+        end else if (ref_due_i == '0 && !urgent && dlq_soon_i == '0 && !recovering) begin
           next = M_QUIESCE;
         end
       end
       M_QUIESCE: begin
         if (m_drain == FOR_PHY && !phy_upd_req_i) next = M_ACTIVE;
+        else if (urgent) next = M_DRAIN;
         else if (&port_idle_i && !recovering) next = (m_drain == FOR_PHY) ? M_UPD_PHY : M_UPD_CTL;
       end
       M_UPD_PHY: begin
         if (!phy_upd_req_i) begin
           next = M_ACTIVE;
-        end else if (window_full) begin
+        end else if (window_full || urgent) begin
           m_overrun = 1'b1;
           m_stale   = 1'b1;
           next      = M_ACTIVE;
@@ -408,7 +413,7 @@ module tb_power;
         if (m_ack_seen && !ctl_upd_ack_i) begin
           m_ctl_due = 1'b0;
           next      = M_ACTIVE;
-        end else if (window_full) begin
+        end else if (window_full || urgent) begin
           m_overrun = 1'b1;
           m_ctl_due = 1'b0;
           next      = M_ACTIVE;
@@ -661,6 +666,7 @@ module tb_power;
   function automatic void env_idle();
     queue_empty_i   = '1;
     ref_due_i       = '0;
+    ref_urgent_i    = '0;
     port_idle_i     = '1;
     recovering_i    = '0;
     dlq_empty_i     = '1;
@@ -1006,6 +1012,71 @@ module tb_power;
     run(10);
   endtask
 
+  // urgent refresh: no window opens while it lasts, and an open window closes as an overrun
+  task automatic test_update_urgent();
+    cfg_power_t cfg;
+    int start_count;
+    int held;
+    cfg              = base_cfg();
+    cfg.pd_enable    = 1'b0;
+    cfg.upd_window   = 16'd2000;
+    cfg.upd_interval = 32'd0;
+    start(cfg);
+    env_idle();
+    start_count = overruns_seen;
+
+    // urgent during the drain and the quiesce sends the channel back to scheduling
+    ref_urgent_i[0] = 1'b1;
+    phy_upd_req_i = 1'b1;
+    run(30);
+    if (m_state != M_DRAIN || sched_enable_o != '1 || phy_upd_ack_o) begin
+      fail("update drain ended with refresh urgent");
+    end
+    ref_urgent_i[0] = 1'b0;
+    port_idle_i     = '0;
+    wait_state(M_QUIESCE, "quiesce");
+    run(3);
+    ref_urgent_i[1] = 1'b1;
+    run(1);
+    if (m_state != M_DRAIN || sched_enable_o != '1) fail("quiesce kept with refresh urgent");
+    ref_urgent_i = '0;
+    port_idle_i  = '1;
+    wait_state(M_UPD_PHY, "PHY update window");
+
+    // the window closes in the cycle after refresh turns urgent
+    held = $urandom_range(300, 20);
+    run(held);
+    if (!phy_upd_ack_o) fail("window closed before refresh turned urgent");
+    ref_urgent_i[$urandom_range(NUM_PC-1)] = 1'b1;
+    run(1);
+    ref_urgent_i = '0;
+    run(1);
+    if (phy_upd_ack_o) fail("window still open after refresh turned urgent");
+    if (ack_high_run != held + 1) begin
+      fail($sformatf("ack held %0d cycles, urgent after %0d", ack_high_run, held + 1));
+    end
+    if (overruns_seen != start_count + 1) fail("window closed for refresh not counted as overrun");
+    run(50);
+    if (phy_upd_ack_o) fail("second window for one request");
+    phy_upd_req_i = 1'b0;
+    wait_state(M_ACTIVE, "active");
+
+    // a controller update likewise
+    ctl_ack_never = 1'b1;
+    cfg_i.upd_interval = 32'd100;
+    wait_state(M_UPD_CTL, "controller update window");
+    cfg_i.upd_interval = 32'd0;
+    run(10);
+    ref_urgent_i[$urandom_range(NUM_PC-1)] = 1'b1;
+    run(2);
+    ref_urgent_i = '0;
+    if (ctl_upd_req_o) fail("controller window still open after refresh turned urgent");
+    if (overruns_seen != start_count + 2) fail("controller window closed for refresh not counted");
+    ctl_ack_never = 1'b0;
+    wait_state(M_ACTIVE, "active");
+    run(20);
+  endtask
+
   // controller updates at UPD_INTERVAL
   task automatic test_ctl_updates(int interval, bit never_ack);
     cfg_power_t cfg;
@@ -1171,6 +1242,9 @@ module tb_power;
       for (int pc = 0; pc < NUM_PC; pc++) begin
         if ($urandom_range(40) == 0) queue_empty_i[pc] = !queue_empty_i[pc];
         if ($urandom_range(60) == 0) ref_due_i[pc] = !ref_due_i[pc];
+        if (ref_urgent_i[pc] ? $urandom_range(20) == 0 : $urandom_range(400) == 0) begin
+          ref_urgent_i[pc] = !ref_urgent_i[pc];
+        end
         if ($urandom_range(8) == 0) port_idle_i[pc] = !port_idle_i[pc] || queue_empty_i[pc];
         if ($urandom_range(300) == 0) recovering_i[pc] = 1'b1;
         else if ($urandom_range(10) == 0) recovering_i[pc] = 1'b0;
@@ -1247,6 +1321,7 @@ module tb_power;
     test_update_drain();
     test_update_overrun(25);
     test_update_overrun(0);
+    test_update_urgent();
     test_ctl_updates(200, 1'b0);
     test_ctl_updates(150, 1'b1);
     test_mrs();
