@@ -765,7 +765,8 @@ syndrome of an absent class are zero. A check-bit error counts as corrected,
 so a scrub writes its line back. Merges wait in a two-entry FIFO in the PHY
 port for the write buffer. A line ends at most every second cycle and the
 buffer serves each pseudo channel at least every second cycle, so the FIFO
-never overflows. ``idle_o`` also needs it empty.
+never overflows. ``idle_o`` also needs it empty, and it stays low for WL + 1
+cycles after a WR or WRA on the pins, until the write data has left them.
 
 Note that the merge of forwarded and device bursts relies on read data
 returning at a fixed latency. Each forwarded burst takes a column slot, so

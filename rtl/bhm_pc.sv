@@ -525,22 +525,9 @@ module bhm_pc
   assign ref_urgent_o = ref_req_urgent;
   assign banks_closed_o = bank_open == '0;
 
-  // write data leaves the pins WL + 1 cycles after its record, so the port is
-  // idle for an update or power step only once that burst has gone
-  logic       port_pipe_idle;
-  logic [8:0] wdata_flight_q;
+  logic port_pipe_idle;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wdata_flight_q <= '0;
-    end else if (phy_col_cmd_o.op == COL_WR || phy_col_cmd_o.op == COL_WRA) begin
-      wdata_flight_q <= 9'(cfg_timing_active.wl) + 9'd1;
-    end else if (wdata_flight_q != '0) begin
-      wdata_flight_q <= wdata_flight_q - 9'd1;
-    end
-  end
-
-  assign port_idle_o = port_pipe_idle && (wdata_flight_q == '0) && !sched_cont_pending;
+  assign port_idle_o = port_pipe_idle && !sched_cont_pending;
 
   // the queue's hit bits lag the row command by a cycle
   `BHM_ASSERT(RowHitLagTiming, cfg_timing_active.trcd >= 8'd2 && cfg_timing_active.trp >= 8'd2)
@@ -552,6 +539,7 @@ module bhm_pc
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .par_lat_i             (par_lat_i),
+      .wl_i                  (cfg_timing_active.wl),
       .row_cmd_i             (row_cmd),
       .col_issue_i           (col_issue),
       .act_ok_i              (act_ok),

@@ -11,6 +11,7 @@ module bhm_phy_port
     input logic rst_ni,
 
     input logic [3:0] par_lat_i,
+    input logic [7:0] wl_i,
 
     // commands chosen this cycle, after the command mux
     input row_cmd_t   row_cmd_i,
@@ -549,7 +550,25 @@ module bhm_phy_port
   assign hold_o = replay_active_o;
   assign recovering_o = replay_active_o || launch_replay_q || launch_recovery_q ||
       align_replay_q || align_recovery_q || pin_replay_q || pin_recovery_q;
-  assign idle_o = rd_empty && pipe_empty && !unacked && !replay_active_o && merge_empty;
+
+  // write data leaves the pins WL + 1 cycles after its record, so the port is idle for an
+  // update or power step only once that burst has gone
+  localparam int unsigned WDATA_FLIGHT_W = 9;
+
+  logic [WDATA_FLIGHT_W-1:0] wdata_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdata_flight_q <= '0;
+    end else if (is_write(phy_col_cmd_o.op)) begin
+      wdata_flight_q <= WDATA_FLIGHT_W'(wl_i) + 1'b1;
+    end else if (wdata_flight_q != '0) begin
+      wdata_flight_q <= wdata_flight_q - 1'b1;
+    end
+  end
+
+  assign idle_o = rd_empty && pipe_empty && !unacked && !replay_active_o && merge_empty &&
+      wdata_flight_q == '0;
 
   // scheduler contract
   `BHM_ASSERT(RowOpLegal, row_cmd_i.op <= ROW_SRX)

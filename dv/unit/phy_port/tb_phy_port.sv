@@ -237,6 +237,7 @@ module tb_phy_port;
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .par_lat_i             (par_lat_i),
+      .wl_i                  (TIMING_DEFAULT.wl),
       .row_cmd_i             (row_cmd_i),
       .col_issue_i           (col_issue_i),
       .act_ok_i              (act_ok_i),
