@@ -872,6 +872,7 @@ module tb_power;
     sb_idle_i  = '1;
     wait_state(M_SR_PREA, "self-refresh entry");
     run(2);
+    if (m_taken != '0) fail("PREA taken before the frame, so the entry cannot be abandoned");
     sb_idle_i[0] = 1'b0;
     run(1);
     if (m_state != M_ACTIVE) fail("entry not abandoned");
