@@ -1576,7 +1576,8 @@ before the acknowledgement ends the drain.
 The refresh limit keeps the owed count within ``postpone_max`` and the
 retention window at every rate, including the four times higher rate of a
 retention fallback, in both refresh modes and for every value of
-``UPD_WINDOW.MAX``. A window opened with nothing owed or pulled in lasts fewer
+``UPD_WINDOW.MAX``. Only a busy extension lets the count grow further, as it
+does outside a window. A window opened with nothing owed or pulled in lasts fewer
 than max(``postpone_max``, 1) refresh intervals of the mode at the current rate,
 where the interval is tREFI / rate for all-bank refresh and
 tREFI / (``NUM_BANKS`` · rate) for per-bank refresh. With the default timing,
