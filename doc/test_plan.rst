@@ -21,11 +21,11 @@ command is issued inside it, a PHY window closes within four cycles of the
 request falling and lasts at most UPD_WINDOW.MAX cycles, and a controller
 window ends only after the acknowledgement has risen and fallen or at the
 maximum. These checks do not model the end of a window at urgent refresh,
-which ``top_upd_refresh_*`` checks. A window that opens while a refresh is held past tRFC or tRFCpb by
-``dev_busy_i`` is reported with its lanes. The specification does not forbid
-such a window, so the report is not a failure, and ``top_corner_upd_busy_s1``
-checks the owed count at each one. Every clear pulse after the one of
-initialization must follow a parity report.
+which ``top_upd_refresh_*`` checks. A window that opens while a refresh is
+held past tRFC or tRFCpb by ``dev_busy_i`` is reported with its lanes. The
+specification does not forbid such a window, so the report is not a failure,
+and ``top_corner_upd_busy_s1`` checks the owed count at each one. Every clear
+pulse after the one of initialization must follow a parity report.
 
 Unit tests
 ==========
@@ -243,15 +243,16 @@ Top-level tests
        interval of 0
    * - ``top_upd_traffic_s1``
      - PHY and controller updates at random times under random traffic
-   * - ``top_upd_refresh_pb4x_s1``, ``top_upd_refresh_ab4x_s2``
+   * - ``top_upd_refresh_pb4x_s1``, ``top_upd_refresh_ab4x_s2``,
+       ``top_upd_refresh_fb16x_s3``
      - a PHY update request held for four refresh budgets and 2,000 cycles
-       with UPD_WINDOW.MAX at 65,535, at 4X in per-bank and in all-bank
-       refresh, POSTPONE_MAX 8, no pull-in and the retention scaled by 128,
-       three times between bursts of traffic. The window must be shorter than
-       8 refresh intervals of the mode (195.25 cycles per-bank, 3,124
-       all-bank) and no shorter than the balance one short of the limit
-       allows, from the spec's urgency rule with one interval ending before
-       the acknowledgement. REF_STAT0.OWED, read on both lanes through the
+       with UPD_WINDOW.MAX at 65,535, POSTPONE_MAX 8, no pull-in and the
+       retention scaled by 128, three times between bursts of traffic: at 4X
+       in per-bank and in all-bank refresh, and at 16X in a fallback started
+       by a busy timeout in busy mode. The window must be shorter than 8
+       refresh intervals of the mode in use (195.25 cycles per-bank at 4X,
+       3,124 all-bank at 4X, 781 at 16X) and no shorter than the urgency rule
+       allows with one bank interval ending before the acknowledgement. REF_STAT0.OWED, read on both lanes through the
        window and two intervals after it, must stay within 8. Each window
        counts one overrun and raises interrupt bit 8, no second window opens
        for the held request, and no row may be lost.

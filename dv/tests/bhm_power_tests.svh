@@ -904,9 +904,9 @@ task automatic test_upd_deadline();
 endtask
 
 // A PHY update held far past the refresh budget with UPD_WINDOW.MAX at its largest, at a high
-// rate and with the device's retention check scaled into the run. The window must close as an
-// overrun once refresh turns urgent (PHY update, Refresh), so the owed count never passes
-// POSTPONE_MAX and no row is lost.
+// rate, optionally raised four times more by a retention fallback, and with the device's
+// retention check scaled into the run. The window must close as an overrun once refresh turns
+// urgent (PHY update, Refresh), so the owed count never passes POSTPONE_MAX and no row is lost.
 localparam int unsigned UPD_REFRESH_SCALE = 128;
 localparam int unsigned UPD_REFRESH_POSTPONE = 8;
 localparam int unsigned UPD_REFRESH_LEAD = 16;
@@ -914,6 +914,7 @@ localparam int unsigned UPD_REFRESH_LEAD = 16;
 task automatic test_upd_refresh();
   int unsigned per_bank;
   int unsigned code;
+  int unsigned fallback;
   int unsigned rate;
   int unsigned hold;
   int unsigned owed;
@@ -935,7 +936,11 @@ task automatic test_upd_refresh();
   bit watching;
   if (!$value$plusargs("PER_BANK=%d", per_bank)) per_bank = 1;
   if (!$value$plusargs("CODE=%d", code)) code = 2;
-  rate = 1 << shift_of(2'(code));
+  if (!$value$plusargs("FALLBACK=%d", fallback)) fallback = 0;
+  rate = (1 << shift_of(2'(code))) * ((fallback != 0) ? 4 : 1);
+
+  // per-bank refresh is used only while a REFpb can be forced within a bank interval
+  if (TIMING_DEFAULT.trefi < 16 * NUM_BANKS * rate) per_bank = 0;
 
   // the budget in bank intervals (Refresh): POSTPONE_MAX REFpb, or in all-bank refresh the
   // first balance past POSTPONE_MAX - 1 REFs
@@ -952,7 +957,7 @@ task automatic test_upd_refresh();
   lower = real'(limit_intervals - 2) * bank_interval - real'(UPD_REFRESH_LEAD) - 2.0;
   hold = 4 * int'(upper) + 2000;
   $display(
-      "upd_refresh: per-bank %0d, rate %0dX, bank interval %0.2f, window between %0.1f and %0.1f cycles, request held %0d",
+      "upd_refresh: per-bank %0d in use, rate %0dX, bank interval %0.2f, window between %0.1f and %0.1f cycles, request held %0d",
       per_bank, rate, bank_interval, lower, upper, hold);
 
   // no pull-in, so every window opens with a balance of zero
@@ -962,12 +967,31 @@ task automatic test_upd_refresh();
   tb_upd_max = 32'hffff;
   reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_UPD_OVERRUN);
   set_device_postpone(UPD_REFRESH_POSTPONE);
+
+  // the owed refreshes at a high rate can take several thousand cycles to work off
+  tb_upd_ack_bound = 20000;
   wait_init();
-  set_device_scale(UPD_REFRESH_SCALE);
+  if (fallback != 0) begin
+    ret_setup_scaled(255);
+    ret_change(RET_BUSY);
+  end else begin
+    set_device_scale(UPD_REFRESH_SCALE);
+  end
   temp_rate = 2'(code);
   set_device_rate(2'(code));
   wait_cycles(2000);
   ret_expect_rate(shift_of(2'(code)), "upd_refresh");
+
+  // a busy timeout in busy mode starts the fallback, which lasts 255 clean sweeps
+  if (fallback != 0) begin
+    reg_write(REG_REF_LIMIT, {16'd60, 16'd400});
+    dev_set_busy_limit(60);
+    ret_hold_refresh(0, TIMING_DEFAULT.trfc + 100);
+    wait_cycles(1500);
+    reg_write(REG_REF_LIMIT, {16'd400, 16'd400});
+    dev_set_busy_limit(400);
+    ret_expect_rate(shift_of(2'(code)) + 2, "upd_refresh in fallback");
+  end
   u_axi.set_gaps(10, 10, 10, 10, 10);
 
   for (int round = 0; round < 3; round++) begin
