@@ -765,7 +765,8 @@ syndrome of an absent class are zero. A check-bit error counts as corrected,
 so a scrub writes its line back. Merges wait in a two-entry FIFO in the PHY
 port for the write buffer. A line ends at most every second cycle and the
 buffer serves each pseudo channel at least every second cycle, so the FIFO
-never overflows. ``idle_o`` also needs it empty.
+never overflows. ``idle_o`` also needs it empty, and it stays low for WL + 1
+cycles after a WR or WRA on the pins, until the write data has left them.
 
 Note that the merge of forwarded and device bursts relies on read data
 returning at a fixed latency. Each forwarded burst takes a column slot, so
@@ -819,11 +820,13 @@ SR_PREA    low       low           offer PREA, withdrawn while untaken
 SRE        low       low           offer SRE, withdrawn while untaken
 SR         low       low           wait for an exit condition
 SRX        low       low           offer SRX, then pulse the sideband resync
-DRAIN      high      high          wait for no owed refresh and no soon deadline entry, or
-                                   for idle ports before the mode-register write
-QUIESCE    low       high          wait for idle ports
-UPD_PHY    low       high          ``phy_upd_ack_o`` high
-UPD_CTL    low       high          ``ctl_upd_req_o`` high
+DRAIN      high      high          wait for no owed or urgent refresh and no soon deadline
+                                   entry, or for idle ports before the mode-register write
+QUIESCE    low       high          wait for idle ports, back to DRAIN on urgent refresh
+UPD_PHY    low       high          ``phy_upd_ack_o`` high until the request falls, the
+                                   maximum or urgent refresh
+UPD_CTL    low       high          ``ctl_upd_req_o`` high until the acknowledgement ends,
+                                   the maximum or urgent refresh
 MRS_PREA   low       low           offer PREA
 MRS        low       low           offer MRS of mode register 15, then pulse done
 =========  ========  ============  ========================================================
