@@ -972,6 +972,7 @@ module tb_top
   `include "bhm_retention_tests.svh"
   `include "bhm_ecc_tests.svh"
   `include "bhm_corner_tests.svh"
+  `include "bhm_coverage_tests.svh"
 
   // every word the model holds as clean is a code word on the device once the check bursts are
   // written back; rows flipped by a test and channels whose rows decayed are left out, and a design
@@ -1065,6 +1066,7 @@ module tb_top
       run_retention_test(test_name, found);
       if (!found) run_ecc_test(test_name, found);
       if (!found) run_corner_test(test_name, found);
+      if (!found) run_coverage_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
