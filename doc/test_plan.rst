@@ -102,6 +102,29 @@ Unit tests
        wait, pauses, a disable and an interval change, a pause that delays the
        next entry by exactly its length, and one whole walk of the small
        geometry past its wrap
+   * - ``unit_errlog_leak_*``
+     - error log
+     - correctable events on two rows in every cycle around a leak, so that
+       one meets it in the same cycle, and then the events that must reach
+       the threshold exactly, whatever the order of an event and a leak in one
+       cycle; the row and the count of every round
+   * - ``unit_sb_rx_*``
+     - sideband receiver
+     - every outcome of every cycle against a reference receiver with its own
+       CRC-8, itself checked on the nine ASCII digits (F4): good frames, every
+       single-bit error, every wrong sync and type with a correct CRC, the
+       zero field, one to four cycles without a strobe before every nibble,
+       the discard after the fifth at every place with its event in the
+       following cycle, the rest of a cut frame, sequence gaps and the wrap at
+       256, resync between and inside frames and before bad frames, reset
+       inside a frame, frames back to back, and random frames, errors, gaps
+       and resyncs
+   * - ``unit_temp_filter_*``
+     - temperature filter
+     - every change between the four codes at small counts, the delay of a
+       new code against TEMP_STABLE, codes held too briefly, the largest
+       count of 65,535 and past it, and a code that takes effect at once when
+       TEMP_STABLE is lowered below the time it has been stable
    * - ``unit_dev_model_*``
      - device model
      - every timing and state rule is flagged when broken and only then,
@@ -170,6 +193,18 @@ Top-level tests
      - a second error on the recovery's PREA, on its first ACT (which must
        reopen a row open at the first error) or on the first replayed WR
        (which must carry the data of a write the device ignored) (RC-5)
+   * - ``top_replay_states_*``
+     - a first error on a WR and a second one in each step of its recovery,
+       at PAR_LAT 1 to 3: on an ignored cycle while the lane drains, which
+       starts nothing and is counted once, on the recovery's PREA, on a
+       reopening ACT (which must be the open row of the right bank in
+       ascending order) and on a replayed WR (which must carry the data the
+       device ignored); each round checks STATS_PAR_ERR, PAR_REPLAY and the
+       clears, and every step must be reached
+   * - ``top_stray_data_*``
+     - read bursts from the PHY with no read outstanding, before the first
+       read after reset (and with ``+AFTER_READ`` between reads), each counted
+       in STATS_PAR_ERR bits 31:16 of its lane and otherwise dropped
    * - ``top_replay_dr6_s1``
      - PAR_LAT of 8, an error on a RD and a second one inside the report
        latency, with writes ignored in between that must be replayed (DR-6)
