@@ -1,8 +1,5 @@
 `include "bhm_assert.svh"
 
-// correctable events on two rows arrive in every cycle around a leak, so one of them meets it;
-// whatever the order of a leak and an event in one cycle, each row ends the window at its
-// event count, and the threshold is then reached at a known event
 module tb_errlog_leak;
   timeunit 1ns; timeprecision 1ps;
 
@@ -156,8 +153,9 @@ module tb_errlog_leak;
       send(0, rows[0]);
       send(1, rows[1]);
 
-      // the window straddles leak k+1; both lanes alternate, so the log takes an event in every
-      // cycle, and the window moves a little from round to round
+      // The window straddles leak k+1 and both lanes alternate, so the log takes an event in
+      // every cycle and one of them meets the leak. Whatever their order in that cycle, each
+      // count ends the window at its events less one.
       pulses_start = pulses;
       wait_until(leak_at(k + 1) - HALF_WINDOW + shift);
       while (cycle < leak_at(
