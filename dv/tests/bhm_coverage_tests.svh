@@ -166,6 +166,10 @@ task automatic test_replay_states();
   end
 endtask
 
+// forced onto the read return of the PHY port
+logic [NUM_PC-1:0] stray_valid;
+logic [NUM_PC-1:0][BURST_W-1:0] stray_burst;
+
 // read bursts from the PHY with no read outstanding are dropped and counted per lane; by default
 // they come before the first read after reset, with +AFTER_READ also between later reads
 task automatic test_stray_data();
@@ -189,8 +193,10 @@ task automatic test_stray_data();
     end while (cycle - last_command[0] <= 2 * longint'(TIMING_DEFAULT.rl) ||
                cycle - last_command[1] <= 2 * longint'(TIMING_DEFAULT.rl) ||
                g_dev[0].u_dev.reads_in_flight() || g_dev[1].u_dev.reads_in_flight());
-    force phy_rdata = {NUM_PC * BURST_W / 32{$urandom()}};
-    force phy_rvalid = NUM_PC'(1 << pc);
+    stray_burst = {NUM_PC * BURST_W / 32{$urandom()}};
+    stray_valid = NUM_PC'(1 << pc);
+    force phy_rdata = stray_burst;
+    force phy_rvalid = stray_valid;
     @(negedge clk);
     release phy_rvalid;
     release phy_rdata;
