@@ -201,6 +201,12 @@ Top-level tests
        ascending order) and on a replayed WR (which must carry the data the
        device ignored); each round checks STATS_PAR_ERR, PAR_REPLAY and the
        clears, and every step must be reached
+   * - ``top_replay_forward_s1``
+     - reads forwarded from queued full-line writes at RL 2 and PAR_LAT 8,
+       with random errors on any cycle of both pseudo channels, idle cycles
+       included; every line is read back, STATS_PAR_ERR must count every
+       error, and PAR_REPLAY at least one and at most one per error and per
+       clear
    * - ``top_stray_data_*``
      - read bursts from the PHY with no read outstanding, before the first
        read after reset (and with ``+AFTER_READ`` between reads), each counted

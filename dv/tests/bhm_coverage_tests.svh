@@ -232,11 +232,91 @@ task automatic test_stray_data();
   read_back_pages();
 endtask
 
+// Reads forwarded from queued writes at a short read latency, with errors on any cycle at the
+// longest report latency, so that forwarded data can be returned before the error that freezes
+// its cycle is reported; the replay must not send it again.
+task automatic test_replay_forward();
+  cfg_timing_t timing;
+  int unsigned rate;
+  int unsigned count;
+  int unsigned rl;
+  parity_counts_t baseline;
+  parity_counts_t after;
+  force phy_init_done = 1'b0;
+  if (!$value$plusargs("RATE=%d", rate)) rate = 2000;
+  if (!$value$plusargs("COUNT=%d", count)) count = 600;
+  if (!$value$plusargs("RL=%d", rl)) rl = 2;
+  $display("replay_forward: RL %0d, PAR_LAT %0d, %0d errors per million cycles", rl, PAR_LAT_MAX,
+           rate);
+  replay_setup(PAR_LAT_MAX);
+  timing = TIMING_DEFAULT;
+  timing.rl = 8'(rl);
+  program_timing(timing);
+  commit_timing(timing, "read latency");
+  u_axi.set_gaps(0, 0, 0, 0, 0);
+  read_parity_counts(baseline);
+  g_dev[0].u_dev.inject_random(rate, 1'b1);
+  g_dev[1].u_dev.inject_random(rate, 1'b1);
+
+  // each line is read right behind its full-line write, so the read is forwarded
+  for (int n = 0; n < int'(count); n++) begin
+    logic [AXI_ADDR_W-1:0] addr;
+    addr = random_line();
+    replay_lines.push_back(addr);
+    write_line(random_id(16), addr);
+    read_line(random_id(16), addr);
+    throttle(16);
+  end
+  wait_idle();
+  dev_inject_cancel(0);
+  dev_inject_cancel(1);
+  wait_cycles(200);
+  read_back_pages();
+  read_parity_counts(after);
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    int unsigned reported;
+    int unsigned replays;
+    reported = after.reports[pc] - baseline.reports[pc];
+    replays  = 16'(after.replays[pc] - baseline.replays[pc]);
+    $display("replay_forward: pc%0d %0d errors, STATS_PAR_ERR +%0d, PAR_REPLAY +%0d, %0d clears",
+             pc, reported, 16'(after.errors[pc] - baseline.errors[pc]), replays,
+             after.clears[pc] - baseline.clears[pc]);
+    if (reported == 0) test_fail($sformatf("replay_forward: no error injected on pc%0d", pc));
+    if (16'(after.errors[pc] - baseline.errors[pc]) != 16'(reported)) begin
+      test_fail($sformatf(
+                "replay_forward: STATS_PAR_ERR of pc%0d counts %0d of %0d errors",
+                pc,
+                16'(after.errors[pc] - baseline.errors[pc]),
+                reported
+                ));
+    end
+    if (replays == 0 || replays > reported ||
+        longint'(replays) > after.clears[pc] - baseline.clears[pc]) begin
+      test_fail($sformatf(
+                "replay_forward: PAR_REPLAY of pc%0d went up by %0d for %0d errors and %0d clears",
+                pc,
+                replays,
+                reported,
+                after.clears[pc] - baseline.clears[pc]
+                ));
+    end
+    if (after.strays[pc] != baseline.strays[pc]) begin
+      test_fail($sformatf(
+                "replay_forward: %0d stray read bursts on pc%0d",
+                16'(after.strays[pc] - baseline.strays[pc]),
+                pc
+                ));
+    end
+    if (dev_ignoring(pc)) test_fail($sformatf("replay_forward: pc%0d device still ignores", pc));
+  end
+endtask
+
 task automatic run_coverage_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "replay_states": test_replay_states();
     "stray_data": test_stray_data();
+    "replay_forward": test_replay_forward();
     default: found = 1'b0;
   endcase
 endtask
