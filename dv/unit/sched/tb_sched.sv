@@ -1821,6 +1821,100 @@ module tb_sched;
       fail("starving write not served within the age cap");
   endtask
 
+  // A starving head of one direction in bank 0, and a line of the same direction in each of
+  // the next banks, each behind an open row of the other direction that keeps receiving hits. The column slot
+  // must keep issuing and the head must be served.
+  localparam int LIVELOCK_BANKS = 4;
+
+  task automatic livelock_case(string name, bit head_write, int cap, cfg_timing_t timing);
+    int head_id;
+    int first_col;
+    int longest_gap;
+    int prev_col;
+    start_test(name, timing, sched_base);
+    cfg_sched.age_cap = 12'(cap);
+    run_init();
+    enable_now();
+    for (int i = 0; i < 16; i++) want(!head_write, 1, i % LIVELOCK_BANKS, 1, i / LIVELOCK_BANKS);
+    wait_first_burst();
+    head_id = next_id + ins_fifo.size();
+    for (int b = 0; b < LIVELOCK_BANKS; b++) want(head_write, 1, b, 2, 0);
+    for (int i = 0; i < 400; i++)
+      want(!head_write, 1, i % LIVELOCK_BANKS, 1, (i / LIVELOCK_BANKS + 8) % DATA_SLOTS);
+    drain(20000);
+
+    longest_gap = 0;
+    prev_col = NONE;
+    foreach (col_log_t[k]) begin
+      if (prev_col != NONE && col_log_t[k] - prev_col > longest_gap)
+        longest_gap = col_log_t[k] - prev_col;
+      prev_col = col_log_t[k];
+    end
+    first_col = reqs[head_id].t_first;
+    $display("tb: %s head served %0d cycles after insert, longest column gap %0d cycles", name,
+             first_col - reqs[head_id].t_ins, longest_gap);
+    if (first_col == NONE || first_col - reqs[head_id].t_ins > cap + 200)
+      fail($sformatf("%s: starving head not served within the age cap", name));
+    if (longest_gap > 100)
+      fail($sformatf("%s: column slot idle for %0d cycles", name, longest_gap));
+  endtask
+
+  // read-modify-writes to new rows of every bank: the write phases of old lines starve while
+  // the reads of young ones open rows and take the ACT slots of the four-activation window
+  task automatic livelock_rmw(string name, int cap, int seed);
+    int longest_gap;
+    int prev_col;
+    int last_col;
+    start_test(name, TIMING_DEFAULT, sched_base);
+    cfg_sched.age_cap = 12'(cap);
+    run_init();
+    enable_now();
+    last_col = cycle;
+    for (int i = 0; i < 600; i++) begin
+      int unsigned bank;
+      int unsigned row;
+      int unsigned slot;
+      bank = $unsigned($random(seed)) % NUM_BANKS;
+      row  = $unsigned($random(seed)) % 200;
+      slot = $unsigned($random(seed)) % DATA_SLOTS;
+      want(1, 0, bank, row, slot);
+      while (ins_fifo.size() > 4) begin
+        @(posedge clk);
+        if (col_log_t.size() > 0 && col_log_t[$] > last_col) last_col = col_log_t[$];
+        if (cycle - last_col > 5000) begin
+          fail($sformatf("%s: no column command for 5000 cycles", name));
+          dump_queue();
+          $fatal(1, "tb: hang in %s", name);
+        end
+      end
+    end
+    drain(20000);
+    longest_gap = 0;
+    prev_col = NONE;
+    foreach (col_log_t[k]) begin
+      if (prev_col != NONE && col_log_t[k] - prev_col > longest_gap)
+        longest_gap = col_log_t[k] - prev_col;
+      prev_col = col_log_t[k];
+    end
+    $display("tb: %s %0d merges, longest column gap %0d cycles", name, merge_count, longest_gap);
+    if (merge_count != 600) fail($sformatf("%s: %0d merges for 600 lines", name, merge_count));
+    if (longest_gap > 200)
+      fail($sformatf("%s: column slot idle for %0d cycles", name, longest_gap));
+  endtask
+
+  // whether the row turns in step with the direction depends on the parity of tRP
+  task automatic test_livelock();
+    cfg_timing_t odd;
+    odd = TIMING_DEFAULT;
+    odd.trp = TIMING_DEFAULT.trp + 8'd1;
+    odd.trc = TIMING_DEFAULT.trc + 8'd1;
+    livelock_case("livelock_write_head", 1, 32, TIMING_DEFAULT);
+    livelock_case("livelock_read_head", 0, 32, TIMING_DEFAULT);
+    livelock_case("livelock_write_head_odd", 1, 32, odd);
+    livelock_case("livelock_read_head_odd", 0, 32, odd);
+    for (int k = 1; k <= 4; k++) livelock_rmw($sformatf("livelock_rmw_%0d", k), 32, k);
+  endtask
+
   task automatic test_forward();
     int w1;
     int r1;
@@ -2373,6 +2467,9 @@ module tb_sched;
     if (selected("weak_high")) test_weak_high();
     if (selected("random_weak")) test_random("random_weak", TIMING_DEFAULT, RANDOM_CYCLES, 20);
     if (selected("weak_perf")) test_weak_perf();
+
+    // own rows in the test list
+    if ($test$plusargs("ONLY=livelock")) test_livelock();
 
     errors += u_checker.errors;
     $display("tb: timing checker ran %0d checks", u_checker.checked);
