@@ -5,7 +5,8 @@ Design review
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review of the plan added the
-cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2. Each row
+cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2. A top-level run that hung added the case
+SC-1. Each row
 gives the failing case, its severity, the fix, and the test or run that covers
 it.
 
@@ -200,3 +201,15 @@ it.
      - A fill also skips every byte that was dirty when the fill was issued.
      - pipeline model; ``unit_cbc_*`` (steps ``fill_after_write_back`` and
        ``retry_skipped_fill``); ``top_ecc_mc2_s1``
+   * - SC-1
+     - A starving write head turns the read/write direction to writes while
+       only reads have row hits, and the hand-over to the direction with hits
+       turns it back in the next cycle. Stage 1 offers the candidates and
+       precharge wants of the previous cycle's direction, so every pick meets
+       the wants of the other direction, rows are opened for reads and
+       closed for writes, and no column command issues.
+     - high
+     - A new direction is kept for a second cycle, and a starving head takes
+       its direction and keeps it until it issues.
+     - ``unit_sched_livelock_s1``, ``unit_sched_livelock_small_s2``
+       (``livelock_rmw_*``), ``sched_bmc`` in ``make formal``

@@ -334,19 +334,40 @@ hits. Stage 1 provides the banks with any host request, which gate the
 normal-priority weak-row ACT.
 
 The scheduler switches to writes when writes are ready and the pending write
-count has reached ``wr_high``, no read is ready, or the oldest write is
-starving. A drain that started at ``wr_high`` runs down to ``wr_low``, and
-writes taken only because no read was ready give way to the next read. A
-direction keeps at least ``min_batch`` column commands unless the other
-direction has a starving head, the current one has nothing ready, or only the
-other direction has hits. The direction does not change while a burst of the
-picked entry waits.
+count has reached ``wr_high``, or no read is ready. A drain that started at
+``wr_high`` runs down to ``wr_low``, and writes taken only because no read was
+ready give way to the next read. A direction keeps at least ``min_batch``
+column commands unless the current one has nothing ready or only the other
+direction has hits. The direction does not change while a burst of the picked
+entry waits.
+
+Two rules keep the direction from turning in every cycle. Stage 1 forms its
+candidates and precharge wants for the direction of the previous cycle, so a
+new direction is kept for a second cycle, in which they match it. The queue
+head is the oldest entry of either direction, so at most one direction has a
+starving head (a ready entry past ``age_cap`` that has issued no burst and is
+not blocked by the cache). That direction is taken in the first cycle that
+allows a turn and kept until the head issues, and the watermarks,
+``min_batch``, the hand-over to the direction with hits and a forced
+write-back are not consulted meanwhile. Without these rules a starving write
+head turned the direction to writes while only reads had row hits, the
+hand-over turned it back in the next cycle, and each pick met the precharge
+wants of the other direction. Rows were then opened for reads and closed for
+writes with no column command issued.
+
+The scheduler's assertions state the resulting bounds. A column request that
+passes every check of the current direction issues in the same cycle. The
+direction never turns in two consecutive cycles, and a starving head of the
+other direction turns it in the first cycle after that minimum stay in which
+no burst of the previous pick waits. ``make formal`` proves these with free
+inputs at 2 banks and 10 entries to a depth of 12 cycles (``sched_bmc``).
 
 While the cache reports a stall (a queued line waits for a cache entry) and a
 write-back is ready, writes are served as if the pending count had reached
 ``wr_high``. The scheduler then turns to writes without waiting for
 ``min_batch``, because blocked reads issue nothing, and stays with writes
-until the stall or the ready write-back has gone.
+until the stall or the ready write-back has gone, or a starving read head
+takes the direction.
 
 The page policy counts idle cycles of each open bank without queued hits, and
 the bank wants to close when the count reaches its limit. The limit halves when

@@ -404,8 +404,8 @@ implications nor sequences. The same checker is bound to every instance of its
 unit in the unit tests, so the simulator checks the same properties. The host
 port tests carry the FIFO, arbiter and B-table checkers, the reorder-buffer
 tests the arbiter and reorder-buffer checkers, and the PHY port tests the FIFO
-checker. The scheduler tests carry the arbiter, age-matrix and deadline-queue
-checkers, and the retention tests the deadline-queue checker.
+checker. The scheduler tests carry the arbiter, age-matrix, deadline-queue and
+scheduler checkers, and the retention tests the deadline-queue checker.
 
 Where a property concerns order or loss, the checker follows one entry and
 counts the entries ahead of it. The harness chooses that entry freely, so a
@@ -474,6 +474,16 @@ fails, stops with an error or runs longer than 360 s fails the target.
      - bounded, 9 cycles
      - 128 entries, the low 4 bits of each 64-bit word free
      - pass, 210 s
+   * - ``bhm_sched``
+     - A new read or write direction is kept for a second cycle. At most one
+       direction has a starving head, that direction is kept while the head
+       starves, and the other direction turns to it in the first cycle that
+       allows a turn. A column request that passes every check of the
+       current direction issues in its cycle. The age order comes from a
+       ``bhm_age_matrix`` with one allocation per cycle.
+     - bounded, 12 cycles
+     - NUM_BANKS 2, ROW_BITS 1, QUEUE_DEPTH 2 (10 entries)
+     - pass, 90 s
 
 ``make formal JOBS=2`` took 210 s on the shared 8-core machine. The PHY port's
 replay unit (no acknowledged command repeated) has no proof yet.

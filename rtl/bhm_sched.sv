@@ -649,25 +649,38 @@ module bhm_sched
   assign wb_force = cbc_stall_i && wb_ready_any_q;
   assign wr_high_reached = 32'(wr_pending_i) >= 32'(cfg_sched_i.wr_high) || wb_force;
 
+  // Stage 1 forms its candidates and precharge wants for the direction of the previous cycle,
+  // so a new direction is kept for a second cycle, in which they match it. The head is the
+  // oldest entry of either direction, so at most one direction has a starving head, and that
+  // direction is taken and kept until the head issues. Without both rules the direction can
+  // turn in every cycle, each pick then meets the wants of the other direction, and no column
+  // command issues.
+  logic dir_new_q;
+  logic head_starving;
+
+  assign head_starving = rd_head_starving_q || wr_head_starving_q;
+
   always_comb begin
-    if (dir_write_q) begin
-      // a forced write-back keeps the writes, as a starving read may be the one it unblocks
+    if (head_starving) begin
+      want_switch = dir_write_q != wr_head_starving_q;
+      may_switch  = 1'b1;
+    end else if (dir_write_q) begin
+      // a forced write-back keeps the writes, as a blocked read may be the one it unblocks
       want_switch = rd_ready_any_q && !wb_force &&
           (!drain_q || 32'(wr_pending_i) <= 32'(cfg_sched_i.wr_low) || !wr_ready_any_q ||
-           rd_head_starving_q || rd_only_hits);
-      may_switch = batch_q >= min_batch || rd_head_starving_q || !wr_ready_any_q || rd_only_hits;
+           rd_only_hits);
+      may_switch = batch_q >= min_batch || !wr_ready_any_q || rd_only_hits;
     end else begin
-      want_switch = wr_ready_any_q && (wr_high_reached || !rd_ready_any_q || wr_head_starving_q);
+      want_switch = wr_ready_any_q && (wr_high_reached || !rd_ready_any_q);
       // blocked reads issue nothing, so they cannot complete a batch
-      may_switch  = batch_q >= min_batch || wr_head_starving_q || !rd_ready_any_q || wr_only_hits ||
-          wb_force;
+      may_switch  = batch_q >= min_batch || !rd_ready_any_q || wr_only_hits || wb_force;
     end
 
     dir_write_d = dir_write_q;
     drain_d     = drain_q;
     batch_d     = batch_q;
     if (col_issue_o.op != COL_NOP && batch_q != '1) batch_d = batch_q + 1'b1;
-    if (want_switch && may_switch && !cont_valid_d && run) begin
+    if (want_switch && may_switch && !dir_new_q && !cont_valid_d && run) begin
       dir_write_d = !dir_write_q;
       drain_d     = !dir_write_q && (wr_high_reached || wr_head_starving_q);
       batch_d     = '0;
@@ -677,10 +690,12 @@ module bhm_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dir_write_q <= 1'b0;
+      dir_new_q   <= 1'b0;
       drain_q     <= 1'b0;
       batch_q     <= '0;
     end else begin
       dir_write_q <= dir_write_d;
+      dir_new_q   <= dir_write_d != dir_write_q;
       drain_q     <= drain_d;
       batch_q     <= batch_d;
     end
@@ -841,7 +856,17 @@ module bhm_sched
   `BHM_ASSERT(WeakActClosedBank, wk_req_gnt_o && wk_act |-> !bank_open_i[wk_bank])
   `BHM_ASSERT(WeakIdleOnlyAct, wk_req_gnt_o && !wk_req_urgent_i && !wk_req_high_i |-> wk_act)
   `BHM_ASSERT(RowCmdParityZero, row_cmd_o.par == 1'b0)
+  `BHM_ASSERT(DirectionKeptTwoCycles, dir_write_q != $past(dir_write_q)
+                                      |-> dir_write_d == dir_write_q)
+  `BHM_ASSERT(StarvingHeadOneDirection, !(rd_head_starving_q && wr_head_starving_q))
+  `BHM_ASSERT(StarvingHeadKeepsDirection,
+              head_starving && dir_write_q == wr_head_starving_q |-> dir_write_d == dir_write_q)
+  `BHM_ASSERT(StarvingHeadTakesDirection,
+              head_starving && dir_write_q != wr_head_starving_q && dir_write_q == $past
+              (dir_write_q) && run && !cont_valid_d |=> dir_write_q == $past(wr_head_starving_q))
+  `BHM_ASSERT(ReadyColumnIssues, col_enable && col_req != '0 |-> col_issue_o.op != COL_NOP)
   `BHM_COVER(DirectionSwitch, dir_write_q != dir_write_d)
+  `BHM_COVER(StarvingHeadTurn, head_starving && dir_write_q != dir_write_d)
   `BHM_COVER(FillPick, col_issue_o.op == COL_RD && col_issue_o.check)
   `BHM_COVER(WriteBackPick, col_issue_o.op == COL_WR && col_issue_o.check)
   `BHM_COVER(WriteBackForced, wb_force && want_switch && !dir_write_q)

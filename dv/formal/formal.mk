@@ -4,6 +4,7 @@
 # the longest first, so that they start at once
 FORMAL_PROOFS := \
   rob_bmc \
+  sched_bmc \
   dlq_bmc \
   bresp_d4 \
   fifo_d3 \

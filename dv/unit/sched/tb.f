@@ -8,3 +8,5 @@ dv/formal/bhm_age_matrix_check.sv
 dv/formal/bhm_age_matrix_bind.sv
 dv/formal/bhm_dlq_check.sv
 dv/formal/bhm_dlq_bind.sv
+dv/formal/bhm_sched_check.sv
+dv/formal/bhm_sched_bind.sv
