@@ -5,8 +5,8 @@ Design review
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review of the plan added the
-cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2. A top-level run that hung added the case
-SC-1. Each row
+cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2. Top-level runs added the cases SC-1 and
+SC-2. Each row
 gives the failing case, its severity, the fix, and the test or run that covers
 it.
 
@@ -114,8 +114,7 @@ it.
      - The specification limits table mode to 8,192 weak rows per channel;
        larger populations use a device-initiated mode.
      - ``top_ret_dr11_s1`` (8,192 entries, retention divided by 32, with
-       host traffic that fills every tFAW window), failing and listed as a
-       known issue
+       host traffic that fills every tFAW window)
    * - DR-12
      - At 32 banks per-bank refresh takes 10.2 % of the ACT slots, so random
        reads cannot reach 90 % of the tFAW bound.
@@ -213,3 +212,16 @@ it.
        its direction and keeps it until it issues.
      - ``unit_sched_livelock_s1``, ``unit_sched_livelock_small_s2``
        (``livelock_rmw_*``), ``sched_bmc`` in ``make formal``
+   * - SC-2
+     - In table mode at 8,192 weak rows under host reads that fill every tFAW
+       window, a REFpb chosen only in a cycle in which tRRD and tFAW allow it
+       is shown a cycle later, a host ACT takes each slot first, and the
+       claimed bank stays held with its weak-row entries until refresh turns
+       urgent, so the wheel meets a full deadline queue and falls back to 4X.
+     - medium
+     - The REFpb is chosen on the bank's own state (closed, past tRP, no
+       REFpb running) and shown while the tracker allows it. This needs the
+       direction rule of SC-1, without which two runs hung.
+     - ``top_ret_dr11_s1``, ``top_ret_fb_strobe_gap_s2``,
+       ``top_corner_faw_act_s1``, ``unit_refresh_timing_*`` (the tracker's
+       idle flag)

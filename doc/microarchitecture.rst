@@ -595,7 +595,12 @@ and holds all banks against ACT while it waits.
 In per-bank refresh the engine keeps a round mask of banks not yet refreshed
 and claims one bank of the round by the first matching tier below. It asks for
 PRE while the claimed bank is open and for REFpb once it is closed, and holds
-the claimed bank against ACT. A claim is given up when its bank is open with
+the claimed bank against ACT. The REFpb is chosen on the bank's own state
+(closed, past tRP, no REFpb running) and is shown while the tracker allows it.
+Choosing it only when tRRD and tFAW also allowed it would show it a cycle
+after the slot opened, and under a host load that fills every tFAW window a
+host ACT would take each slot first while the claimed bank stayed held, with
+the weak-row entries of that bank. A claim is given up when its bank is open with
 queued hits, unless refresh is urgent. The hold is formed from the claim
 register and the wants of the previous cycle, which keeps the queue summaries
 off the scheduler's row pick. A new claim holds its bank at once, because

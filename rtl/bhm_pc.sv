@@ -131,6 +131,7 @@ module bhm_pc
   logic        [NUM_BANKS-1:0][ROW_BITS-1:0] open_row;
   logic        [NUM_BANKS-1:0]               act_ok;
   logic        [NUM_BANKS-1:0]               act_bank_ok;
+  logic        [NUM_BANKS-1:0]               bank_idle;
   logic                                      dlq_empty;
   logic        [NUM_BANKS-1:0]               pre_ok;
   logic        [NUM_BANKS-1:0]               rd_ok;
@@ -413,6 +414,7 @@ module bhm_pc
       .bank_open_o      (bank_open),
       .open_row_o       (open_row),
       .act_ok_o         (act_ok),
+      .bank_idle_o      (bank_idle),
       .act_bank_ok_o    (act_bank_ok),
       .pre_ok_o         (pre_ok),
       .rd_ok_o          (rd_ok),
@@ -456,6 +458,7 @@ module bhm_pc
       .bank_open_i      (bank_open),
       .pre_ok_i         (pre_ok),
       .refpb_ok_i       (refpb_ok),
+      .bank_idle_i      (bank_idle),
       .prea_ok_i        (prea_ok),
       .ref_ok_i         (ref_ok),
       .ref_busy_i       (ref_busy),

@@ -23,6 +23,7 @@ module bhm_refresh
     input logic [NUM_BANKS-1:0] bank_open_i,
     input logic [NUM_BANKS-1:0] pre_ok_i,
     input logic [NUM_BANKS-1:0] refpb_ok_i,
+    input logic [NUM_BANKS-1:0] bank_idle_i,
     input logic                 prea_ok_i,
     input logic                 ref_ok_i,
     input logic                 ref_busy_i,
@@ -456,7 +457,9 @@ module bhm_refresh
   row_op_e                 req_op_q;
   logic    [   BANK_W-1:0] req_bank_q;
 
-  assign refpb_ready = claim_live & ~bank_open_i & refpb_ok_i;
+  // a REFpb is chosen on the bank's own state and shown while the channel allows it, so that it
+  // is already waiting when tFAW or tRRD opens and does not lose every slot to host ACTs
+  assign refpb_ready = claim_live & bank_idle_i;
   assign pre_ready   = claim_live & bank_open_i & pre_ok_i;
 
   always_comb begin

@@ -21,6 +21,7 @@ module bhm_timing
     output logic [NUM_BANKS-1:0]               bank_open_o,
     output logic [NUM_BANKS-1:0][ROW_BITS-1:0] open_row_o,
     output logic [NUM_BANKS-1:0]               act_ok_o,
+    output logic [NUM_BANKS-1:0]               bank_idle_o,
     output logic [NUM_BANKS-1:0]               act_bank_ok_o,
     output logic [NUM_BANKS-1:0]               pre_ok_o,
     output logic [NUM_BANKS-1:0]               rd_ok_o,
@@ -657,6 +658,7 @@ module bhm_timing
     refresh_idle = !ref_busy_q && refpb_busy_q == '0;
     bank_idle = ~open_q & rp_done & ~refpb_busy_q;
     all_closed = &bank_idle;
+    bank_idle_o = bank_idle;
     act_bank_ok_o = bank_idle & rc_done;
 
     for (int b = 0; b < NUM_BANKS; b++) begin

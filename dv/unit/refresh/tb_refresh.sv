@@ -48,6 +48,7 @@ module tb_refresh;
   logic         [NUM_BANKS-1:0]               rd_ok;
   logic         [NUM_BANKS-1:0]               wr_ok;
   logic         [NUM_BANKS-1:0]               refpb_ok;
+  logic         [NUM_BANKS-1:0]               bank_idle;
   logic                                       prea_ok;
   logic                                       ref_ok;
   logic                                       mrs_ok;
@@ -92,6 +93,7 @@ module tb_refresh;
       .rd_ok_o          (rd_ok),
       .wr_ok_o          (wr_ok),
       .refpb_ok_o       (refpb_ok),
+      .bank_idle_o      (bank_idle),
       .prea_ok_o        (prea_ok),
       .ref_ok_o         (ref_ok),
       .mrs_ok_o         (mrs_ok),
@@ -123,6 +125,7 @@ module tb_refresh;
       .bank_open_i      (bank_open),
       .pre_ok_i         (pre_ok),
       .refpb_ok_i       (refpb_ok),
+      .bank_idle_i      (bank_idle),
       .prea_ok_i        (prea_ok),
       .ref_ok_i         (ref_ok),
       .ref_busy_i       (ref_busy),

@@ -28,6 +28,7 @@ module tb_timing;
   logic        [NUM_BANKS-1:0]               rd_ok;
   logic        [NUM_BANKS-1:0]               wr_ok;
   logic        [NUM_BANKS-1:0]               refpb_ok;
+  logic        [NUM_BANKS-1:0]               bank_idle;
   logic                                      prea_ok;
   logic                                      ref_ok;
   logic                                      mrs_ok;
@@ -59,6 +60,7 @@ module tb_timing;
       .rd_ok_o          (rd_ok),
       .wr_ok_o          (wr_ok),
       .refpb_ok_o       (refpb_ok),
+      .bank_idle_o      (bank_idle),
       .prea_ok_o        (prea_ok),
       .ref_ok_o         (ref_ok),
       .mrs_ok_o         (mrs_ok),
@@ -127,6 +129,7 @@ module tb_timing;
   } kind_e;
 
   bit legal_prev[K_COUNT][NUM_BANKS];
+  bit idle_prev[NUM_BANKS];
   int errors;
   int lags;
   int refused;
@@ -349,6 +352,15 @@ module tb_timing;
         errors++;
         $error("cycle %0d: bank %0d open row mismatch", now, b);
       end
+      // idle: closed, past tRP and not refreshing, which the refresh engine's REFpb choice uses
+      if (bank_idle[b] && !(bank_precharged(b) && !model_auto[b])) begin
+        errors++;
+        $error("cycle %0d: bank %0d shown idle before it is precharged", now, b);
+      end else if (!bank_idle[b] && idle_prev[b] && bank_precharged(b) && !model_auto[b]) begin
+        errors++;
+        $error("cycle %0d: bank %0d precharged for two cycles but not shown idle", now, b);
+      end
+      idle_prev[b] = bank_precharged(b) && !model_auto[b];
       if (refpb_busy[b] !== bank_refresh[b]) begin
         errors++;
         $error("cycle %0d: bank %0d refresh busy %0b, model %0b", now, b, refpb_busy[b],

@@ -223,6 +223,7 @@ module tb_sched;
       .rd_ok_o          (rd_ok),
       .wr_ok_o          (wr_ok),
       .refpb_ok_o       (refpb_ok),
+      .bank_idle_o      (),
       .prea_ok_o        (prea_ok),
       .ref_ok_o         (ref_ok),
       .mrs_ok_o         (mrs_ok),
