@@ -5,9 +5,9 @@ Design review
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review of the plan added the
-cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2. Each row
-gives the failing case, its severity, the fix, and the tests and runs that cover
-it now. A test is named as its row in ``dv/tests.txt``, where the group tells
+cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2, and
+top-level runs the cases SC-1 and SC-2. Each row gives the failing case, its
+severity, the fix, and the tests and runs that cover it now. A test is named as its row in ``dv/tests.txt``, where the group tells
 whether ``make test`` or ``make soak`` runs it, and a unit test's phase or step
 is named where only that part drives the case. The Murphi models run with
 ``make model``.
@@ -122,8 +122,7 @@ is named where only that part drives the case. The Murphi models run with
      - The specification limits table mode to 8,192 weak rows per channel;
        larger populations use a device-initiated mode.
      - ``top_ret_dr11_s1`` (8,192 entries, retention divided by 32, with
-       host traffic that fills every tFAW window), failing and listed as a
-       known issue
+       host traffic that fills every tFAW window)
    * - DR-12
      - At 32 banks per-bank refresh takes 10.2 % of the ACT slots, so random
        reads cannot reach 90 % of the tFAW bound.
@@ -213,3 +212,28 @@ is named where only that part drives the case. The Murphi models run with
      - ``make model`` (pipeline), ``unit_cbc_*`` (steps
        ``fill_after_write_back`` and ``retry_skipped_fill``),
        ``top_ecc_mc2_s1``
+   * - SC-1
+     - A starving write head turns the read/write direction to writes while
+       only reads have row hits, and the hand-over to the direction with hits
+       turns it back in the next cycle. Stage 1 offers the candidates and
+       precharge wants of the previous cycle's direction, so every pick meets
+       the wants of the other direction, rows are opened for reads and
+       closed for writes, and no column command issues.
+     - high
+     - A new direction is kept for a second cycle, and a starving head takes
+       its direction and keeps it until it issues.
+     - ``unit_sched_livelock_s1``, ``unit_sched_livelock_small_s2``
+       (``livelock_rmw_*``), ``sched_bmc`` in ``make formal``
+   * - SC-2
+     - In table mode at 8,192 weak rows under host reads that fill every tFAW
+       window, a REFpb chosen only in a cycle in which tRRD and tFAW allow it
+       is shown a cycle later, a host ACT takes each slot first, and the
+       claimed bank stays held with its weak-row entries until refresh turns
+       urgent, so the wheel meets a full deadline queue and falls back to 4X.
+     - medium
+     - The REFpb is chosen on the bank's own state (closed, past tRP, no
+       REFpb running) and shown while the tracker allows it. This needs the
+       direction rule of SC-1, without which two runs hung.
+     - ``top_ret_dr11_s1``, ``top_ret_fb_strobe_gap_s2``,
+       ``top_corner_faw_act_s1``, ``unit_refresh_timing_*`` (the tracker's
+       idle flag)
