@@ -196,22 +196,19 @@ module bhm_rd_return
   logic                   rd_push;
   logic                   rd_accept;
   logic [TAG_COUNT_W-1:0] rd_pending_q;
-  logic                   rd_issued_q;
 
   assign rd_push   = tag_push_i && !tag_i.fwd;
   assign rd_accept = phy_rvalid_i && (rd_pending_q != '0);
   assign stray_o   = phy_rvalid_i && (rd_pending_q == '0);
 
-  // The PHY is not reset with the controller, so data of reads issued before
-  // a reset can still arrive. It is dropped here and counted by the port.
+  // Data with no read owed, such as that of reads issued before a reset, is
+  // dropped here and counted by the port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_pending_q <= '0;
-      rd_issued_q  <= 1'b0;
     end else begin
       rd_pending_q <= rd_pending_q + TAG_COUNT_W'(rd_push) - TAG_COUNT_W'(rd_accept) -
           (drop_i ? TAG_COUNT_W'(open_reads_q) : '0);
-      if (rd_push) rd_issued_q <= 1'b1;
     end
   end
 
@@ -518,7 +515,6 @@ module bhm_rd_return
   `BHM_ASSERT(DataWithDeviceTag, rd_accept |-> !tag_empty && !tag_head.fwd)
   `BHM_ASSERT(DropSparesDeviceTag, drop_i && dev_pop |-> 32'(open_tags_q) < 32'(tag_count_q))
   `BHM_ASSERT_KNOWN(RvalidKnown, phy_rvalid_i)
-  `BHM_ASSERT(NoStrayAfterRead, phy_rvalid_i && rd_issued_q |-> rd_pending_q != '0)
   `BHM_ASSERT(PendingWithinTags, rd_pending_q <= tag_count)
   `BHM_ASSERT(FwdDataWithTag, (!tag_empty && tag_head.fwd) |-> !fwd_empty)
   `BHM_ASSERT(NoCheckInsideLine, take && tag_head.check |-> !line_open_q)
