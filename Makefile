@@ -21,7 +21,7 @@ PARAMS_large := -GNUM_BANKS=32 -GROW_BITS=16 -GQUEUE_DEPTH=64
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint elab test coverage formal mutants
 
 # lint
 
@@ -64,40 +64,44 @@ sim: $(REGS_OFFSETS)
 	  $(if $(filter +RANDOM_START,$(SIM_ARGS)),$(call sim_random_start,$(SEED),bhm_top))) 2>&1 \
 	  | head -c $(SIM_LOG_LIMIT) > $(SIM_LOG)
 
+# each row runs once, in the simulator its group column names; Verilator rows also leave coverage
+RUN_ARGS = --list dv/tests.txt --build $(BUILD)/tests --jobs $(JOBS) \
+  --verilator "$(COVERAGE_VERILATOR)" --regs-offsets $(REGS_OFFSETS)
+RUN_TESTS = python3 scripts/run_tests.py $(RUN_ARGS)
+
 test: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --group unit --group top --group perf \
-	  --build $(BUILD)/tests --jobs $(JOBS)
+	$(RUN_TESTS) --group unit --group top --group perf
 
 # the longest runs, outside CI
 soak: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --group soak --build $(BUILD)/tests --jobs $(JOBS)
+	$(RUN_TESTS) --group soak
 
 test-unit: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --group unit --build $(BUILD)/tests --jobs $(JOBS)
+	$(RUN_TESTS) --group unit
 
 test-top: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --group top --build $(BUILD)/tests --jobs $(JOBS)
+	$(RUN_TESTS) --group top
 
 # one unit's tests, and a compile check of its RTL, as the mutant runner uses them
 test-unit-%: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS) $(RUN_FLAGS)
+	$(RUN_TESTS) --prefix unit_$*_ $(RUN_FLAGS)
 
 build-test-unit-%: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --prefix unit_$*_ --build $(BUILD)/tests --jobs $(JOBS) --compile-only
+	$(RUN_TESTS) --prefix unit_$*_ --compile-only
 
 # top-level tests by name prefix, for mutants that only the full design reaches
 test-top-%: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --prefix top_$* --build $(BUILD)/tests --jobs $(JOBS) $(RUN_FLAGS)
+	$(RUN_TESTS) --prefix top_$* $(RUN_FLAGS)
 
 build-test-top-%: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --prefix top_$* --build $(BUILD)/tests --jobs $(JOBS) --compile-only
+	$(RUN_TESTS) --prefix top_$* --compile-only
 
 sim-compile:
 	@mkdir -p $(dir $(SIM_LOG))
 	@$(call sim_compile,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SIM_ARGS)) > $(SIM_LOG) 2>&1
 
 perf: $(REGS_OFFSETS)
-	python3 scripts/run_tests.py --list dv/tests.txt --group perf --build $(BUILD)/tests --jobs $(JOBS)
+	$(RUN_TESTS) --group perf
 
 # elaboration
 
@@ -110,12 +114,12 @@ elab:
 MUTANT_UNITS ?= host_port,regs,phy_port,init,refresh,rob,sched,retention,retention_ctrl,power,replay,cbc,errlog,ecc,regs_ecc
 
 mutants:
-	python3 scripts/mutants.py run --enable "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS)
+	python3 scripts/mutants.py run --enable "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_FLAGS)
 
 mutants-draw:
 	python3 scripts/mutants.py draw
 
-# proofs, outside CI
+# proofs
 
 include dv/formal/formal.mk
 

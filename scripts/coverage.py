@@ -1,17 +1,16 @@
 #!/usr/bin/env python3
 import argparse
 import collections
-import concurrent.futures
-import hashlib
 import os
 import re
-import shlex
 import subprocess
 import sys
-import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import read_list  # noqa: E402
+from run_tests import add_arguments, read_list, run_rows, source_digest  # noqa: E402
+
+# the least share of the design's lines and of its branches that the runs must reach
+TARGET = 90.0
 
 KEY_FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 
@@ -31,81 +30,32 @@ def select(tests, names):
     missing = [name for name in names if name not in by_name]
     if missing:
         raise SystemExit("coverage rows not in the test list: " + ", ".join(missing))
-    chosen = [test for test in tests if test["group"] == "unit" and test["status"] == "pass"]
+    chosen, left_out = [], []
+    for test in tests:
+        if test["group"] == "unit" and test["status"] == "pass":
+            (chosen if "verilator" in test["simulators"] else left_out).append(test)
     for name in names:
         test = by_name[name]
         if test["status"] != "pass":
             raise SystemExit(f"coverage row {name} has status {test['status']}")
         if test not in chosen:
             chosen.append(test)
-    return chosen
+    return chosen, left_out
 
 
-def split_args(extra):
-    words = shlex.split(extra)
-    params = sorted(word for word in words if word.startswith("-G"))
-    plusargs = [word for word in words if not word.startswith("-G")]
-    return params, plusargs
-
-
-def build_key(test):
-    params, _ = split_args(test["extra"])
-    text = " ".join([test["top"], test["lists"]] + params)
-    digest = hashlib.sha1(text.encode()).hexdigest()[:8]
-    return f"{test['top']}_{digest}", test["top"], test["lists"].split(), params
-
-
-def run_logged(command, log, timeout):
-    with open(log, "w") as handle:
-        handle.write(" ".join(shlex.quote(word) for word in command) + "\n")
-        handle.flush()
-        try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-            return result.returncode
-        except subprocess.TimeoutExpired:
-            handle.write("wall-clock time-out\n")
-            return -1
-
-
-def build(key, top, lists, params, args):
-    folder = os.path.join(args.build, "obj", key)
-    os.makedirs(folder, exist_ok=True)
-    command = shlex.split(args.verilator) + ["--top-module", top, "--Mdir", folder]
-    for file_list in lists:
-        command += ["-f", file_list]
-    command += params
-    start = time.time()
-    code = run_logged(command, os.path.join(args.build, "obj", key + ".log"), args.build_timeout)
-    return key, code == 0, time.time() - start
-
-
-def run(test, binary, args):
-    _, plusargs = split_args(test["extra"])
-    plusargs = [word.replace("REGS_OFFSETS", args.regs_offsets) for word in plusargs]
-    folder = os.path.join(args.build, "runs")
-    data = os.path.join(folder, test["name"] + ".dat")
-    log = os.path.join(folder, test["name"] + ".log")
-    if os.path.exists(data):
-        os.remove(data)
-    command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}"]
-    # the simulator's random start maps to a random value in every register, from the row's seed
-    if "+RANDOM_START" in plusargs:
-        command.append("+verilator+rand+reset+2")
-    command += plusargs
-    start = time.time()
-    code = run_logged(command, log, args.timeout)
-    with open(log, "rb") as handle:
-        handle.seek(max(0, os.path.getsize(log) - 200000))
-        text = handle.read().decode(errors="replace")
-    passed = (code == 0 and re.search(r"\bpass(ed)?\b", text, re.I) is not None
-              and re.search(r"\bFAIL(ED)?\b", text) is None)
-    problem = ""
-    if not passed:
-        problem = f"exit {code}"
-    elif not os.path.exists(data):
-        problem = "no coverage file"
-    return test, problem, time.time() - start, text
+def earlier_runs(path, digest):
+    # coverage files of the last test pass, if it ran on the same sources
+    runs = {}
+    if not os.path.exists(path):
+        return runs
+    with open(path) as handle:
+        if handle.readline().strip() != f"# {digest}":
+            return runs
+        for line in handle:
+            name, simulator, verdict, _, data = line.rstrip("\n").split("\t")
+            if simulator == "verilator" and verdict == "pass" and os.path.exists(data):
+                runs[name] = data
+    return runs
 
 
 def parse_point(key):
@@ -210,7 +160,7 @@ def summarize(merged, args):
             totals[index] += value
 
     # holes by file, as runs of missed lines
-    with open(os.path.join(args.build, "holes.txt"), "w") as handle:
+    with open(os.path.join(args.out, "holes.txt"), "w") as handle:
         for file_name in files:
             missed = sorted(number for number, hit in lines[file_name].items() if not hit)
             missed_branches = sorted((point["point"]["l"], point["point"].get("o", ""))
@@ -232,7 +182,7 @@ def summarize(merged, args):
                 text = ", ".join(f"{line} {kind}" for line, kind in missed_branches)
                 handle.write(f"{file_name}: {len(missed_branches)} branches missed: {text}\n")
 
-    with open(os.path.join(args.build, "summary.txt"), "w") as handle:
+    with open(os.path.join(args.out, "summary.txt"), "w") as handle:
         handle.write(f"{'module':<20} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}\n")
         for module, line_hit, line_total, branch_hit, branch_total in rows:
             handle.write(f"{module:<20} {line_hit:>6}/{line_total:<6} "
@@ -250,20 +200,20 @@ def summarize(merged, args):
             continue
         name = (os.path.splitext(os.path.basename(point["f"]))[0], point.get("o", ""))
         covers[name] = covers.get(name, 0) + count
-    with open(os.path.join(args.build, "cover_points.txt"), "w") as handle:
+    with open(os.path.join(args.out, "cover_points.txt"), "w") as handle:
         hit = sum(1 for count in covers.values() if count > 0)
         for (module, name), count in sorted(covers.items()):
             handle.write(f"{module:<20} {name:<40} {count}\n")
         handle.write(f"cover properties hit: {hit} of {len(covers)}\n")
 
     # annotated sources of the design only
-    design = os.path.join(args.build, "design.dat")
+    design = os.path.join(args.out, "design.dat")
     with open(design, "w") as handle:
         handle.write("# SystemC::Coverage-3\n")
         for key, point, count in rtl:
             if point["t"] in ("line", "branch"):
                 handle.write(f"C '{key}' {count}\n")
-    annotated = os.path.join(args.build, "annotated")
+    annotated = os.path.join(args.out, "annotated")
     code = subprocess.run([args.verilator_coverage, "--annotate", annotated, "--annotate-all",
                            design], capture_output=True, text=True)
     if code.returncode != 0:
@@ -274,81 +224,53 @@ def summarize(merged, args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", default="dv/tests.txt")
+    add_arguments(parser)
     parser.add_argument("--rows", default="dv/coverage_rows.txt")
     parser.add_argument("--waivers", default="dv/coverage_waivers.tsv")
-    parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--build-timeout", type=int, default=3600)
-    parser.add_argument("--verilator", required=True)
+    parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
-    parser.add_argument("--regs-offsets", required=True)
     parser.add_argument("--summary-only", action="store_true")
     args = parser.parse_args()
 
-    os.makedirs(os.path.join(args.build, "runs"), exist_ok=True)
-    merged = os.path.join(args.build, "merged.dat")
+    os.makedirs(args.out, exist_ok=True)
+    merged = os.path.join(args.out, "merged.dat")
     if args.summary_only:
         return 0 if summarize(merged, args) else 1
 
-    tests = select(read_list(args.list, None, ""), read_rows(args.rows))
-    keys = {}
-    for test in tests:
-        key, top, lists, params = build_key(test)
-        keys[key] = (top, lists, params)
-        test["key"] = key
-
-    # each row runs as soon as its build is done, the largest builds first
+    tests, left_out = select(read_list(args.list, None, ""), read_rows(args.rows))
+    for test in left_out:
+        print(f"not in coverage: {test['name']} runs in the event-driven simulator only")
+    data = earlier_runs(os.path.join(args.build, "results.tsv"), source_digest(args.verilator))
+    missing = [test for test in tests if test["name"] not in data]
+    print(f"coverage of {len(tests)} rows, {len(tests) - len(missing)} from the test pass")
     failed = 0
-    data = []
-    order = sorted(keys, key=lambda key: (-len(keys[key][1]), key))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as builders, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
-        pending = {builders.submit(build, key, *keys[key], args) for key in order}
-        while pending:
-            done, pending = concurrent.futures.wait(
-                pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                result = future.result()
-                if len(result) == 3:
-                    key, ok, seconds = result
-                    print(f"{'BUILT' if ok else 'FAIL':<5} {key:<32} {seconds:6.1f} s",
-                          flush=True)
-                    for test in tests:
-                        if test["key"] != key:
-                            continue
-                        if not ok:
-                            print(f"FAIL  {test['name']:<32} not built", flush=True)
-                            failed += 1
-                            continue
-                        binary = os.path.join(args.build, "obj", key, "V" + test["top"])
-                        pending.add(runners.submit(run, test, binary, args))
-                    failed += 0 if ok else 1
-                    continue
-                test, problem, seconds, text = result
-                print(f"{'FAIL' if problem else 'PASS':<5} {test['name']:<32} {seconds:6.1f} s "
-                      f"{problem}", flush=True)
-                if problem:
-                    failed += 1
-                    tail = [line for line in text.splitlines() if line.strip()][-12:]
-                    for line in tail:
-                        print("      | " + line[:200])
-                else:
-                    data.append(os.path.join(args.build, "runs", test["name"] + ".dat"))
-
+    for test, _, passed, _, path in run_rows(missing, args, "verilator"):
+        if passed:
+            data[test["name"]] = path
+        else:
+            failed += 1
     if failed:
         print(f"{failed} builds or runs failed, coverage not merged")
         return 1
-    code = subprocess.run([args.verilator_coverage, "--write", merged] + sorted(data))
+
+    files = sorted(data[test["name"]] for test in tests)
+    code = subprocess.run([args.verilator_coverage, "--write", merged] + files)
     if code.returncode != 0:
         return 1
     ok = summarize(merged, args)
-    with open(os.path.join(args.build, "summary.txt")) as handle:
-        print(handle.read(), end="")
-    with open(os.path.join(args.build, "cover_points.txt")) as handle:
+    with open(os.path.join(args.out, "summary.txt")) as handle:
+        lines = handle.readlines()
+    print("".join(lines), end="")
+    with open(os.path.join(args.out, "cover_points.txt")) as handle:
         print(handle.readlines()[-1], end="")
+
+    # the totals of lines and branches against the target
+    words = lines[-1].split()
+    for kind, ratio in (("lines", words[1]), ("branches", words[3])):
+        hit, total = (int(number) for number in ratio.split("/"))
+        if not total or percent(hit, total) < TARGET:
+            print(f"{kind}: {ratio} is below the target of {TARGET:.0f} %")
+            ok = False
     return 0 if ok else 1
 
 
