@@ -10,7 +10,7 @@ import sys
 import tempfile
 
 TABLE = "dv/mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "first"]
 
 # ordered operator list: (pattern, replacement)
 OPERATORS = [
@@ -210,15 +210,21 @@ def run_one(row, build):
         capture_output=True, text=True)
     if build_log.returncode != 0:
         return row, "nobuild", build_log.stdout[-400:] + build_log.stderr[-400:]
+
+    # one row at a time in the event-driven simulator, the row that killed it last time first
+    flags = "--fail-fast --simulator event"
+    if row.get("first"):
+        flags += f" --first {row['first']}"
     try:
         result = subprocess.run(
-            ["make", "-s", "-C", root, row["test"], "RUN_FLAGS=--fail-fast"],
-            capture_output=True, text=True, timeout=900)
+            ["make", "-s", "-C", root, row["test"], f"RUN_FLAGS={flags}", "JOBS=1"],
+            capture_output=True, text=True, timeout=2400)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     text = result.stdout + result.stderr
     if result.returncode != 0:
-        return row, "killed", ""
+        killer = re.search(r"^FAIL\s+(\S+)", text, re.M)
+        return row, "killed", killer.group(1) if killer else ""
     return row, "survived", text[-300:]
 
 
@@ -239,12 +245,20 @@ def run(args):
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, args.build), rows))
+    if args.record:
+        first = {row["id"]: detail for row, verdict, detail in results if verdict == "killed"}
+        table = load_table()
+        for row in table:
+            row["first"] = first.get(row["id"], row.get("first") or "")
+        write_table(table)
     for row, verdict, detail in sorted(results, key=lambda item: int(item[0]["id"])):
         note = ""
         if verdict == "survived" and row["id"] in waived:
             note = " (waived: " + waived[row["id"]] + ")"
         elif verdict in ("survived", "timeout", "nobuild", "gone"):
             failures += 1
+        elif verdict == "killed":
+            note = f" by {detail}"
         print(f"mutant {row['id']:>3} {row['unit']:<10} {verdict:<8} {row['file']}:{row['line']}{note}")
         if verdict in ("survived", "nobuild") and detail:
             print("    " + detail.strip().replace("\n", "\n    "))
@@ -264,6 +278,7 @@ def main():
     parser.add_argument("--waivers", default="dv/mutant_waivers.tsv")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--record", action="store_true")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
