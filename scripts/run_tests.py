@@ -15,8 +15,8 @@ STOPPING = threading.Event()
 RUNNING = set()
 LOCK = threading.Lock()
 
-# group column: GROUP runs in Verilator, GROUP:event in the event-driven simulator, GROUP:both in each
-MARKERS = {"": ["verilator"], "event": ["event"], "both": ["event", "verilator"]}
+# group column: GROUP runs in the event-driven simulator, GROUP:verilator in Verilator, GROUP:both in each
+MARKERS = {"": ["event"], "verilator": ["verilator"], "both": ["event", "verilator"]}
 SOURCES = ["rtl", "dv", "include"]
 
 
