@@ -396,7 +396,7 @@ Formal proofs
 =============
 
 ``make formal`` runs the proofs in ``dv/formal`` with SymbiYosys, in parallel
-(``JOBS``), outside CI. Each proof places one unit in a harness whose inputs
+(``JOBS``). Each proof places one unit in a harness whose inputs
 are free. The unit's own input rules and a reset in the first cycle are
 assumed. The properties are in a checker module per unit, written with the
 assertion macros as single expressions, because the prover reads neither

@@ -1,4 +1,4 @@
-# proofs, outside CI
+# proofs
 # proof UNIT_TASK is task TASK of dv/formal/UNIT.sby
 
 # the longest first, so that they start at once
