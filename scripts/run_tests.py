@@ -197,7 +197,6 @@ def report(test, name, passed, seconds, text, args):
 
 
 def run_rows(tests, args, simulator=None):
-    """Runs each row in its simulators; returns (test, simulator, passed, seconds, data)."""
     verilator = Verilator(args) if args.verilator else None
     runs = [(test, name) for test in tests
             for name in ([simulator] if simulator else test["simulators"])]
@@ -233,33 +232,43 @@ def run_rows(tests, args, simulator=None):
                     return
                 _, kind, test = ready.pop(0)
                 busy[0] += 1
-            begin = time.time()
-            new = []
-            if kind == "build":
-                key = build_key(test)
-                ok, text = verilator.build(test)
-                verilator.built[key] = ok
-                print(f"{'BUILT' if ok else 'FAIL':<5} {key:<32} {'verilator':<9} "
-                      f"{time.time() - begin:6.1f} s", flush=True)
-                if not ok:
-                    for line in [line for line in text.splitlines() if line.strip()][-12:]:
-                        print("      | " + line[:200])
-                new = [(2 if test["top"] == "tb_top" else 3, "verilator", row)
-                       for row in waiting[key]]
-            else:
-                if kind == "verilator":
-                    passed, text, data = verilator.run(test)
-                else:
-                    target = "sim-compile" if args.compile_only else "sim"
-                    passed, text, data = run_event(test, args, target)
+            try:
+                new = task(kind, test)
+            except Exception as error:  # a crash of the runner fails the row, never passes it
+                new = []
                 with condition:
-                    report(test, kind, passed, time.time() - begin, text, args)
-                    results.append((test, kind, passed, time.time() - begin, data))
+                    report(test, kind, False, 0.0, repr(error), args)
+                    results.append((test, kind, False, 0.0, None))
             with condition:
                 ready.extend(new)
                 ready.sort(key=lambda task: task[0])
                 busy[0] -= 1
                 condition.notify_all()
+
+    def task(kind, test):
+        begin = time.time()
+        new = []
+        if kind == "build":
+            key = build_key(test)
+            ok, text = verilator.build(test)
+            verilator.built[key] = ok
+            print(f"{'BUILT' if ok else 'FAIL':<5} {key:<32} {'verilator':<9} "
+                  f"{time.time() - begin:6.1f} s", flush=True)
+            if not ok:
+                for line in [line for line in text.splitlines() if line.strip()][-12:]:
+                    print("      | " + line[:200])
+            new = [(2 if test["top"] == "tb_top" else 3, "verilator", row)
+                   for row in waiting[key]]
+        else:
+            if kind == "verilator":
+                passed, text, data = verilator.run(test)
+            else:
+                target = "sim-compile" if args.compile_only else "sim"
+                passed, text, data = run_event(test, args, target)
+            with condition:
+                report(test, kind, passed, time.time() - begin, text, args)
+                results.append((test, kind, passed, time.time() - begin, data))
+        return new
 
     jobs = 1 if args.first else args.jobs
     workers = [threading.Thread(target=work) for _ in range(jobs)]
@@ -284,7 +293,7 @@ def add_arguments(parser):
     parser.add_argument("--build", default="build/tests")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--build-timeout", type=int, default=3600)
+    parser.add_argument("--build-timeout", type=int, default=7200)
     parser.add_argument("--verilator", default="")
     parser.add_argument("--regs-offsets", default="build/regs/header_offsets.txt")
     parser.add_argument("--first", default="")
@@ -310,10 +319,11 @@ def main():
     if not args.compile_only:
         write_results(results, args)
 
-    # a row passes when every run of it passed
-    verdicts = {}
+    # a row passes when every run it needs passed, so a missing result fails it
+    needed = {test["name"]: 1 if simulator else len(test["simulators"]) for test in tests}
     for test, _, passed, _, _ in results:
-        verdicts[test["name"]] = verdicts.get(test["name"], True) and passed
+        needed[test["name"]] -= int(passed)
+    verdicts = {name: count == 0 for name, count in needed.items()}
     statuses = {test["name"]: test["status"] for test in tests}
     passed = sum(verdicts.values())
     known = sum(1 for name, ok in verdicts.items() if not ok and statuses[name] == "known")
