@@ -4,7 +4,8 @@ module bhm_dlq
   import bhm_pkg::*;
 #(
     parameter int unsigned NUM_BANKS = 16,
-    parameter int unsigned ROW_BITS  = 14
+    parameter int unsigned ROW_BITS  = 14,
+    parameter int unsigned DEPTH     = DLQ_DEPTH
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,49 +42,51 @@ module bhm_dlq
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
-  localparam int unsigned IDX_W = $clog2(DLQ_DEPTH);
+  localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = IDX_W + 1;
 
   // deadlines carry one bit more than the window, so a passed deadline reads as negative slack
   localparam int unsigned STAMP_W = RET_TIME_W + 1;
-  localparam int unsigned HIGH_LEVEL = DLQ_DEPTH / 2;
+  localparam int unsigned HIGH_LEVEL = DEPTH / 2;
 
   // entries, a ring in arrival order
-  logic [DLQ_DEPTH-1:0]               pending_q;
-  logic [DLQ_DEPTH-1:0]               pending_d;
-  logic [DLQ_DEPTH-1:0]               issued_q;
-  logic [DLQ_DEPTH-1:0]               issued_d;
-  logic [DLQ_DEPTH-1:0]               missed_q;
-  logic [DLQ_DEPTH-1:0]               missed_d;
-  logic [DLQ_DEPTH-1:0][  BANK_W-1:0] bank_q;
-  logic [DLQ_DEPTH-1:0][ROW_BITS-1:0] row_q;
-  logic [DLQ_DEPTH-1:0][ STAMP_W-1:0] deadline_q;
-  logic [    PTR_W-1:0]               head_q;
-  logic [DLQ_DEPTH-1:0]               from_head_q;
-  logic [    PTR_W-1:0]               head_d;
-  logic [    PTR_W-1:0]               tail_q;
-  logic [    PTR_W-1:0]               tail_d;
-  logic [  STAMP_W-1:0]               now_q;
-  logic [    PTR_W-1:0]               count;
+  logic [  DEPTH-1:0]               pending_q;
+  logic [  DEPTH-1:0]               pending_d;
+  logic [  DEPTH-1:0]               issued_q;
+  logic [  DEPTH-1:0]               issued_d;
+  logic [  DEPTH-1:0]               missed_q;
+  logic [  DEPTH-1:0]               missed_d;
+  logic [  DEPTH-1:0][  BANK_W-1:0] bank_q;
+  logic [  DEPTH-1:0][ROW_BITS-1:0] row_q;
+  logic [  DEPTH-1:0][ STAMP_W-1:0] deadline_q;
+  logic [  PTR_W-1:0]               head_q;
+  logic [  DEPTH-1:0]               from_head_q;
+  logic [  PTR_W-1:0]               head_d;
+  logic [  PTR_W-1:0]               tail_q;
+  logic [  PTR_W-1:0]               tail_d;
+  logic [STAMP_W-1:0]               now_q;
+  logic [  PTR_W-1:0]               count;
 
   assign count        = tail_q - head_q;
-  assign push_ready_o = count < PTR_W'(DLQ_DEPTH);
+  assign push_ready_o = count < PTR_W'(DEPTH);
 
   // lowest set bit as a one-hot vector, in groups of eight, so that no borrow chain runs
   // across the ring
   localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS = DLQ_DEPTH / GROUP;
+  localparam int unsigned GROUPS = DEPTH / GROUP;
 
-  function automatic logic [DLQ_DEPTH-1:0] lowest(logic [DLQ_DEPTH-1:0] mask);
+  `BHM_ASSERT_INIT(DlqDepthLegal, DEPTH >= GROUP && DEPTH % GROUP == 0)
+
+  function automatic logic [DEPTH-1:0] lowest(logic [DEPTH-1:0] mask);
     logic [GROUPS-1:0] group_any;
     logic [GROUPS-1:0] group_below;
-    logic [DLQ_DEPTH-1:0] below;
+    logic [ DEPTH-1:0] below;
     for (int unsigned g = 0; g < GROUPS; g++) group_any[g] = mask[g*GROUP+:GROUP] != '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
       group_below[g] = 1'b0;
       for (int unsigned h = 0; h < g; h++) group_below[g] = group_below[g] | group_any[h];
     end
-    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
       below[i] = group_below[i/GROUP];
       for (int unsigned j = (i / GROUP) * GROUP; j < i; j++) below[i] = below[i] | mask[j];
     end
@@ -91,32 +94,32 @@ module bhm_dlq
   endfunction
 
   // first set bit of a mask at or after the head, wrapping around
-  function automatic logic [DLQ_DEPTH-1:0] first_onehot(logic [DLQ_DEPTH-1:0] mask,
-                                                        logic [DLQ_DEPTH-1:0] from_head);
-    logic [DLQ_DEPTH-1:0] upper;
+  function automatic logic [DEPTH-1:0] first_onehot(logic [DEPTH-1:0] mask,
+                                                    logic [DEPTH-1:0] from_head);
+    logic [DEPTH-1:0] upper;
     upper = mask & from_head;
     return upper != '0 ? lowest(upper) : lowest(mask);
   endfunction
 
-  function automatic logic [IDX_W-1:0] encode(logic [DLQ_DEPTH-1:0] onehot);
+  function automatic logic [IDX_W-1:0] encode(logic [DEPTH-1:0] onehot);
     logic [IDX_W-1:0] index;
     index = '0;
-    for (int unsigned i = 0; i < DLQ_DEPTH; i++) index = index | (onehot[i] ? IDX_W'(i) : '0);
+    for (int unsigned i = 0; i < DEPTH; i++) index = index | (onehot[i] ? IDX_W'(i) : '0);
     return index;
   endfunction
 
   // retirement by acknowledged activations
-  logic                 ack_act;
-  logic [   BANK_W-1:0] ack_bank;
-  logic [ ROW_BITS-1:0] ack_row;
-  logic [DLQ_DEPTH-1:0] retire;
+  logic                ack_act;
+  logic [  BANK_W-1:0] ack_bank;
+  logic [ROW_BITS-1:0] ack_row;
+  logic [   DEPTH-1:0] retire;
 
   assign ack_act  = ack_row_cmd_i.op == ROW_ACT;
   assign ack_bank = ack_row_cmd_i.bank[BANK_W-1:0];
   assign ack_row  = ack_row_cmd_i.row[ROW_BITS-1:0];
 
   always_comb begin
-    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
       retire[i] = ack_act && bank_q[i] == ack_bank && row_q[i] == ack_row;
     end
   end
@@ -149,10 +152,10 @@ module bhm_dlq
   assign issue = req_gnt_i && req_valid_q && req_cmd_q.op == ROW_ACT;
 
   // the oldest pending entry frees the ring up to itself a cycle after older entries retire
-  logic [DLQ_DEPTH-1:0] oldest_pick;
-  logic [  STAMP_W-1:0] oldest_deadline;
-  logic [      IDX_W:0] oldest;
-  logic                 oldest_wrap;
+  logic [  DEPTH-1:0] oldest_pick;
+  logic [STAMP_W-1:0] oldest_deadline;
+  logic [    IDX_W:0] oldest;
+  logic               oldest_wrap;
 
   assign oldest_pick = first_onehot(pending_q, from_head_q);
   assign oldest      = {pending_q != '0, encode(oldest_pick)};
@@ -160,7 +163,7 @@ module bhm_dlq
 
   always_comb begin
     oldest_deadline = '0;
-    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
       oldest_deadline = oldest_deadline | (oldest_pick[i] ? deadline_q[i] : '0);
     end
   end
@@ -232,7 +235,7 @@ module bhm_dlq
       issued_q    <= issued_d;
       missed_q    <= missed_d;
       head_q      <= head_d;
-      from_head_q <= ~((DLQ_DEPTH'(1) << head_d[IDX_W-1:0]) - 1'b1);
+      from_head_q <= ~((DEPTH'(1) << head_d[IDX_W-1:0]) - 1'b1);
       tail_q      <= tail_d;
       now_q       <= now_q + 1'b1;
     end
@@ -261,16 +264,16 @@ module bhm_dlq
   // take the ACT for tens of cycles and the offer would keep other banks waiting meanwhile.
   logic [NUM_BANKS-1:0] bank_free;
   logic [NUM_BANKS-1:0] bank_closed;
-  logic [DLQ_DEPTH-1:0] free_q;
-  logic [DLQ_DEPTH-1:0] free_d;
-  logic [DLQ_DEPTH-1:0] closed_q;
-  logic [DLQ_DEPTH-1:0] closed_d;
+  logic [DEPTH-1:0] free_q;
+  logic [DEPTH-1:0] free_d;
+  logic [DEPTH-1:0] closed_q;
+  logic [DEPTH-1:0] closed_d;
 
   assign bank_free   = ~bank_busy_i;
   assign bank_closed = ~bank_open_i & ~bank_busy_i & bank_ready_i;
 
   always_comb begin
-    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
       if (alloc && tail_idx == IDX_W'(i)) begin
         free_d[i]   = bank_free[push_bank];
         closed_d[i] = bank_closed[push_bank];
@@ -293,15 +296,15 @@ module bhm_dlq
 
   // offer pick: while urgent the oldest candidate, otherwise the oldest with a closed bank,
   // then the oldest with a bank that refresh leaves alone, then the oldest
-  logic [DLQ_DEPTH-1:0] candidate;
-  logic [DLQ_DEPTH-1:0] candidate_closed;
-  logic [DLQ_DEPTH-1:0] candidate_free;
-  logic [DLQ_DEPTH-1:0] pick_any;
-  logic [DLQ_DEPTH-1:0] pick_closed;
-  logic [DLQ_DEPTH-1:0] pick_free;
-  logic [DLQ_DEPTH-1:0] pick;
-  logic                 use_closed;
-  logic                 use_free;
+  logic [DEPTH-1:0] candidate;
+  logic [DEPTH-1:0] candidate_closed;
+  logic [DEPTH-1:0] candidate_free;
+  logic [DEPTH-1:0] pick_any;
+  logic [DEPTH-1:0] pick_closed;
+  logic [DEPTH-1:0] pick_free;
+  logic [DEPTH-1:0] pick;
+  logic             use_closed;
+  logic             use_free;
 
   assign candidate        = pending_q & ~issued_q;
   assign candidate_closed = candidate & closed_q;
@@ -334,7 +337,7 @@ module bhm_dlq
     offer_idx_d  = encode(pick);
     offer_bank_d = '0;
     offer_row_d  = '0;
-    for (int unsigned i = 0; i < DLQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
       offer_bank_d = offer_bank_d | (pick[i] ? bank_q[i] : '0);
       offer_row_d  = offer_row_d | (pick[i] ? row_q[i] : '0);
     end
@@ -411,19 +414,19 @@ module bhm_dlq
   logic unused_push;
   assign unused_push = ^{push_row_i, ack_row_cmd_i};
 
-  `BHM_ASSERT(CountInRange, count <= PTR_W'(DLQ_DEPTH))
+  `BHM_ASSERT(CountInRange, count <= PTR_W'(DEPTH))
   `BHM_ASSERT(TailSlotFree, push_ready_o |-> !pending_q[tail_idx])
   `BHM_ASSERT(GrantOnlyRequested, req_gnt_i |-> req_valid_o)
   `BHM_ASSERT(IssuedNotOffered, req_valid_o |-> !issued_q[req_idx_q])
   `BHM_ASSERT(RequestPending, req_valid_o |-> pending_q[req_idx_q] || ($past(retire)
-                              & (DLQ_DEPTH'(1) << req_idx_q)) != '0)
+                              & (DEPTH'(1) << req_idx_q)) != '0)
   `BHM_ASSERT(
       RequestNamesEntry,
       req_valid_o |-> req_cmd_o.bank == MAX_BANK_W'(bank_q[req_idx_q]) && (req_cmd_o.op == ROW_PRE || req_cmd_o.row == MAX_ROW_W'(row_q[req_idx_q])))
   `BHM_ASSERT(
       PreNotOwnRow,
       req_valid_o && req_cmd_o.op == ROW_PRE |-> !(bank_open_i[req_bank] && open_row_i[req_bank] == row_q[req_idx_q]))
-  `BHM_ASSERT(FromHeadMatches, from_head_q == ~((DLQ_DEPTH'(1) << head_q[IDX_W-1:0]) - 1'b1))
+  `BHM_ASSERT(FromHeadMatches, from_head_q == ~((DEPTH'(1) << head_q[IDX_W-1:0]) - 1'b1))
   `BHM_ASSERT(ClosedPickClosed, use_closed |-> (pick & candidate & closed_q) != '0)
   `BHM_ASSERT_KNOWN(RequestKnown, req_valid_o)
   `BHM_COVER(Full, !push_ready_o)
