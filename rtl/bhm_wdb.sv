@@ -2,7 +2,9 @@
 
 module bhm_wdb
   import bhm_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = WDB_DEPTH
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -82,8 +84,8 @@ module bhm_wdb
   endfunction
 
   // free slot map
-  logic [WDB_DEPTH-1:0] free_q;
-  logic [WDB_DEPTH-1:0] free_d;
+  logic [DEPTH-1:0] free_q;
+  logic [DEPTH-1:0] free_d;
   logic [WDB_IDX_W-1:0] alloc_idx;
   logic slot_avail;
   logic alloc;
@@ -91,7 +93,7 @@ module bhm_wdb
 
   always_comb begin
     alloc_idx = '0;
-    for (int i = WDB_DEPTH - 1; i >= 0; i--) begin
+    for (int i = DEPTH - 1; i >= 0; i--) begin
       if (free_q[i]) alloc_idx = WDB_IDX_W'(i);
     end
   end
@@ -192,8 +194,8 @@ module bhm_wdb
   end
 
   // strobes and poisoned words of every slot
-  logic [ WDB_DEPTH-1:0][    AXI_STRB_W-1:0] slot_strb_q;
-  logic [ WDB_DEPTH-1:0][WORDS_PER_LINE-1:0] slot_poison_q;
+  logic [     DEPTH-1:0][    AXI_STRB_W-1:0] slot_strb_q;
+  logic [     DEPTH-1:0][WORDS_PER_LINE-1:0] slot_poison_q;
   logic [AXI_STRB_W-1:0]                     merge_strb;
 
   assign merge_strb = slot_strb_q[merge.wdb_idx];
@@ -265,7 +267,7 @@ module bhm_wdb
     entry_t rd_entry;
 
     bhm_ram_1r1w #(
-        .DEPTH(WDB_DEPTH),
+        .DEPTH(DEPTH),
         .WIDTH(ENTRY_W)
     ) u_ram (
         .clk_i    (clk_i),
