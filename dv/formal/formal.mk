@@ -1,4 +1,4 @@
-# proofs, outside CI
+# proofs
 # proof UNIT_TASK is task TASK of dv/formal/UNIT.sby
 
 # the longest first, so that they start at once
@@ -6,6 +6,7 @@ FORMAL_PROOFS := \
   rob_bmc \
   dlq_bmc \
   bresp_d4 \
+  wdb_d4 \
   fifo_d3 \
   fifo_d4 \
   fifo_d8 \

@@ -6,3 +6,5 @@ dv/formal/bhm_rr_arb_check.sv
 dv/formal/bhm_rr_arb_bind.sv
 dv/formal/bhm_bresp_check.sv
 dv/formal/bhm_bresp_bind.sv
+dv/formal/bhm_wdb_check.sv
+dv/formal/bhm_wdb_bind.sv
