@@ -5,6 +5,7 @@
 FORMAL_PROOFS := \
   rob_bmc \
   dlq_bmc \
+  timing_b8 \
   bresp_d4 \
   wdb_d4 \
   fifo_d3 \

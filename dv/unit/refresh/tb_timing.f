@@ -1,2 +1,4 @@
 -f dv/unit/refresh/rtl.f
 dv/unit/refresh/tb_timing.sv
+dv/formal/bhm_timing_check.sv
+dv/formal/bhm_timing_bind.sv

@@ -1,0 +1,14 @@
+bind bhm_timing bhm_timing_check #(
+    .NUM_BANKS(NUM_BANKS)
+) u_timing_check (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .cfg_i     (cfg_i),
+    .row_cmd_i (row_cmd_i),
+    .col_cmd_i (col_cmd_i),
+    .act_ok_o  (act_ok_o),
+    .pre_ok_o  (pre_ok_o),
+    .rd_ok_o   (rd_ok_o),
+    .wr_ok_o   (wr_ok_o),
+    .refpb_ok_o(refpb_ok_o)
+);

@@ -1,0 +1,4 @@
+// the unit's own assertions use forms that the prover does not read
+`define SYNTHESIS
+`include "bhm_timing_timer.sv"
+`include "bhm_timing.sv"
