@@ -1,6 +1,7 @@
 bind bhm_dlq bhm_dlq_check #(
     .NUM_BANKS(NUM_BANKS),
-    .ROW_BITS (ROW_BITS)
+    .ROW_BITS (ROW_BITS),
+    .DEPTH    (DEPTH)
 ) u_dlq_check (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

@@ -9,8 +9,14 @@ module bhm_dlq_check
     // follow the row of the first push after reset rather than key_i
     parameter bit FIRST_PUSH = 1'b1,
 
+    parameter int unsigned DEPTH = DLQ_DEPTH,
+
+    // check the offer too; the proof at a reduced depth leaves it out, because the deadline
+    // counters in its cone slow that proof down
+    parameter bit OFFER = 1'b1,
+
     localparam int unsigned BANK_W  = $clog2(NUM_BANKS),
-    localparam int unsigned COUNT_W = $clog2(DLQ_DEPTH + 1)
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
@@ -127,8 +133,8 @@ module bhm_dlq_check
     end
   end
 
-  `BHM_ASSERT(DlqCountInRange, count <= COUNT_W'(DLQ_DEPTH))
-  `BHM_ASSERT(DlqReady, push_ready_o == (count < COUNT_W'(DLQ_DEPTH)))
+  `BHM_ASSERT(DlqCountInRange, count <= COUNT_W'(DEPTH))
+  `BHM_ASSERT(DlqReady, push_ready_o == (count < COUNT_W'(DEPTH)))
   `BHM_ASSERT(DlqEmpty, empty_o == (count == '0))
   `BHM_ASSERT(DlqCountStep, count <= count_q || (push_take_q && count == count_q + 1'b1))
 
@@ -138,6 +144,8 @@ module bhm_dlq_check
   // only an entry that has neither retired nor been issued is offered. An acknowledgement
   // reaches the offer a cycle late, so the offer in that cycle names a retired entry and its
   // grant issues none of the live ones.
-  `BHM_ASSERT(DlqOfferLive, !key_offer || key_ack_q || live_q > issued_q)
+  if (OFFER) begin : g_offer
+    `BHM_ASSERT(DlqOfferLive, !key_offer || key_ack_q || live_q > issued_q)
+  end
 
 endmodule

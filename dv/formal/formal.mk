@@ -5,6 +5,8 @@
 FORMAL_PROOFS := \
   rob_bmc \
   dlq_bmc \
+  dlq_d8 \
+  dlq_full \
   timing_b8 \
   bresp_d4 \
   wdb_d4 \

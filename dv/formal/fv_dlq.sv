@@ -5,6 +5,8 @@ module fv_dlq
 #(
     parameter  int unsigned NUM_BANKS = 2,
     parameter  int unsigned ROW_BITS  = 1,
+    parameter  int unsigned DEPTH     = DLQ_DEPTH,
+    parameter  bit          OFFER     = 1'b1,
     localparam int unsigned BANK_W    = $clog2(NUM_BANKS)
 ) (
     input logic                                     clk_i,
@@ -17,6 +19,7 @@ module fv_dlq
     input logic      [ NUM_BANKS-1:0]               bank_open_i,
     input logic      [ NUM_BANKS-1:0][ROW_BITS-1:0] open_row_i,
     input logic      [ NUM_BANKS-1:0]               bank_busy_i,
+    input logic      [ NUM_BANKS-1:0]               bank_ready_i,
     input row_cmd_t                                 ack_row_cmd_i,
     input logic                                     req_gnt_i,
     input logic      [    BANK_W-1:0]               key_bank_i,
@@ -44,14 +47,20 @@ module fv_dlq
 
   // the followed row stays the same, and only a request is granted
   always_comb begin
-    if (!started_q) assume (!rst_ni);
+    assume (rst_ni == started_q);
     if (started_q) assume (key_bank_i == key_bank_q && key_row_i == key_row_q);
     assume (!req_gnt_i || req_valid_o);
   end
 
+  // a full queue is reachable
+  always_comb begin
+    if (started_q && rst_ni) cover (!push_ready_o);
+  end
+
   bhm_dlq #(
       .NUM_BANKS(NUM_BANKS),
-      .ROW_BITS (ROW_BITS)
+      .ROW_BITS (ROW_BITS),
+      .DEPTH    (DEPTH)
   ) u_dlq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -64,6 +73,7 @@ module fv_dlq
       .bank_open_i  (bank_open_i),
       .open_row_i   (open_row_i),
       .bank_busy_i  (bank_busy_i),
+      .bank_ready_i (bank_ready_i),
       .ack_row_cmd_i(ack_row_cmd_i),
       .req_valid_o  (req_valid_o),
       .req_cmd_o    (req_cmd_o),
@@ -79,7 +89,9 @@ module fv_dlq
   bhm_dlq_check #(
       .NUM_BANKS (NUM_BANKS),
       .ROW_BITS  (ROW_BITS),
-      .FIRST_PUSH(1'b0)
+      .FIRST_PUSH(1'b0),
+      .DEPTH     (DEPTH),
+      .OFFER     (OFFER)
   ) u_check (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
