@@ -4,6 +4,8 @@
 # the longest first, so that they start at once
 FORMAL_PROOFS := \
   rob_bmc \
+  replay_bmc \
+  replay_cover \
   dlq_bmc \
   dlq_d8 \
   dlq_full \

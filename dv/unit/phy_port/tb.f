@@ -4,3 +4,5 @@ dv/tb/bhm_ecc_ref_pkg.sv
 dv/unit/phy_port/tb_phy_port.sv
 dv/formal/bhm_fifo_check.sv
 dv/formal/bhm_fifo_bind.sv
+dv/formal/bhm_replay_check.sv
+dv/formal/bhm_replay_bind.sv
