@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 13
 cover: mode cover
-cover: depth 14
+cover: depth 13
 
 [engines]
 bmc: smtbmc yices

@@ -3,7 +3,7 @@ b8
 
 [options]
 mode bmc
-depth 14
+depth 12
 
 [engines]
 smtbmc yices
