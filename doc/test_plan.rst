@@ -396,24 +396,28 @@ Formal proofs
 =============
 
 ``make formal`` runs the proofs in ``dv/formal`` with SymbiYosys, in parallel
-(``JOBS``), outside CI. Each proof places one unit in a harness whose inputs
-are free. The unit's own input rules and a reset in the first cycle are
-assumed. The properties are in a checker module per unit, written with the
-assertion macros as single expressions, because the prover reads neither
-implications nor sequences. The same checker is bound to every instance of its
-unit in the unit tests, so the simulator checks the same properties. The host
-port tests carry the FIFO, arbiter and B-table checkers, the reorder-buffer
-tests the arbiter and reorder-buffer checkers, and the PHY port tests the FIFO
-checker. The scheduler tests carry the arbiter, age-matrix and deadline-queue
-checkers, and the retention tests the deadline-queue checker.
+(``JOBS``). Each proof places one unit in a harness whose inputs are free. The
+unit's own input rules and a reset in the first cycle are assumed. The
+properties are in a checker module per unit, written with the assertion macros
+as single expressions, because the prover reads neither implications nor
+sequences. The same checker is bound to every instance of its unit in the unit
+tests, so the simulator checks the same properties. The host port tests carry
+the FIFO, arbiter, B-table and write-buffer checkers, the reorder-buffer tests
+the arbiter and reorder-buffer checkers, and the PHY port tests the FIFO and
+replay checkers. The scheduler tests carry the arbiter, age-matrix and
+deadline-queue checkers, the retention tests the deadline-queue checker, and
+the refresh timing tests the tracker checker.
 
 Where a property concerns order or loss, the checker follows one entry and
 counts the entries ahead of it. The harness chooses that entry freely, so a
 proof covers every entry. In simulation the checker follows the next entry
 whenever it follows none. The deadline-queue checker follows the row of the
-first push after reset, and the reorder-buffer checker the ID of the first
-allocation. A proof is unbounded (PDR) unless a depth is given. A proof that
-fails, stops with an error or runs longer than 360 s fails the target.
+first push after reset, the reorder-buffer checker the ID of the first
+allocation, and the write-buffer checker every slot. A proof is unbounded
+(PDR) unless a depth is given. A bounded proof covers every input sequence of
+that many cycles from reset. A cover task passes when every cover point of its
+harness is reached within its depth. A proof that fails, stops with an error or
+runs longer than 360 s (``FORMAL_TIMEOUT``) fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -455,15 +459,51 @@ fails, stops with an error or runs longer than 360 s fails the target.
      - DEPTH 4
      - pass, 21 s
    * - ``bhm_dlq``
-     - The count stays within 64, ready is high below 64 and empty is high at
-       zero. The count rises by at most one, and only after an accepted push.
-       The entries of the followed row that have not retired are in use. An
-       ACT of the followed row is requested only while one of its entries has
-       neither retired nor been issued, except in the cycle after the ACT is
-       acknowledged.
+     - The count stays within DEPTH, ready is high below DEPTH and empty is
+       high at zero. The count rises by at most one, and only after an
+       accepted push. The entries of the followed row that have not retired
+       are in use. An ACT of the followed row is requested only while one of
+       its entries has neither retired nor been issued, except in the cycle
+       after the ACT is acknowledged.
      - bounded, 16 cycles
-     - NUM_BANKS 2, ROW_BITS 1
+     - NUM_BANKS 2, ROW_BITS 1, DEPTH 64
      - pass, 117 s
+   * - ``bhm_dlq``
+     - The same, without the offer property, at a depth that a full queue
+       reaches (cover, 9 cycles after reset).
+     - bounded, 14 cycles, and cover
+     - NUM_BANKS 2, ROW_BITS 1, DEPTH 8
+     - pass, 38 s alone; cover 11 s
+   * - ``bhm_wdb``
+     - A slot is taken only while the checker holds it free, and the
+       completed line names the slot its first beat took. A slot is released
+       once, after its line was queued or as an unused scrub slot, and an
+       empty line gives its slot back at once. The free map marks the
+       followed slot free exactly when the checker does.
+     - proof
+     - DEPTH 4
+     - pass, 8 s alone
+   * - ``bhm_replay``
+     - Cycles are acknowledged in the order they reached the pins. After an
+       error the replayed cycles are the unacknowledged ones, from the oldest
+       and in order, and every one of them is replayed before the recovery
+       ends, so no acknowledged cycle is sent again. A later error restarts
+       the count from the oldest cycle then unacknowledged. PREA and the ACTs
+       that reopen the acknowledged rows go out before the first replayed
+       cycle that is not a power-down or self-refresh exit, and none after it.
+     - bounded, 13 cycles, and cover
+     - NUM_BANKS 2, ROW_BITS 1, parity latency 1, one stage to the pins
+     - pass at 14 cycles, 132 s alone; cover 60 s
+   * - ``bhm_timing``
+     - No ACT, REFpb, RD, WR or PRE is reported ready while a rule it must
+       keep is unmet: tRCD, tRP, tRAS, tRC, tRRD_L, tRRD_S, tFAW, tCCD_L,
+       tCCD_S, tRTP, WL + 1 + tWR, WL + 1 + tWTR and tRTW, the bank being
+       closed for ACT and REFpb and open for the others, and no auto-precharge
+       pending. The checker counts the cycles since each command and closes an
+       auto-precharged bank at the first cycle a PRE would be legal.
+     - bounded, 12 cycles
+     - NUM_BANKS 8, ROW_BITS 13, the settings below
+     - pass, 52 s alone
    * - ``bhm_rob``
      - No ID gets more beats than were allocated to it. The followed line
        leaves in allocation order within its ID, after its line has arrived
@@ -475,8 +515,115 @@ fails, stops with an error or runs longer than 360 s fails the target.
      - 128 entries, the low 4 bits of each 64-bit word free
      - pass, 210 s
 
-``make formal JOBS=2`` took 210 s on the shared 8-core machine. The PHY port's
-replay unit (no acknowledged command repeated) has no proof yet.
+The figures marked alone are single runs on the shared machine. The other
+figures come from an earlier ``make formal JOBS=2`` run, which took 210 s.
+``make formal JOBS=3`` was then run twice on the final proofs while the
+machine was out of memory, and several proofs ran out of time, among them
+proofs that take seconds alone. The second run used the bounds listed above,
+the first the bounds given in brackets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - First run
+     - Second run
+   * - ``replay_bmc``
+     - pass, 347 s (at 14 cycles)
+     - time-out
+   * - ``replay_cover``
+     - pass, 26 s
+     - time-out
+   * - ``timing_b8``
+     - time-out (at 14 cycles)
+     - time-out
+   * - ``dlq_d8``
+     - pass, 119 s
+     - time-out
+   * - ``dlq_full``
+     - pass, 21 s
+     - pass, 32 s
+   * - ``wdb_d4``
+     - pass, 193 s
+     - time-out
+   * - ``dlq_bmc``, ``rob_bmc``
+     - time-out
+     - time-out
+   * - ``bresp_d4``
+     - pass, 273 s
+     - time-out
+   * - ``fifo_d3``, ``fifo_d4``
+     - pass, 137 s and 136 s
+     - time-out and pass, 156 s
+   * - ``fifo_d8``, ``rr_arb_n4``, ``rr_arb_n5``
+     - time-out
+     - pass, 193 s, 8 s and 8 s
+   * - ``rr_arb_n16``, ``age_matrix_n4``, ``age_matrix_n8``
+     - pass, 63 s, 47 s and 51 s
+     - pass, 38 s, 10 s and 14 s
+
+The first run took 1,256 s in all and the second 1,440 s.
+
+The harnesses that stand in for a neighbour hold these assumptions:
+
+- The replay harness models the command mux and the stages to the pins, one
+  stage rather than the PHY port's three, which shortens every recovery by
+  four cycles. The scheduler's cycles carry only their op, bank, one row bit
+  and two column bits. The scheduler sends nothing while the recovery runs,
+  and nothing but the exit in power-down or self-refresh. The tracker's
+  readiness and the parity reports are free. No forwarded burst is skipped,
+  because the read return counts only forwards that the buffer holds.
+- The write-buffer harness leaves merges and burst reads idle. A line holds
+  its fields until its last beat and has one to four beats. A release names
+  an allocated slot that no line is filling, and no slot twice, as the PHY
+  port releases only acknowledged writes.
+- The tracker harness issues only commands that the tracker reports ready,
+  to banks in range, never a row and a column command to one bank, with
+  ``dev_busy_i`` free and a busy limit of 2.
+
+The tracker proof fixes the timing settings at these values (cycles):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Setting
+     - Value
+   * - tRCD, tRP
+     - 2, 2
+     - tWTR, tWR, tRTP
+     - 1, 2, 2
+   * - tRAS, tRC
+     - 4, 6
+     - tRTW
+     - 3
+   * - tRRD_L, tRRD_S
+     - 2, 1
+     - RL, WL
+     - 2, 1
+   * - tFAW
+     - 6
+     - tMRD, tRFC, tRFCpb
+     - 2, 4, 3
+   * - tCCD_L, tCCD_S
+     - 2, 1
+     - tXP, tXS, tPD, tCKSRE
+     - 2, 3, 2, 2
+
+The bounded replay proof reaches a second error (cover, 9 cycles) and a
+replayed cycle acknowledged (cover, 11 cycles), but not the replay that
+follows a second error, so the restart is checked there only in the few
+cycles after it. The PHY port tests check the restart through the bound
+checker, which saw 26 second errors in one run. The replay buffer depth (16)
+is fixed in the unit, so the proof cannot reach a full buffer. The
+transaction queue has no proof yet.
+
+The write-buffer, tracker, 8-entry deadline-queue and replay proofs were each
+run once on a copy of their unit with a one-line fault, and each failed: an
+empty line that freed the slot about to be allocated, ACT readiness that
+ignored tFAW, ready that stayed high on a full queue, and a restart one cycle
+past the oldest unacknowledged one.
 
 Cover points
 ============
