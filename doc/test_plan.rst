@@ -562,7 +562,10 @@ the first the bounds given in brackets.
      - pass, 63 s, 47 s and 51 s
      - pass, 38 s, 10 s and 14 s
 
-The first run took 1,256 s in all and the second 1,440 s.
+The first run took 1,256 s in all and the second 1,440 s. After the second
+run the five new targets alone (``make -j3``, the bounds listed above) passed:
+``replay_bmc`` in 188 s, ``replay_cover`` in 14 s, ``timing_b8`` in 188 s,
+``dlq_d8`` in 85 s and ``wdb_d4`` in 92 s.
 
 The harnesses that stand in for a neighbour hold these assumptions:
 
