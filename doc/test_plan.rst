@@ -516,11 +516,11 @@ runs longer than 360 s (``FORMAL_TIMEOUT``) fails the target.
      - pass, 210 s
 
 The figures marked alone are single runs on the shared machine. The other
-figures come from an earlier ``make formal JOBS=2`` run, which took 210 s.
-``make formal JOBS=3`` was then run twice on the final proofs while the
-machine was out of memory, and several proofs ran out of time, among them
-proofs that take seconds alone. The second run used the bounds listed above,
-the first the bounds given in brackets.
+figures in the table above come from an earlier ``make formal JOBS=2`` run,
+which took 210 s. ``make formal JOBS=3`` was then run three times on the
+final proofs. In the first two the machine was out of memory, and several
+proofs ran out of time, among them proofs that take seconds alone. The first
+run used the bounds given in brackets, the others the bounds listed above.
 
 .. list-table::
    :header-rows: 1
@@ -528,91 +528,62 @@ the first the bounds given in brackets.
    * - Proof
      - First run
      - Second run
+     - Third run
    * - ``replay_bmc``
-     - pass, 347 s (at 14 cycles)
+     - pass, 347 s (14 cycles)
      - time-out
+     - pass, 221 s
    * - ``replay_cover``
      - pass, 26 s
      - time-out
+     - pass, 42 s
    * - ``timing_b8``
-     - time-out (at 14 cycles)
+     - time-out (14 cycles)
      - time-out
+     - pass, 48 s
    * - ``dlq_d8``
      - pass, 119 s
      - time-out
+     - pass, 41 s
    * - ``dlq_full``
      - pass, 21 s
      - pass, 32 s
+     - pass, 11 s
    * - ``wdb_d4``
      - pass, 193 s
      - time-out
-   * - ``dlq_bmc``, ``rob_bmc``
+     - pass, 8 s
+   * - ``dlq_bmc``
+     - time-out
+     - time-out
+     - time-out
+   * - ``rob_bmc``
+     - time-out
      - time-out
      - time-out
    * - ``bresp_d4``
      - pass, 273 s
      - time-out
-   * - ``fifo_d3``, ``fifo_d4``
-     - pass, 137 s and 136 s
-     - time-out and pass, 156 s
-   * - ``fifo_d8``, ``rr_arb_n4``, ``rr_arb_n5``
-     - time-out
-     - pass, 193 s, 8 s and 8 s
-   * - ``rr_arb_n16``, ``age_matrix_n4``, ``age_matrix_n8``
-     - pass, 63 s, 47 s and 51 s
-     - pass, 38 s, 10 s and 14 s
+     - pass, 44 s
+   * - ``fifo_d3``, ``fifo_d4``, ``fifo_d8``
+     - pass, pass, time-out
+     - time-out, pass, pass
+     - pass, 5 s, 7 s and 24 s
+   * - ``rr_arb_n4``, ``rr_arb_n5``, ``rr_arb_n16``
+     - time-out, time-out, pass
+     - pass
+     - pass, 4 s, 3 s and 12 s
+   * - ``age_matrix_n4``, ``age_matrix_n8``
+     - pass
+     - pass
+     - pass, 3 s and 4 s
 
-The first run took 1,256 s in all and the second 1,440 s. After the second
-run the five new targets alone (``make -j3``, the bounds listed above) passed:
-``replay_bmc`` in 188 s, ``replay_cover`` in 14 s, ``timing_b8`` in 188 s,
-``dlq_d8`` in 85 s and ``wdb_d4`` in 92 s.
-
-The harnesses that stand in for a neighbour hold these assumptions:
-
-- The replay harness models the command mux and the stages to the pins, one
-  stage rather than the PHY port's three, which shortens every recovery by
-  four cycles. The scheduler's cycles carry only their op, bank, one row bit
-  and two column bits. The scheduler sends nothing while the recovery runs,
-  and nothing but the exit in power-down or self-refresh. The tracker's
-  readiness and the parity reports are free. No forwarded burst is skipped,
-  because the read return counts only forwards that the buffer holds.
-- The write-buffer harness leaves merges and burst reads idle. A line holds
-  its fields until its last beat and has one to four beats. A release names
-  an allocated slot that no line is filling, and no slot twice, as the PHY
-  port releases only acknowledged writes.
-- The tracker harness issues only commands that the tracker reports ready,
-  to banks in range, never a row and a column command to one bank, with
-  ``dev_busy_i`` free and a busy limit of 2.
-
-The tracker proof fixes the timing settings at these values (cycles):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Setting
-     - Value
-     - Setting
-     - Value
-   * - tRCD, tRP
-     - 2, 2
-     - tWTR, tWR, tRTP
-     - 1, 2, 2
-   * - tRAS, tRC
-     - 4, 6
-     - tRTW
-     - 3
-   * - tRRD_L, tRRD_S
-     - 2, 1
-     - RL, WL
-     - 2, 1
-   * - tFAW
-     - 6
-     - tMRD, tRFC, tRFCpb
-     - 2, 4, 3
-   * - tCCD_L, tCCD_S
-     - 2, 1
-     - tXP, tXS, tPD, tCKSRE
-     - 2, 3, 2, 2
+The runs took 1,256 s, 1,440 s and 403 s. Between the second and third runs
+the five new targets alone (``make -j3``) passed: ``replay_bmc`` in 188 s,
+``replay_cover`` in 14 s, ``timing_b8`` in 188 s, ``dlq_d8`` in 85 s and
+``wdb_d4`` in 92 s. ``dlq_bmc`` (64 entries, 16 cycles) and ``rob_bmc`` (9
+cycles) did not finish within 360 s in any of the three runs, so ``make
+formal`` fails.
 
 The bounded replay proof reaches a second error (cover, 9 cycles) and a
 replayed cycle acknowledged (cover, 11 cycles), but not the replay that
