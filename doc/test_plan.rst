@@ -583,7 +583,8 @@ the five new targets alone (``make -j3``) passed: ``replay_bmc`` in 188 s,
 ``replay_cover`` in 14 s, ``timing_b8`` in 188 s, ``dlq_d8`` in 85 s and
 ``wdb_d4`` in 92 s. ``dlq_bmc`` (64 entries, 16 cycles) and ``rob_bmc`` (9
 cycles) did not finish within 360 s in any of the three runs, so ``make
-formal`` fails.
+formal`` failed each time. Run alone after the third run, ``dlq_bmc`` passed
+in 68 s and ``rob_bmc`` in 120 s.
 
 The bounded replay proof reaches a second error (cover, 9 cycles) and a
 replayed cycle acknowledged (cover, 11 cycles), but not the replay that
