@@ -457,24 +457,28 @@ Formal proofs
 =============
 
 ``make formal`` runs the proofs in ``dv/formal`` with SymbiYosys, in parallel
-(``JOBS``). Each proof places one unit in a harness whose inputs
-are free. The unit's own input rules and a reset in the first cycle are
-assumed. The properties are in a checker module per unit, written with the
-assertion macros as single expressions, because the prover reads neither
-implications nor sequences. The same checker is bound to every instance of its
-unit in the unit tests, so the simulator checks the same properties. The host
-port tests carry the FIFO, arbiter and B-table checkers, the reorder-buffer
-tests the arbiter and reorder-buffer checkers, and the PHY port tests the FIFO
-checker. The scheduler tests carry the arbiter, age-matrix, deadline-queue and
-scheduler checkers, and the retention tests the deadline-queue checker.
+(``JOBS``). Each proof places one unit in a harness whose inputs are free. The
+unit's own input rules and a reset in the first cycle are assumed. The
+properties are in a checker module per unit, written with the assertion macros
+as single expressions, because the prover reads neither implications nor
+sequences. The same checker is bound to every instance of its unit in the unit
+tests, so the simulator checks the same properties. The host port tests carry
+the FIFO, arbiter, B-table and write-buffer checkers, the reorder-buffer tests
+the arbiter and reorder-buffer checkers, and the PHY port tests the FIFO and
+replay checkers. The scheduler tests carry the arbiter, age-matrix,
+deadline-queue and scheduler checkers, the retention tests the deadline-queue checker, and
+the refresh timing tests the tracker checker.
 
 Where a property concerns order or loss, the checker follows one entry and
 counts the entries ahead of it. The harness chooses that entry freely, so a
 proof covers every entry. In simulation the checker follows the next entry
 whenever it follows none. The deadline-queue checker follows the row of the
-first push after reset, and the reorder-buffer checker the ID of the first
-allocation. A proof is unbounded (PDR) unless a depth is given. A proof that
-fails, stops with an error or runs longer than 360 s fails the target.
+first push after reset, the reorder-buffer checker the ID of the first
+allocation, and the write-buffer checker every slot. A proof is unbounded
+(PDR) unless a depth is given. A bounded proof covers every input sequence of
+that many cycles from reset. A cover task passes when every cover point of its
+harness is reached within its depth. A proof that fails, stops with an error or
+runs longer than 360 s (``FORMAL_TIMEOUT``) fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -516,15 +520,51 @@ fails, stops with an error or runs longer than 360 s fails the target.
      - DEPTH 4
      - pass, 21 s
    * - ``bhm_dlq``
-     - The count stays within 64, ready is high below 64 and empty is high at
-       zero. The count rises by at most one, and only after an accepted push.
-       The entries of the followed row that have not retired are in use. An
-       ACT of the followed row is requested only while one of its entries has
-       neither retired nor been issued, except in the cycle after the ACT is
-       acknowledged.
+     - The count stays within DEPTH, ready is high below DEPTH and empty is
+       high at zero. The count rises by at most one, and only after an
+       accepted push. The entries of the followed row that have not retired
+       are in use. An ACT of the followed row is requested only while one of
+       its entries has neither retired nor been issued, except in the cycle
+       after the ACT is acknowledged.
      - bounded, 16 cycles
-     - NUM_BANKS 2, ROW_BITS 1
+     - NUM_BANKS 2, ROW_BITS 1, DEPTH 64
      - pass, 117 s
+   * - ``bhm_dlq``
+     - The same, without the offer property, at a depth that a full queue
+       reaches (cover, 9 cycles after reset).
+     - bounded, 14 cycles, and cover
+     - NUM_BANKS 2, ROW_BITS 1, DEPTH 8
+     - pass, 38 s alone; cover 11 s
+   * - ``bhm_wdb``
+     - A slot is taken only while the checker holds it free, and the
+       completed line names the slot its first beat took. A slot is released
+       once, after its line was queued or as an unused scrub slot, and an
+       empty line gives its slot back at once. The free map marks the
+       followed slot free exactly when the checker does.
+     - proof
+     - DEPTH 4
+     - pass, 8 s alone
+   * - ``bhm_replay``
+     - Cycles are acknowledged in the order they reached the pins. After an
+       error the replayed cycles are the unacknowledged ones, from the oldest
+       and in order, and every one of them is replayed before the recovery
+       ends, so no acknowledged cycle is sent again. A later error restarts
+       the count from the oldest cycle then unacknowledged. PREA and the ACTs
+       that reopen the acknowledged rows go out before the first replayed
+       cycle that is not a power-down or self-refresh exit, and none after it.
+     - bounded, 13 cycles, and cover
+     - NUM_BANKS 2, ROW_BITS 1, parity latency 1, one stage to the pins
+     - pass at 14 cycles, 132 s alone; cover 60 s
+   * - ``bhm_timing``
+     - No ACT, REFpb, RD, WR or PRE is reported ready while a rule it must
+       keep is unmet: tRCD, tRP, tRAS, tRC, tRRD_L, tRRD_S, tFAW, tCCD_L,
+       tCCD_S, tRTP, WL + 1 + tWR, WL + 1 + tWTR and tRTW, the bank being
+       closed for ACT and REFpb and open for the others, and no auto-precharge
+       pending. The checker counts the cycles since each command and closes an
+       auto-precharged bank at the first cycle a PRE would be legal.
+     - bounded, 12 cycles
+     - NUM_BANKS 8, ROW_BITS 13, the settings below
+     - pass, 52 s alone
    * - ``bhm_rob``
      - No ID gets more beats than were allocated to it. The followed line
        leaves in allocation order within its ID, after its line has arrived
@@ -546,8 +586,90 @@ fails, stops with an error or runs longer than 360 s fails the target.
      - NUM_BANKS 2, ROW_BITS 1, QUEUE_DEPTH 2 (10 entries)
      - pass, 90 s
 
-``make formal JOBS=2`` took 210 s on the shared 8-core machine. The PHY port's
-replay unit (no acknowledged command repeated) has no proof yet.
+The figures marked alone are single runs on the shared machine. The other
+figures in the table above come from an earlier ``make formal JOBS=2`` run,
+which took 210 s. ``make formal JOBS=3`` was then run three times on the
+final proofs. In the first two the machine was out of memory, and several
+proofs ran out of time, among them proofs that take seconds alone. The first
+run used the bounds given in brackets, the others the bounds listed above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - First run
+     - Second run
+     - Third run
+   * - ``replay_bmc``
+     - pass, 347 s (14 cycles)
+     - time-out
+     - pass, 221 s
+   * - ``replay_cover``
+     - pass, 26 s
+     - time-out
+     - pass, 42 s
+   * - ``timing_b8``
+     - time-out (14 cycles)
+     - time-out
+     - pass, 48 s
+   * - ``dlq_d8``
+     - pass, 119 s
+     - time-out
+     - pass, 41 s
+   * - ``dlq_full``
+     - pass, 21 s
+     - pass, 32 s
+     - pass, 11 s
+   * - ``wdb_d4``
+     - pass, 193 s
+     - time-out
+     - pass, 8 s
+   * - ``dlq_bmc``
+     - time-out
+     - time-out
+     - time-out
+   * - ``rob_bmc``
+     - time-out
+     - time-out
+     - time-out
+   * - ``bresp_d4``
+     - pass, 273 s
+     - time-out
+     - pass, 44 s
+   * - ``fifo_d3``, ``fifo_d4``, ``fifo_d8``
+     - pass, pass, time-out
+     - time-out, pass, pass
+     - pass, 5 s, 7 s and 24 s
+   * - ``rr_arb_n4``, ``rr_arb_n5``, ``rr_arb_n16``
+     - time-out, time-out, pass
+     - pass
+     - pass, 4 s, 3 s and 12 s
+   * - ``age_matrix_n4``, ``age_matrix_n8``
+     - pass
+     - pass
+     - pass, 3 s and 4 s
+
+The runs took 1,256 s, 1,440 s and 403 s. Between the second and third runs
+the five new targets alone (``make -j3``) passed: ``replay_bmc`` in 188 s,
+``replay_cover`` in 14 s, ``timing_b8`` in 188 s, ``dlq_d8`` in 85 s and
+``wdb_d4`` in 92 s. ``dlq_bmc`` (64 entries, 16 cycles) and ``rob_bmc`` (9
+cycles) did not finish within 360 s in any of the three runs, so ``make
+formal`` failed each time. Run alone after the third run, ``dlq_bmc`` passed
+in 68 s and ``rob_bmc`` in 120 s.
+
+The bounded replay proof reaches a second error (cover, 9 cycles) and a
+replayed cycle acknowledged (cover, 11 cycles), but not the replay that
+follows a second error, so the restart is checked there only in the few
+cycles after it. The PHY port tests check the restart through the bound
+checker, which saw 26 second errors in one run. The replay buffer depth (16)
+is fixed in the unit, so the proof cannot reach a full buffer. The
+transaction queue has no proof yet.
+
+The write-buffer, tracker, 8-entry deadline-queue and replay proofs were each
+run once on a copy of their unit with a one-line fault, and each failed: an
+empty line that freed the slot about to be allocated, ACT readiness that
+ignored tFAW, ready that stayed high on a full queue, and a restart one cycle
+past the oldest unacknowledged one.
 
 Cover points
 ============

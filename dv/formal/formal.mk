@@ -5,8 +5,14 @@
 FORMAL_PROOFS := \
   rob_bmc \
   sched_bmc \
+  replay_bmc \
+  replay_cover \
   dlq_bmc \
+  dlq_d8 \
+  dlq_full \
+  timing_b8 \
   bresp_d4 \
+  wdb_d4 \
   fifo_d3 \
   fifo_d4 \
   fifo_d8 \
