@@ -437,6 +437,13 @@ module bhm_sched
     last_burst.last = 1'b1;
   end
 
+  // A picked entry always has an opcode, so the three opcode bits stand in for the OR over
+  // the pick. The lead burst is zero without a pick, apart from its first flag, which keeps
+  // that OR off the path of the other fields.
+  logic pick_any;
+
+  assign pick_any = lead_op != '0;
+
   always_comb begin
     col_issue_o  = '0;
     cont_d       = cont_q;
@@ -450,12 +457,15 @@ module bhm_sched
         cont_valid_d = cont_more_q;
         cont_more_d  = 1'b0;
       end
-    end else if (col_pick != '0) begin
-      col_issue_o  = lead_burst;
-      cont_d       = next_burst;
-      cont_next_d  = last_burst;
-      cont_valid_d = !pick_single;
-      cont_more_d  = pick_fill;
+    end else begin
+      col_issue_o       = lead_burst;
+      col_issue_o.first = pick_any;
+      if (pick_any) begin
+        cont_d       = next_burst;
+        cont_next_d  = last_burst;
+        cont_valid_d = !pick_single;
+        cont_more_d  = pick_fill;
+      end
     end
   end
 
@@ -818,6 +828,8 @@ module bhm_sched
 
   `BHM_ASSERT(ForwardCreditHasReadCredit, fwd_credit_ok_i |-> rd_credit_ok_i)
   `BHM_ASSERT(ColPickOneHot, $onehot0(col_pick))
+  `BHM_ASSERT(PickHasOpcode, pick_any == (col_pick != '0))
+  `BHM_ASSERT(NoPickNoBurst, !pick_any && !cont_valid_q |-> col_issue_o == '0)
   `BHM_ASSERT(IssueEntryMatches,
               col_issue_o.op != COL_NOP |-> issue_entry_o == (NUM_ENTRIES'(1) << col_issue_o.qidx))
   `BHM_ASSERT(IssueEntryOnlyWithCommand, col_issue_o.op == COL_NOP |-> issue_entry_o == '0)
