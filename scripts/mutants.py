@@ -39,7 +39,7 @@ CONTROL_WORDS = re.compile(
 )
 # assertions, resets and generate structure are not mutated
 NOT_LOGIC = re.compile(r"\|->|\|=>|rst_ni|: g_|\$")
-ASSIGN_NB = re.compile(r"^\s*[\w\[\]\.:' ]+\s<=\s")
+ASSIGN_NB = re.compile(r"^\s*(if \(.*\) )?[\w\[\]\.:' ]+\s<=\s")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|else\s*$|\)|\(|function|endfunction|assign\s+\w+\s*=\s*'0;)")
 
 
@@ -62,9 +62,16 @@ def read_units(path):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            name, pattern, test, count = line.split()
-            units.append((name, pattern, test, int(count)))
+            # an optional fifth field limits the draw to lines that match it
+            name, pattern, test, count, *match = line.split(None, 4)
+            units.append((name, pattern, test, int(count), match[0] if match else ""))
     return units
+
+
+def line_text(entry):
+    path, number = entry.rsplit(":", 1)
+    with open(path) as handle:
+        return handle.read().splitlines()[int(number) - 1]
 
 
 def mutate(text):
@@ -84,6 +91,7 @@ def candidates(files):
     for path in files:
         with open(path) as handle:
             simulation_only = 0
+            in_reset = False
             for number, text in enumerate(handle, 1):
                 body = text.split("//")[0].rstrip()
                 # checking code under ifndef SYNTHESIS is not design logic
@@ -94,6 +102,13 @@ def candidates(files):
                 elif directive.startswith("`endif") and simulation_only:
                     simulation_only -= 1
                 if simulation_only:
+                    continue
+                # the reset branch of a register block holds reset values only
+                if "if (!rst_ni)" in body:
+                    in_reset = True
+                elif in_reset and body.strip().startswith("end else"):
+                    in_reset = False
+                if in_reset:
                     continue
                 if not body.strip() or SKIP.match(body) or "BHM_" in body or NOT_LOGIC.search(body):
                     continue
@@ -148,13 +163,17 @@ def draw(args):
     rows = load_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
-    for name, pattern, test, count in units:
+    for name, pattern, test, count, match in units:
         if args.unit and name not in args.unit:
             continue
         if any(row["unit"] == name for row in rows):
             continue
         files = unit_files([(name, pattern)])[name]
         control, data = candidates(files)
+        if match:
+            control, data = (
+                [entry for entry in group if re.search(match, line_text(entry))]
+                for group in (control, data))
         half = (count + 1) // 2
         chosen = [("control", e) for e in shuf(control, half, args.seed)]
         chosen += [("data", e) for e in shuf(data, count - len(chosen), args.seed)]
