@@ -74,6 +74,10 @@ module bhm_rd_return
   localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
   localparam int unsigned FWD_PTR_W = $clog2(FWD_CREDITS);
 
+  // the head is read through a copy padded with zeros to the pointer's range, so that no read
+  // passes the last entry and every simulator and the netlist give the same value
+  localparam int unsigned TAG_SPAN = 1 << TAG_PTR_W;
+
   function automatic logic [TAG_PTR_W-1:0] tag_wrap(logic [TAG_PTR_W:0] ptr);
     return (ptr >= (TAG_PTR_W + 1)'(TAG_DEPTH)) ? TAG_PTR_W'(ptr - (TAG_PTR_W + 1)'(TAG_DEPTH)) :
         TAG_PTR_W'(ptr);
@@ -90,9 +94,11 @@ module bhm_rd_return
   logic                      tag_full;
   logic                      tag_empty;
   logic    [TAG_COUNT_W-1:0] tag_count;
+  rd_tag_t [   TAG_SPAN-1:0] tag_span;
 
   assign tag_wr    = tag_wrap((TAG_PTR_W + 1)'(tag_rd_q) + (TAG_PTR_W + 1)'(tag_count_q));
-  assign tag_head  = tag_mem_q[tag_rd_q];
+  assign tag_span  = $bits(tag_span)'(tag_mem_q);
+  assign tag_head  = tag_span[tag_rd_q];
   assign tag_full  = tag_count_q == TAG_COUNT_W'(TAG_DEPTH);
   assign tag_empty = tag_count_q == '0;
   assign tag_count = tag_count_q;
@@ -512,6 +518,7 @@ module bhm_rd_return
   `BHM_ASSERT(SkippedOnlyForwards, drop_i |-> 32'(skip_o) == 32'(open_fwd_q) - 32'(fwd_dropped))
   `BHM_ASSERT(AckWithOpenTag, (ack_read_i || ack_fwd_i) |-> open_tags_q != '0 || tag_push_i)
   `BHM_ASSERT(TagNoUnderflow, !(tag_pop && tag_empty))
+  `BHM_ASSERT(TagReadInRange, 32'(tag_rd_q) < TAG_DEPTH)
   `BHM_ASSERT(FwdNoOverflow, !(fwd_push_i && fwd_full))
   `BHM_ASSERT(FwdOnlyWithTag, fwd_push_i |-> tag_push_i && tag_i.fwd)
   `BHM_ASSERT(CheckNeverForwarded, tag_push_i |-> !(tag_i.fwd && tag_i.check))

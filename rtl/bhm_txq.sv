@@ -71,6 +71,11 @@ module bhm_txq
   localparam int unsigned AGE_W = 12;
   localparam int unsigned GROUP_LSB = 2;
 
+  // vectors read by an index are padded to its full range with zeros, so that no read passes
+  // the last entry and every simulator and the netlist give the same value
+  localparam int unsigned ENTRY_SPAN = 1 << ENTRY_W;
+  localparam int unsigned QIDX_SPAN = 1 << QIDX_W;
+
   `BHM_ASSERT_INIT(QueueDepthLegal, QUEUE_DEPTH == 32 || QUEUE_DEPTH == 64)
   `BHM_ASSERT_INIT(QueueBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
   `BHM_ASSERT_INIT(QueueRowBitsLegal, ROW_BITS >= 13 && ROW_BITS <= MAX_ROW_W)
@@ -176,6 +181,7 @@ module bhm_txq
   logic [NUM_ENTRIES-1:0] write_vector;
   logic [NUM_ENTRIES-1:0] in_cam;
   logic [NUM_ENTRIES-1:0] scrub_vector;
+  logic [ ENTRY_SPAN-1:0] retire_span;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
@@ -193,6 +199,8 @@ module bhm_txq
       in_cam[i] = live[i] && entry_q[i].etype != ENTRY_CHECK_WB;
     end
   end
+
+  assign retire_span = ENTRY_SPAN'(retire);
 
   // host allocation
   logic              ins_fire;
@@ -352,6 +360,10 @@ module bhm_txq
     int_entry.wdb_idx = int_req_i.wdb_idx;
   end
 
+  logic [QIDX_SPAN-1:0][QIDX_W-1:0] fwd_src_span;
+
+  assign fwd_src_span = $bits(fwd_src_span)'(fwd_src_q);
+
   // forwarding is settled a cycle after the column command: a write whose first
   // burst went out in the cycle a read attached to it is no source, so the
   // attach is undone and the read waits behind the write like any other
@@ -374,7 +386,7 @@ module bhm_txq
   logic                   attach_undo_d;
 
   assign fwd_release = issue_q && issue_fwd_last_q;
-  assign fwd_release_src = fwd_src_q[issue_entry_q];
+  assign fwd_release_src = fwd_src_span[issue_entry_q];
   assign attach_cancel   = attach_q && issue_q && issue_write_first_q &&
       issue_entry_q == attach_src_q;
   assign attach_undo_d = ins_attach && is_col && col_is_write && col_issue_i.first &&
@@ -421,7 +433,7 @@ module bhm_txq
 
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       if (retire[i]) valid_d[i] = 1'b0;
-      pred_valid_d[i] = pred_valid_q[i] && !retire[pred_idx_q[i][ENTRY_W-1:0]];
+      pred_valid_d[i] = pred_valid_q[i] && !retire_span[pred_idx_q[i][ENTRY_W-1:0]];
       if (age_q[i] != '1) age_d[i] = age_q[i] + 1'b1;
       entry_d[i].row_hit = row_hit_next[i];
 
@@ -642,20 +654,25 @@ module bhm_txq
   logic                   issue_rmw_read;
   logic                   done_rmw;
   logic [NUM_ENTRIES-1:0] internal_vector;
+  logic [ ENTRY_SPAN-1:0] rmw_span;
+  logic [ ENTRY_SPAN-1:0] rmw_read_span;
 
   assign issue_idx = col_issue_i.qidx[ENTRY_W-1:0];
   assign done_idx  = rd_done_qidx_i[ENTRY_W-1:0];
   assign merge_idx = merge_done_qidx_i[ENTRY_W-1:0];
-  assign done_rmw  = entry_q[done_idx].etype == ENTRY_RMW || entry_q[done_idx].etype == ENTRY_SCRUB;
 
   always_comb begin
+    rmw_span      = '0;
+    rmw_read_span = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       internal_vector[i] = entry_q[i].etype == ENTRY_CHECK_WB || entry_q[i].etype == ENTRY_SCRUB;
+      rmw_span[i]        = entry_q[i].etype == ENTRY_RMW || entry_q[i].etype == ENTRY_SCRUB;
+      rmw_read_span[i]   = rmw_span[i] && !entry_q[i].write;
     end
   end
 
-  assign issue_rmw_read = !entry_q[issue_idx].write &&
-      (entry_q[issue_idx].etype == ENTRY_RMW || entry_q[issue_idx].etype == ENTRY_SCRUB);
+  assign done_rmw       = rmw_span[done_idx];
+  assign issue_rmw_read = rmw_read_span[issue_idx];
 
   `BHM_ASSERT(InsertOnlyWhenReady, ins_valid_i && ins_ready_o |-> !valid_q[ENTRY_W'(alloc_host)])
   `BHM_ASSERT(InsertKnown, ins_valid_i |-> !$isunknown(ins_req_i))
