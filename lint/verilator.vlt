@@ -14,13 +14,5 @@ lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*s_axi_a?cache_i*"
 lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*s_axi_a?prot_i*"
 lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*s_axi_a?qos_i*"
 
-// inputs of the retention unit and of power and update handling, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'sb_data_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'sb_strobe_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'phy_upd_req_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*bhm_top.sv" -match "*'ctl_upd_ack_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*bhm_pc.sv" -match "*'pde_ok'*"
-lint_off -rule UNUSEDSIGNAL -file "*bhm_pc.sv" -match "*'sre_ok'*"
-
 // a record's address register leaves out its syndrome, which has a register of its own
 lint_off -rule UNUSEDSIGNAL -file "*bhm_regs_ecc.sv" -match "*'record'*"
