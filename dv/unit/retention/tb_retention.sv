@@ -517,25 +517,37 @@ module tb_retention;
 
   int tx_seq;
 
+  // The sideband and the direct port are written by blocking assignments in the low half of
+  // the clock cycle. Verilator keeps only the first of two nonblocking writes to a variable in
+  // one time step of a task, which lost the first nibble of a frame or a direct push whenever
+  // one ended and the next began at the same edge.
+  task automatic low_phase();
+    if (clk) @(negedge clk);
+  endtask
+
+  task automatic drive_sb(logic strobe, logic [3:0] data);
+    low_phase();
+    sb_strobe = strobe;
+    sb_data   = data;
+  endtask
+
   task automatic send_frame(logic [47:0] bits, int max_gap, int cut_at = NONE);
     for (int n = 0; n < SB_NIBBLES; n++) begin
       int gap;
       if (n == cut_at) begin
-        sb_strobe <= 1'b0;
+        drive_sb(1'b0, sb_data);
         repeat (6) @(posedge clk);
         return;
       end
       gap = (n == 0 || max_gap == 0) ? 0 : $urandom_range(0, max_gap);
       if (gap > 0) begin
-        sb_strobe <= 1'b0;
-        sb_data   <= 4'($urandom());
+        drive_sb(1'b0, 4'($urandom()));
         repeat (gap) @(posedge clk);
       end
-      sb_strobe <= 1'b1;
-      sb_data   <= bits[47-4*n-:4];
+      drive_sb(1'b1, bits[47-4*n-:4]);
       @(posedge clk);
     end
-    sb_strobe <= 1'b0;
+    drive_sb(1'b0, sb_data);
   endtask
 
   // a frame of a random kind; weak rows come from a small set so that host ACTs meet them
@@ -669,10 +681,12 @@ module tb_retention;
   endtask
 
   task automatic push_direct(int bank, int row);
-    direct_row   <= '{bank: MAX_BANK_W'(bank), row: MAX_ROW_W'(row)};
-    direct_valid <= 1'b1;
+    low_phase();
+    direct_row   = '{bank: MAX_BANK_W'(bank), row: MAX_ROW_W'(row)};
+    direct_valid = 1'b1;
     do @(posedge clk); while (!push_ready);
-    direct_valid <= 1'b0;
+    low_phase();
+    direct_valid = 1'b0;
   endtask
 
   task automatic wait_empty(int limit);
@@ -733,14 +747,13 @@ module tb_retention;
   task automatic send_gapped(logic [47:0] bits, int gap);
     for (int n = 0; n < SB_NIBBLES; n++) begin
       if (n > 0) begin
-        sb_strobe <= 1'b0;
+        drive_sb(1'b0, sb_data);
         repeat (gap) @(posedge clk);
       end
-      sb_strobe <= 1'b1;
-      sb_data   <= bits[47-4*n-:4];
+      drive_sb(1'b1, bits[47-4*n-:4]);
       @(posedge clk);
     end
-    sb_strobe <= 1'b0;
+    drive_sb(1'b0, sb_data);
   endtask
 
   task automatic test_full();
