@@ -650,6 +650,14 @@ module tb_retention_ctrl;
     cfg.slot_period = 24'd6;
     for (int s = 0; s < 64; s++) slots.push_back(s * 3);
     load_table(slots);
+    // entries alternate between the queues, so that the stall does not depend on the random
+    // table and a blocked queue is met within two entries
+    for (int i = 0; i < slots.size(); i++) begin
+      wrt_entry_t entry;
+      entry = table_model[i];
+      entry.pc = 1'(i);
+      window_write(i, entry);
+    end
     start_overflow = seen_overflow;
     start_stall = seen_stall;
     change_mode(RET_TABLE);
