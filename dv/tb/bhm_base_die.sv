@@ -13,7 +13,6 @@ module bhm_base_die
 
   localparam int unsigned FRAME_CYCLES = SB_NIBBLES;
   localparam longint BUCKET = 256;
-  localparam longint BANK_KEY = 64'd1 << 40;
   localparam logic [3:0] SYNC = 4'b1010;
   localparam logic [3:0] TYPE_WEAK = 4'b0001;
   localparam int unsigned WINDOW_DEFAULT = 25000;
@@ -39,8 +38,8 @@ module bhm_base_die
   bit per_bank_seen = 1'b0;
   longint served_bucket = -1;
 
-  // weak rows by the age at which they next need service, keyed {bank, age / BUCKET}
-  weak_row_t calendar[longint][$];
+  // weak rows by bank and by the age at which they next need service, keyed age / BUCKET
+  weak_row_t calendar[NUM_BANKS][longint][$];
   longint last_frame[weak_row_t];
 
   // transmitter
@@ -95,32 +94,34 @@ module bhm_base_die
   endfunction
 
   // calendar
-  function automatic longint key_of(int unsigned bank, longint need_age);
-    longint bucket;
-    bucket = need_age < 0 ? 0 : need_age / BUCKET;
-    return longint'(bank) * BANK_KEY + bucket;
+  function automatic longint bucket_of(longint need_age);
+    return need_age < 0 ? 0 : need_age / BUCKET;
   endfunction
 
   function automatic void schedule(weak_row_t row, longint need_age);
-    longint key;
-    key = key_of(int'(row.bank), need_age);
-    calendar[key].push_back(row);
+    calendar[int'(row.bank)][bucket_of(need_age)].push_back(row);
   endfunction
 
-  // every row of the banks whose need falls at or before horizon, removed from the calendar
+  // Every row of the banks whose need falls at or before horizon, removed from the calendar.
+  // Each bank's calendar is walked from its first key, and next() is given only keys that are
+  // present, because Verilator's next() finds nothing after an index that is not in the array.
   function automatic void take_rows(int unsigned first_bank, int unsigned last_bank,
                                     longint horizon, ref weak_row_t rows[$]);
-    longint key;
     longint stop;
-    longint found[$];
+    longint bucket;
+    bit     more;
+    longint found  [$];
+    stop = bucket_of(horizon);
     for (int unsigned bank = first_bank; bank <= last_bank; bank++) begin
-      stop = key_of(bank, horizon);
-      key  = longint'(bank) * BANK_KEY - 1;
       found.delete();
-      while (calendar.next(key) && key <= stop) found.push_back(key);
+      more = calendar[bank].first(bucket);
+      while (more && bucket <= stop) begin
+        found.push_back(bucket);
+        more = calendar[bank].next(bucket);
+      end
       foreach (found[i]) begin
-        rows = {rows, calendar[found[i]]};
-        calendar.delete(found[i]);
+        rows = {rows, calendar[bank][found[i]]};
+        calendar[bank].delete(found[i]);
       end
     end
   endfunction
@@ -195,7 +196,7 @@ module bhm_base_die
   endfunction
 
   function automatic void forget_rows();
-    calendar.delete();
+    foreach (calendar[bank]) calendar[bank].delete();
     last_frame.delete();
   endfunction
 
