@@ -1697,6 +1697,29 @@ module tb_sched;
       drain = run_write[0] ? runs[0] : runs[1];
       if (drain < 20 || drain > 22) fail("write drain did not stop at the low watermark");
     end
+
+    // a turn to writes because no read is ready is no drain, so reads that
+    // arrive later take the direction back after the minimum batch
+    s.wr_high = 7'd16;
+    s.wr_low = 7'd2;
+    s.min_batch = 6'd2;
+    start_test("watermark_no_drain", TIMING_DEFAULT, s);
+    wb_enable = 0;
+    for (int i = 0; i < 12; i++) want(1, 1, 1, 4, i);
+    wait_inserted();
+    run_init();
+    enable_now();
+    while (col_log_t.size() < 2) @(posedge clk);
+    for (int i = 0; i < 2; i++) want(0, 1, 1, 4, 12 + i);
+    drain();
+    begin
+      int writes_first;
+      writes_first = 0;
+      while (writes_first < col_log_write.size() && col_log_write[writes_first]) writes_first++;
+      $display("tb: %0d write bursts before the first read", writes_first);
+      if (writes_first > 12)
+        fail("writes drained to the low watermark after a turn with no read ready");
+    end
   endtask
 
   task automatic test_page_close();
