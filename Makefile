@@ -111,7 +111,7 @@ elab:
 
 # mutants
 
-MUTANT_UNITS ?= host_port,regs,phy_port,init,refresh,rob,sched,retention,retention_ctrl,power,replay,cbc,errlog,ecc,regs_ecc
+MUTANT_UNITS ?= host_port,regs,phy_port,init,refresh,rob,sched,retention,retention_ctrl,power,replay,cbc,errlog,ecc,regs_ecc,common,channel,sched_dir
 
 mutants:
 	python3 scripts/mutants.py run --enable "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_FLAGS)
