@@ -24,3 +24,22 @@ ASAP7_SS_LIBS := $(foreach g,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220
 ASAP7_MACRO_LIBS := $(foreach m,fakeregfile_128x64 fakeregfile_64x64 fakeram7_2048x39,$(ASAP7_LIB_DIR)/$(m).lib)
 
 check_tools = for t in $(SIM_TOOL) $(SYN_TOOL); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# layout of one unit: synthesis with stages for the equivalence checker, the
+# reference it proves against, and the place-and-route tool under the flow
+
+PNR_TOOL := laypnr
+EQV_TOOL := eqcheck
+
+# $(call layout_synth_run,TOP,FILE_LIST,SDC,OUT_DIR,PARAMS,THREADS)
+layout_synth_run = $(SYN_TOOL) $(CURDIR)/tools/synth_layout.tcl $(1) $(2) $(3) $(4) "$(5)" $(6) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
+
+# $(call layout_ref_run,TOP,FILE_LIST,OUT_FILE,PARAMS)
+layout_ref_run = $(SYN_TOOL) ref --top $(1) -I include -D SYNTHESIS=1 $(foreach p,$(4),-G $(p)) \
+  $(foreach l,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) -o $(3) -f $(2)
+
+# the flow runs the place-and-route tool in place of OpenROAD
+layout_flow_vars = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
+
+# $(call equiv_run,WORK_DIR,TOP) proves WORK_DIR/in/net.v against WORK_DIR/in/ref.v
+equiv_run = bash $(CURDIR)/tools/equiv.sh $(1) $(2) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
