@@ -141,3 +141,7 @@ synth:
 	@grep -i -E "slack|area|cells" $(BUILD)/synth/$(SYNTH_TOP)/synth.log | head -n 20
 
 include dv/coverage.mk
+
+# layout, outside CI
+
+include pnr/pnr.mk

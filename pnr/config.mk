@@ -1,0 +1,26 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
+export PLACE_DENSITY ?= $(PNR_DENSITY)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# setup at the slow corner, hold checked at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+ifneq ($(strip $(PNR_MACROS)),)
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+endif
+
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/unit_report.tcl

@@ -1,0 +1,32 @@
+# figures that scripts/pnr_check.py reads after the final report
+set reports $::env(REPORTS_DIR)
+
+set unrouted 0
+set routed 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+set handle [open $reports/6_unit_route.rpt w]
+puts $handle "routed_nets $routed"
+puts $handle "unrouted_nets $unrouted"
+close $handle
+
+# worst endpoint, then every failing one, for each corner and check
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set file $reports/6_unit_${corner}_${check}.rpt
+    report_checks -path_delay $delay -scenes $corner -format end -no_line_splits -group_path_count 1 > $file
+    report_checks -path_delay $delay -scenes $corner -format end -no_line_splits -group_path_count 100000 \
+      -endpoint_path_count 1 -slack_max 0 >> $file
+  }
+}
