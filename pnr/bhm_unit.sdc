@@ -1,19 +1,39 @@
 # times in picoseconds
 set clock_period 2500
 
-# a unit may use 45 % of the period between a port and its registers, so a
-# path from one unit into another keeps 10 % for the wires between them
-set port_delay [expr {0.55 * $clock_period}]
-
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+# a unit may use 40 % of the period between a data port and its registers,
+# so a path from one unit into another keeps 20 % for the wires between them
+set port_delay [expr {0.6 * $clock_period}]
 
-set_input_delay -max $port_delay -clock clk $data_inputs
-set_input_delay -min 0 -clock clk $data_inputs
-set_output_delay -max $port_delay -clock clk [all_outputs]
-set_output_delay -min 0 -clock clk [all_outputs]
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set outputs [all_outputs]
+
+set_input_delay -max $port_delay -clock clk $inputs
+set_input_delay -min 0 -clock clk $inputs
+set_output_delay -max $port_delay -clock clk $outputs
+set_output_delay -min 0 -clock clk $outputs
+
+# configuration ports come straight from the register block's flops, so
+# they must leave it within 15 % of the period and arrive by 20 %
+set config_inputs [get_ports -quiet cfg*_i]
+if {[llength $config_inputs] > 0} {
+  set_input_delay -max [expr {0.2 * $clock_period}] -clock clk $config_inputs
+}
+set config_outputs [get_ports -quiet cfg*_o]
+if {[llength $config_outputs] > 0} {
+  set_output_delay -max [expr {0.85 * $clock_period}] -clock clk $config_outputs
+}
+
+# a path straight through a unit, such as a ready that steers a valid, gets
+# 20 % of the period, as a configuration port does by its early arrival
+set data_inputs $inputs
+foreach port $config_inputs {
+  set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
+}
+set_max_delay [expr {1.4 * $clock_period}] -from $data_inputs -to $outputs
 
 # the reset is not buffered before placement, so only data pins are timed
 set_false_path -from [get_ports rst_ni]
