@@ -145,3 +145,21 @@ include dv/coverage.mk
 # layout, outside CI
 
 include pnr/pnr.mk
+
+# the synthesized netlist of the whole design in one top-level test, outside CI
+GATE_NETLIST ?= $(BUILD)/synth/bhm_top/bhm_top.v
+GATE_TEST ?= ret_mode_message
+GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gate
+gate: $(REGS_OFFSETS)
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST): run make synth SYNTH_TOP=bhm_top"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	@sed 's/^module bhm_top\b/module bhm_top_netlist/' $(GATE_NETLIST) > $(BUILD)/gate/bhm_top_netlist.v
+	@grep -q '^module bhm_top_netlist' $(BUILD)/gate/bhm_top_netlist.v
+	$(call gate_sim_run,-f $(MACRO_LIST) rtl/bhm_pkg.sv rtl/bhm_ecc_pkg.sv $(GATE_CELLS) $(BUILD)/gate/bhm_top_netlist.v \
+	  dv/gate/bhm_top_gate.sv -f dv/tb/dev_model.f -f dv/tb/tb.f,tb_top,$(SEED),+TEST=$(GATE_TEST) +SEED=$(SEED)) \
+	  > $(BUILD)/gate/$(GATE_TEST).log 2>&1 || { tail -n 20 $(BUILD)/gate/$(GATE_TEST).log; exit 1; }
+	@grep -q "TEST $(GATE_TEST) PASSED" $(BUILD)/gate/$(GATE_TEST).log || { tail -n 20 $(BUILD)/gate/$(GATE_TEST).log; exit 1; }
+	@grep "TEST $(GATE_TEST) PASSED" $(BUILD)/gate/$(GATE_TEST).log

@@ -490,6 +490,41 @@ module tb_top
     $error("%s", msg);
   endfunction
 
+`ifdef GATE_NETLIST
+  // control outputs of the netlist, known at every edge once reset is released
+  logic reset_seen = 1'b0;
+  logic [NUM_PC-1:0][$bits(row_op_e)-1:0] row_ops;
+  logic [NUM_PC-1:0][$bits(col_op_e)-1:0] col_ops;
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ops
+    assign row_ops[pc] = phy_row_cmd[pc].op;
+    assign col_ops[pc] = phy_col_cmd[pc].op;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end else if (reset_seen && $isunknown(
+            {
+              awready,
+              wready,
+              bvalid,
+              arready,
+              rvalid,
+              pready,
+              row_ops,
+              col_ops,
+              phy_par_clear,
+              phy_upd_ack,
+              ctl_upd_req,
+              irq
+            }
+        )) begin
+      test_fail($sformatf("unknown control output at cycle %0d", cycle));
+    end
+  end
+`endif
+
   // common steps
   task automatic apply_reset(int unsigned cycles);
     #($urandom_range(2000) * 1ps);
