@@ -28,12 +28,16 @@ if {[llength $config_outputs] > 0} {
 }
 
 # a path straight through a unit, such as a ready that steers a valid, gets
-# 20 % of the period, as a configuration port does by its early arrival
+# 35 % of the period from either kind of input; the sum of two units does not
+# cover a chain through such a path, which only the assembled design can time
 set data_inputs $inputs
 foreach port $config_inputs {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
 }
-set_max_delay [expr {1.4 * $clock_period}] -from $data_inputs -to $outputs
+set_max_delay [expr {1.55 * $clock_period}] -from $data_inputs -to $outputs
+if {[llength $config_inputs] > 0} {
+  set_max_delay [expr {1.15 * $clock_period}] -from $config_inputs -to $outputs
+}
 
 # the reset is not buffered before placement, so only data pins are timed
 set_false_path -from [get_ports rst_ni]
