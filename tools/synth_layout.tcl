@@ -28,6 +28,9 @@ read_rtl {*}$options {*}$sources
 # registers keep their polarity, so that the equivalence checker pairs them
 set_design_rules -same_polarity
 read_sdc $sdc
+
+# aim 100 ps short of the layout's clock, which leaves room for wires and hold buffers
+set_clock_uncertainty -setup 150 [get_clocks clk]
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 synthesize -stages $out_dir/stages
 report_results
