@@ -10,6 +10,10 @@ export PLACE_DENSITY ?= $(PNR_DENSITY)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
+# repair leaves a little slack, as the final extraction differs from the estimate
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+
 # setup at the slow corner, hold checked at both
 export CORNER = WC
 export CORNERS = WC BC

@@ -42,7 +42,7 @@ pnr-%:
 	  NUM_CORES=$(PNR_CORES) $(layout_flow_vars) \
 	  -o results/asap7/$*/base/1_2_yosys.v -o results/asap7/$*/base/1_2_yosys.sdc finish > flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
-	python3 scripts/pnr_check.py $(BUILD)/pnr/$* $* | tee $(BUILD)/pnr/$*/check.txt
+	set -o pipefail; python3 scripts/pnr_check.py $(BUILD)/pnr/$* $* | tee $(BUILD)/pnr/$*/check.txt
 	$(call layout_ref_run,$*,$(RTL_LIST),$(BUILD)/pnr/$*/equiv/in/ref.v,$(PNR_PARAMS_$*)) > $(BUILD)/pnr/$*/equiv/ref.log 2>&1
 	@cp $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v $(BUILD)/pnr/$*/equiv/in/net.v
 	@cp -r $(BUILD)/pnr/$*/synth/stages $(BUILD)/pnr/$*/equiv/in/stages
