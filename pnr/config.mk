@@ -5,8 +5,8 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
 
-export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
-export PLACE_DENSITY ?= $(PNR_DENSITY)
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.65
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
@@ -25,6 +25,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# room for the macros and their halos
+export CORE_UTILIZATION = 30
 endif
 
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/unit_report.tcl

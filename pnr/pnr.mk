@@ -14,14 +14,8 @@ PNR_PARAMS_bhm_sched := $(PNR_REDUCED)
 PNR_PARAMS_bhm_cbc := $(PNR_REDUCED)
 
 PNR_MACROS_bhm_retention := fakeram7_2048x39
-PNR_MACROS_bhm_host_port := fakeregfile_128x64 fakeregfile_64x64
-PNR_MACROS_bhm_rob := fakeregfile_128x64 fakeregfile_64x64
-
-PNR_UTILIZATION_default := 50
-PNR_UTILIZATION_bhm_retention := 30
-PNR_DENSITY_default := 0.65
-
-pnr_get = $(if $($(1)_$(2)),$($(1)_$(2)),$($(1)_default))
+PNR_MACROS_bhm_host_port := fakeregfile_64x64
+PNR_MACROS_bhm_rob := fakeregfile_128x64
 
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
@@ -38,7 +32,6 @@ pnr-%:
 	cd $(BUILD)/pnr/$* && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_HOME)/config.mk \
 	  PNR_HOME=$(PNR_HOME) PNR_UNIT=$* PNR_NETLIST=$(CURDIR)/$(BUILD)/pnr/$*/synth/$*.v \
 	  PNR_SDC=$(PNR_HOME)/bhm_unit.sdc PNR_MACROS="$(PNR_MACROS_$*)" \
-	  PNR_UTILIZATION=$(call pnr_get,PNR_UTILIZATION,$*) PNR_DENSITY=$(call pnr_get,PNR_DENSITY,$*) \
 	  NUM_CORES=$(PNR_CORES) $(layout_flow_vars) \
 	  -o results/asap7/$*/base/1_2_yosys.v -o results/asap7/$*/base/1_2_yosys.sdc finish > flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
