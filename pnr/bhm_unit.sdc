@@ -12,9 +12,12 @@ set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set outputs [all_outputs]
 
 set_input_delay -max $port_delay -clock clk $inputs
-set_input_delay -min 0 -clock clk $inputs
 set_output_delay -max $port_delay -clock clk $outputs
-set_output_delay -min 0 -clock clk $outputs
+
+# an output must hold until 150 ps after the edge and an input is taken to
+# hold as long, which stands for the clock tree of the unit that sends it
+set_input_delay -min 150 -clock clk $inputs
+set_output_delay -min -150 -clock clk $outputs
 
 # configuration ports come straight from the register block's flops, so
 # they must leave it within 15 % of the period and arrive by 20 %
