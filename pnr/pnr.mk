@@ -36,6 +36,12 @@ pnr-%:
 	  -o results/asap7/$*/base/1_2_yosys.v -o results/asap7/$*/base/1_2_yosys.sdc finish > flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
 	set -o pipefail; python3 scripts/pnr_check.py $(BUILD)/pnr/$* $* | tee $(BUILD)/pnr/$*/check.txt
+	$(MAKE) --no-print-directory pnr-equiv-$*
+
+# the routed netlist of a finished layout proved against the RTL of its unit
+pnr-equiv-%:
+	@rm -rf $(BUILD)/pnr/$*/equiv
+	@mkdir -p $(BUILD)/pnr/$*/equiv/in
 	$(call layout_ref_run,$*,$(RTL_LIST),$(BUILD)/pnr/$*/equiv/in/ref.v,$(PNR_PARAMS_$*)) > $(BUILD)/pnr/$*/equiv/ref.log 2>&1
 	@cp $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v $(BUILD)/pnr/$*/equiv/in/net.v
 	@cp -r $(BUILD)/pnr/$*/synth/stages $(BUILD)/pnr/$*/equiv/in/stages
