@@ -14,10 +14,11 @@ set outputs [all_outputs]
 set_input_delay -max $port_delay -clock clk $inputs
 set_output_delay -max $port_delay -clock clk $outputs
 
-# an output must hold until 150 ps after the edge and an input is taken to
-# hold as long, which stands for the clock tree of the unit that sends it
+# an output must hold until 150 ps after the edge, 100 ps plus the hold
+# uncertainty, and an input is taken to hold as long, which stands for the
+# clock tree of the unit that sends it
 set_input_delay -min 150 -clock clk $inputs
-set_output_delay -min -150 -clock clk $outputs
+set_output_delay -min -100 -clock clk $outputs
 
 # configuration ports come straight from the register block's flops, so
 # they must leave it within 15 % of the period and arrive by 20 %

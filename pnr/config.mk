@@ -10,6 +10,9 @@ export PLACE_DENSITY = 0.65
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
+# small units with wide ports need a pin on every track to fit on the edge
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # repair leaves a little slack, as the final extraction differs from the estimate
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
@@ -30,4 +33,5 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 30
 endif
 
+export POST_CTS_TCL = $(PNR_HOME)/repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/unit_report.tcl
