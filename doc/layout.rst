@@ -182,6 +182,26 @@ slack was 0 wherever the worst slack is positive.
      - 0, 0
      - proved
      - pass
+   * - ``bhm_init``
+     - 559 / 1,372
+     - 257
+     - +379.5
+     - +101.9
+     - +682.0
+     - +21.3
+     - 0, 0
+     - proved
+     - pass
+   * - ``bhm_power``
+     - 1,190 / 1,829
+     - 502
+     - +271.7
+     - +36.8
+     - +624.9
+     - +19.8
+     - 0, 0
+     - proved
+     - pass
    * - ``bhm_retention``
      - 2,389 / 10,949 and 4 macros
      - 48,051
@@ -209,7 +229,7 @@ of the period and hold until 150 ps, and hold repair stopped short of the
 minimum at BC because the padding would break setup at WC.
 
 The other units were not laid out with these settings in the time
-available: ``bhm_init``, ``bhm_power``, ``bhm_errlog``, ``bhm_regs``,
+available: ``bhm_errlog``, ``bhm_regs``,
 ``bhm_timing``, ``bhm_dlq``, ``bhm_phy_port``, ``bhm_host_port``, ``bhm_rob``,
 ``bhm_txq``, ``bhm_sched`` and ``bhm_cbc``. Under an earlier budget, which gave
 port-to-port paths 10 to 20 % of the period, the synthesis estimate missed
