@@ -202,6 +202,16 @@ slack was 0 wherever the worst slack is positive.
      - 0, 0
      - proved
      - pass
+   * - ``bhm_errlog``
+     - 5,497 / 8,910
+     - 1,998
+     - +545.7
+     - +33.8
+     - +752.5
+     - +14.0
+     - 0, 0
+     - proved
+     - pass
    * - ``bhm_retention``
      - 2,389 / 10,949 and 4 macros
      - 48,051
@@ -229,7 +239,7 @@ of the period and hold until 150 ps, and hold repair stopped short of the
 minimum at BC because the padding would break setup at WC.
 
 The other units were not laid out with these settings in the time
-available: ``bhm_errlog``, ``bhm_regs``,
+available: ``bhm_regs``,
 ``bhm_timing``, ``bhm_dlq``, ``bhm_phy_port``, ``bhm_host_port``, ``bhm_rob``,
 ``bhm_txq``, ``bhm_sched`` and ``bhm_cbc``. Under an earlier budget, which gave
 port-to-port paths 10 to 20 % of the period, the synthesis estimate missed
