@@ -212,6 +212,16 @@ slack was 0 wherever the worst slack is positive.
      - 0, 0
      - proved
      - pass
+   * - ``bhm_timing``
+     - 13,274 / 17,470
+     - 4,256
+     - +222.0
+     - +38.6
+     - +585.3
+     - +9.0
+     - 0, 0
+     - proved
+     - pass
    * - ``bhm_retention``
      - 2,389 / 10,949 and 4 macros
      - 48,051
@@ -232,15 +242,25 @@ slack was 0 wherever the worst slack is positive.
      - 0, 0
      - proved
      - fails on hold
+   * - ``bhm_regs``
+     - 6,440 / 13,202
+     - 2,422
+     - +4.8
+     - +32.3
+     - +160.6
+     - -22.1 (total -9,632.1)
+     - 0, 0
+     - proved
+     - fails on hold
 
-In ``bhm_refresh`` every failing hold endpoint is an output, mostly
-``cfg_timing_o``. As a configuration output it must leave the unit within 15 %
-of the period and hold until 150 ps, and hold repair stopped short of the
-minimum at BC because the padding would break setup at WC.
+In ``bhm_refresh`` and ``bhm_regs`` every failing hold endpoint is an output,
+and in ``bhm_regs`` every one is a configuration output (``cfg*_o``). Such an
+output must leave the unit within 15 % of the period and hold until 150 ps,
+and hold repair stopped short of the minimum at BC, because the padding would
+break setup at WC.
 
 The other units were not laid out with these settings in the time
-available: ``bhm_regs``,
-``bhm_timing``, ``bhm_dlq``, ``bhm_phy_port``, ``bhm_host_port``, ``bhm_rob``,
+available: ``bhm_dlq``, ``bhm_phy_port``, ``bhm_host_port``, ``bhm_rob``,
 ``bhm_txq``, ``bhm_sched`` and ``bhm_cbc``. Under an earlier budget, which gave
 port-to-port paths 10 to 20 % of the period, the synthesis estimate missed
 the clock for ``bhm_host_port`` (from ``cfg_map_i`` to
