@@ -222,6 +222,26 @@ slack was 0 wherever the worst slack is positive.
      - 0, 0
      - proved
      - pass
+   * - ``bhm_dlq``
+     - 17,765 / 25,705
+     - 5,442
+     - +159.6
+     - +42.3
+     - +557.5
+     - +19.1
+     - 0, 0
+     - proved
+     - pass
+   * - ``bhm_phy_port``
+     - 27,995 / 49,812
+     - 9,166
+     - +99.4
+     - +38.5
+     - +509.9
+     - +10.1
+     - 0, 0
+     - not ended after 6 minutes
+     - timing and routing pass
    * - ``bhm_retention``
      - 2,389 / 10,949 and 4 macros
      - 48,051
@@ -253,6 +273,9 @@ slack was 0 wherever the worst slack is positive.
      - proved
      - fails on hold
 
+The proof of ``bhm_phy_port`` had not ended when these figures were taken,
+so that layout is not yet shown equal to its RTL.
+
 In ``bhm_refresh`` and ``bhm_regs`` every failing hold endpoint is an output,
 and in ``bhm_regs`` every one is a configuration output (``cfg*_o``). Such an
 output must leave the unit within 15 % of the period and hold until 150 ps,
@@ -260,11 +283,10 @@ and hold repair stopped short of the minimum at BC, because the padding would
 break setup at WC.
 
 The other units were not laid out with these settings in the time
-available: ``bhm_dlq``, ``bhm_phy_port``, ``bhm_host_port``, ``bhm_rob``,
+available: ``bhm_host_port``, ``bhm_rob``,
 ``bhm_txq``, ``bhm_sched`` and ``bhm_cbc``. Under an earlier budget, which gave
 port-to-port paths 10 to 20 % of the period, the synthesis estimate missed
 the clock for ``bhm_host_port`` (from ``cfg_map_i`` to
-``rob_alloc_decerr_o``), ``bhm_phy_port`` (from ``rd_ok_i`` to
-``replay_row_cmd_o``) and ``bhm_sched`` (from ``wr_ok_i`` to ``col_issue_o``),
+``rob_alloc_decerr_o``) and ``bhm_sched`` (from ``wr_ok_i`` to ``col_issue_o``),
 all port-to-port paths. At the reduced sizes ``bhm_cbc`` still has 46,530
 cells.
