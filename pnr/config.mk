@@ -1,0 +1,37 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.65
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# small units with wide ports need a pin on every track to fit on the edge
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# repair leaves a little slack, as the final extraction differs from the estimate
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+
+# setup at the slow corner, hold checked at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+ifneq ($(strip $(PNR_MACROS)),)
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# room for the macros and their halos
+export CORE_UTILIZATION = 30
+endif
+
+export POST_CTS_TCL = $(PNR_HOME)/repair_hold.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/unit_report.tcl
