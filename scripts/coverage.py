@@ -225,7 +225,7 @@ def summarize(merged, args):
 def main():
     parser = argparse.ArgumentParser()
     add_arguments(parser)
-    parser.add_argument("--rows", default="dv/coverage_rows.txt")
+    parser.add_argument("--rows", default="")
     parser.add_argument("--waivers", default="dv/coverage_waivers.tsv")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
@@ -237,7 +237,7 @@ def main():
     if args.summary_only:
         return 0 if summarize(merged, args) else 1
 
-    tests, left_out = select(read_list(args.list, None, ""), read_rows(args.rows))
+    tests, left_out = select(read_list(args.list, None, ""), read_rows(args.rows) if args.rows else [])
     for test in left_out:
         print(f"not in coverage: {test['name']} runs in the event-driven simulator only")
     data = earlier_runs(os.path.join(args.build, "results.tsv"), source_digest(args.verilator))
