@@ -216,7 +216,7 @@ def run_one(row, build):
     root = os.path.join(build, f"m{row['id']}")
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
-    for item in ["Makefile", "tools", "rtl", "include", "dv", "lint", "scripts"]:
+    for item in ["Makefile", "tools", "rtl", "include", "dv", "lint", "scripts", "pnr"]:
         source = item
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(root, item))
