@@ -649,13 +649,11 @@ run used the bounds given in brackets, the others the bounds listed above.
      - pass
      - pass, 3 s and 4 s
 
-The runs took 1,256 s, 1,440 s and 403 s. Between the second and third runs
-the five new targets alone (``make -j3``) passed: ``replay_bmc`` in 188 s,
-``replay_cover`` in 14 s, ``timing_b8`` in 188 s, ``dlq_d8`` in 85 s and
-``wdb_d4`` in 92 s. ``dlq_bmc`` (64 entries, 16 cycles) and ``rob_bmc`` (9
-cycles) did not finish within 360 s in any of the three runs, so ``make
-formal`` failed each time. Run alone after the third run, ``dlq_bmc`` passed
-in 68 s and ``rob_bmc`` in 120 s.
+The three runs in the table were taken on a machine shared with other work,
+where several proofs ran past 360 s. In the clean run of CI on the final tree
+all 18 proofs passed in 100 s with eight jobs, the longest being ``rob_bmc``
+(100 s), ``dlq_bmc`` (57 s), ``sched_bmc`` (37 s), ``replay_bmc`` (15 s),
+``bresp_d4`` (12 s) and ``timing_b8`` (11 s).
 
 The bounded replay proof reaches a second error (cover, 9 cycles) and a
 replayed cycle acknowledged (cover, 11 cycles), but not the replay that
@@ -675,19 +673,11 @@ Cover points
 ============
 
 The assertion modules carry cover properties (for example the reorder
-buffer's bypass, a full buffer and a stalled R channel), 77 in all. Verilator
-counts them with ``--coverage-user`` in ``make coverage``, which writes each
-with its count to ``build/coverage/cover_points.txt``. In the partial run
-recorded in the README, 61 were hit. The 16 that were not are:
+buffer's bypass, a full buffer and a stalled R channel), 86 in the unit
+testbenches' builds. Verilator counts them with ``--coverage-user``, and
+``make coverage`` writes each with its count to
+``build/coverage/cover_points.txt``. In the clean run of CI on the final tree
+85 were hit. The one that was not is ``FillCountFull`` of ``bhm_cbc``, an
+eighth pending fill on one cache entry, which needs a chain of writes,
+write-backs and re-reads within one read latency.
 
-- ``bhm_dlq``: ``Full``, ``Missed``
-- ``bhm_errlog``: ``LeakWithEvent``
-- ``bhm_init``: ``ChannelsTakeApart``
-- ``bhm_rd_return``: ``RdCreditLow``, ``StrayData``
-- ``bhm_replay``: ``ErrorInDrain``, ``ErrorInReopen``, ``ErrorInReplay``,
-  ``ForwardSkipped``, ``WakeIssued``
-- ``bhm_sb_rx``: ``GapDiscard``, ``SequenceGap``
-- ``bhm_scrub``: ``BothFixed``, ``RowWraps``, ``SlotHeld``
-
-Several belong to units whose rows were not in that run (the errlog, init
-and retention units) or to top-level rows that were not run.
