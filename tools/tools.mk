@@ -3,8 +3,12 @@
 SIM_TOOL  := poppy
 SYN_TOOL  := gatesyn
 
+# one build thread per run, because the parallel runs of make test already fill the
+# cores, and further threads nearly doubled the CPU time of a run
+SIM_THREADS := --build-threads 1
+
 # $(call sim_run,FILE_LISTS,TOP,SEED,EXTRA) compiles and runs one test, exit 1 on $error
-sim_run = $(SIM_TOOL) sim -I include --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
+sim_run = $(SIM_TOOL) sim $(SIM_THREADS) -I include --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
 
 # $(call sim_compile,FILE_LISTS,TOP,EXTRA) compiles one test without running it
 sim_compile = $(SIM_TOOL) elab -I include --timescale 1ns/1ps $(1) --top $(2) $(filter -G%,$(3))
