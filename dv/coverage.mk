@@ -7,6 +7,11 @@ COVERAGE_VERILATOR := verilator --binary --timing --assert --coverage-line --cov
   --timescale 1ns/1ps -Iinclude --unroll-count 4 -j 2 \
   --MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(if $(COVERAGE_CCACHE),OBJCACHE=$(COVERAGE_CCACHE))'
 
+# testbenches whose runs take seconds are compiled without optimization, which builds them in
+# less than half the CPU time and runs them up to five times slower
+COVERAGE_QUICK := --MAKEFLAGS 'OPT_FAST=-O0 OPT_GLOBAL=-O0'
+COVERAGE_QUICK_TOPS := tb_regs tb_phy_port tb_power
+
 COVERAGE_FLAGS = --waivers dv/coverage_waivers.tsv --out $(BUILD)/coverage
 
 .PHONY: coverage coverage-top coverage-summary

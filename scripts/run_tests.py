@@ -7,6 +7,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 
@@ -14,6 +15,9 @@ import time
 STOPPING = threading.Event()
 RUNNING = set()
 LOCK = threading.Lock()
+
+# CPU seconds of the last command that this thread ran, with all its children
+CPU = threading.local()
 
 # group column: GROUP runs in the event-driven simulator, GROUP:verilator in Verilator, GROUP:both in each
 MARKERS = {"": ["event"], "verilator": ["verilator"], "both": ["event", "verilator"]}
@@ -86,9 +90,12 @@ def tail(path):
 
 
 def start(command, timeout, log=None):
+    CPU.seconds = 0.0
     if STOPPING.is_set():
         return -2, "not run after an earlier failure\n"
     output = open(log, "w") if log else subprocess.PIPE
+    usage = tempfile.NamedTemporaryFile("r", suffix=".cpu")
+    command = ["/usr/bin/time", "-q", "-f", "%U %S", "-o", usage.name] + list(command)
     process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT,
                                text=True, start_new_session=True)
     with LOCK:
@@ -102,6 +109,10 @@ def start(command, timeout, log=None):
         code, text = -1, "wall-clock time-out\n"
     with LOCK:
         RUNNING.discard(process)
+    fields = usage.read().split()
+    usage.close()
+    if len(fields) == 2:
+        CPU.seconds = float(fields[0]) + float(fields[1])
     if log:
         output.close()
         if code == -1:
@@ -125,6 +136,8 @@ class Verilator:
     def __init__(self, args):
         self.args = args
         self.command = shlex.split(args.verilator)
+        self.quick = shlex.split(args.verilator_quick)
+        self.quick_tops = args.quick_tops.split()
         self.digest = source_digest(args.verilator)
         self.built = {}
 
@@ -133,7 +146,10 @@ class Verilator:
         folder = os.path.join(self.args.build, "verilator", key)
         stamp = os.path.join(folder, "built")
         params, _ = split_args(test["extra"])
-        command = self.command + ["--top-module", test["top"], "--Mdir", folder]
+        command = list(self.command)
+        if test["top"] in self.quick_tops:
+            command += self.quick
+        command += ["--top-module", test["top"], "--Mdir", folder]
         for file_list in test["lists"].split():
             command += ["-f", file_list]
         command += params
@@ -177,9 +193,10 @@ class Verilator:
         return passed, text, data if passed else None
 
 
-def report(test, name, passed, seconds, text, args):
+def report(test, name, passed, seconds, text, args, cpu=0.0):
     verdict = "PASS" if passed else "KNOWN" if test["status"] == "known" else "FAIL"
-    print(f"{verdict:<5} {test['name']:<32} {name:<9} {seconds:6.1f} s", flush=True)
+    print(f"{verdict:<5} {test['name']:<32} {name:<9} {seconds:6.1f} s {cpu:7.1f} s CPU",
+          flush=True)
     if verdict == "FAIL" and args.fail_fast and not STOPPING.is_set():
         STOPPING.set()
         with LOCK:
@@ -221,6 +238,7 @@ def run_rows(tests, args, simulator=None):
     condition = threading.Condition()
     busy = [0]
     results = []
+    usage = []
 
     def work():
         while True:
@@ -239,6 +257,7 @@ def run_rows(tests, args, simulator=None):
                 with condition:
                     report(test, kind, False, 0.0, repr(error), args)
                     results.append((test, kind, False, 0.0, None))
+                    usage.append((kind, 0.0))
             with condition:
                 ready.extend(new)
                 ready.sort(key=lambda task: task[0])
@@ -247,13 +266,17 @@ def run_rows(tests, args, simulator=None):
 
     def task(kind, test):
         begin = time.time()
+        CPU.seconds = 0.0
         new = []
         if kind == "build":
             key = build_key(test)
             ok, text = verilator.build(test)
             verilator.built[key] = ok
+            cpu = CPU.seconds
             print(f"{'BUILT' if ok else 'FAIL':<5} {key:<32} {'verilator':<9} "
-                  f"{time.time() - begin:6.1f} s", flush=True)
+                  f"{time.time() - begin:6.1f} s {cpu:7.1f} s CPU", flush=True)
+            with condition:
+                usage.append(("build", cpu))
             if not ok:
                 for line in [line for line in text.splitlines() if line.strip()][-12:]:
                     print("      | " + line[:200])
@@ -265,9 +288,11 @@ def run_rows(tests, args, simulator=None):
             else:
                 target = "sim-compile" if args.compile_only else "sim"
                 passed, text, data = run_event(test, args, target)
+            cpu = CPU.seconds
             with condition:
-                report(test, kind, passed, time.time() - begin, text, args)
+                report(test, kind, passed, time.time() - begin, text, args, cpu)
                 results.append((test, kind, passed, time.time() - begin, data))
+                usage.append((kind, cpu))
         return new
 
     jobs = 1 if args.first else args.jobs
@@ -276,6 +301,11 @@ def run_rows(tests, args, simulator=None):
         worker.start()
     for worker in workers:
         worker.join()
+    totals = {}
+    for kind, cpu in usage:
+        totals[kind] = totals.get(kind, 0.0) + cpu
+    print("CPU time: " + ", ".join(f"{kind} {seconds / 60:.1f} min"
+                                   for kind, seconds in sorted(totals.items())), flush=True)
     return results
 
 
@@ -295,6 +325,8 @@ def add_arguments(parser):
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=7200)
     parser.add_argument("--verilator", default="")
+    parser.add_argument("--verilator-quick", default="")
+    parser.add_argument("--quick-tops", default="")
     parser.add_argument("--regs-offsets", default="build/regs/header_offsets.txt")
     parser.add_argument("--first", default="")
     parser.add_argument("--fail-fast", action="store_true")
