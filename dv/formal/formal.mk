@@ -1,5 +1,6 @@
 # proofs
-# proof UNIT_TASK is task TASK of dv/formal/UNIT.sby
+# proof UNIT_TASK is task TASK of dv/formal/UNIT.sby, and mutant_equiv proves the waived
+# mutants in FORMAL_EQUIV_MUTANTS equivalent to the design
 
 # the longest first, so that they start at once
 FORMAL_PROOFS := \
@@ -7,6 +8,7 @@ FORMAL_PROOFS := \
   sched_bmc \
   replay_bmc \
   replay_cover \
+  mutant_equiv \
   dlq_bmc \
   dlq_d8 \
   dlq_full \
@@ -51,3 +53,18 @@ formal-%:
 	  else result="FAIL (rc $$rc)"; fi; \
 	  printf "%-8s %-24s %4d s\n" "$$result" "$*" $$seconds; \
 	  if [ "$$result" != PASS ]; then grep -E "failed assertion|ERROR|error:" $(FORMAL_DIR)/$*.log | head -n 5; exit 1; fi
+
+# waived mutants that are equivalent to the design
+FORMAL_EQUIV_MUTANTS := 61
+
+formal-mutant_equiv:
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); status=0; \
+	  for id in $(FORMAL_EQUIV_MUTANTS); do \
+	    timeout $(FORMAL_TIMEOUT) python3 dv/formal/mutant_equiv.py --id $$id \
+	      --build $(FORMAL_DIR)/mutant_equiv >> $(FORMAL_DIR)/mutant_equiv.log 2>&1 || status=1; \
+	  done; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	  printf "%-8s %-24s %4d s\n" "$$result" mutant_equiv $$seconds; \
+	  if [ $$status -ne 0 ]; then cat $(FORMAL_DIR)/mutant_equiv.log; exit 1; fi
