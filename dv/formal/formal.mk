@@ -5,6 +5,7 @@
 # the longest first, so that they start at once
 FORMAL_PROOFS := \
   rob_bmc \
+  replay_two \
   sched_bmc \
   replay_bmc \
   replay_cover \

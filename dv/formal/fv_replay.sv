@@ -11,6 +11,9 @@ module fv_replay
     // stages between the command mux and the pins, three in the PHY port
     parameter int unsigned PIPE = 3,
 
+    // errors reported after this many recoveries are left out, zero for none
+    parameter int unsigned MAX_ERRORS = 0,
+
     localparam int unsigned BANK_W = $clog2(NUM_BANKS)
 ) (
     input logic                    clk_i,
@@ -92,9 +95,12 @@ module fv_replay
 
   // A reset in the first cycle only. In power-down or self-refresh the scheduler sends nothing
   // but the exit, as the tracker allows. No forwarded burst is skipped, because the read
-  // return counts only forwards that the buffer holds, which is not modelled here.
+  // return counts only forwards that the buffer holds, which is not modelled here. With
+  // MAX_ERRORS set, errors stop after that many recoveries, which lets a deeper bound reach
+  // the end of the recovery that follows the last one.
   always_comb begin
     assume (rst_ni == started_q);
+    if (MAX_ERRORS != 0 && replay_count_o >= 16'(MAX_ERRORS)) assume (!par_err_i);
     assume (orig_row_i.op inside {ROW_NOP, ROW_ACT, ROW_PRE, ROW_PREA, ROW_REF, ROW_REFPB,
                                   ROW_MRS, ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX});
     assume (orig_col_i.op inside {COL_NOP, COL_RD, COL_RDA, COL_WR, COL_WRA, COL_FWD});
@@ -219,18 +225,27 @@ module fv_replay
       .track_i       (track_i)
   );
 
-  // a replayed cycle acknowledged and a second error are reachable
+  // a replayed cycle acknowledged, a second error, a cycle replayed after it and the end of
+  // that recovery are reachable
   logic replay_acked_q;
+  logic second_replay_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) replay_acked_q <= 1'b0;
     else if (ack_valid_o && replay_count_o != '0) replay_acked_q <= 1'b1;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) second_replay_q <= 1'b0;
+    else if (replay_count_o == 16'd2 && issue_o && issue_replay_o) second_replay_q <= 1'b1;
+  end
+
   always_comb begin
     if (started_q && rst_ni) begin
       cover (replay_acked_q);
       cover (replay_count_o == 16'd2);
+      cover (replay_count_o == 16'd2 && issue_o && issue_replay_o);
+      cover (replay_count_o == 16'd2 && second_replay_q && !active_o);
     end
   end
 
