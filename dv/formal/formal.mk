@@ -7,8 +7,10 @@ FORMAL_PROOFS := \
   rob_bmc \
   replay_two \
   sched_bmc \
+  txq_bmc \
   replay_bmc \
   replay_cover \
+  txq_cover \
   mutant_equiv \
   dlq_bmc \
   dlq_d8 \
