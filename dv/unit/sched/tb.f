@@ -10,3 +10,5 @@ dv/formal/bhm_dlq_check.sv
 dv/formal/bhm_dlq_bind.sv
 dv/formal/bhm_sched_check.sv
 dv/formal/bhm_sched_bind.sv
+dv/formal/bhm_txq_check.sv
+dv/formal/bhm_txq_bind.sv
