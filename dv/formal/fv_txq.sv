@@ -122,7 +122,7 @@ module fv_txq
       if (col_entry.etype == ENTRY_CHECK_WB) begin
         assume (col_issue_i.op == COL_WR && col_issue_i.last);
       end else begin
-        assume (col_issue_i.last != col_issue_i.first);
+        assume (!(col_issue_i.first && col_issue_i.last));
       end
       if (!col_entry.write) begin
         if (col_entry.fwd)
