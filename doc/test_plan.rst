@@ -466,8 +466,8 @@ tests, so the simulator checks the same properties. The host port tests carry
 the FIFO, arbiter, B-table and write-buffer checkers, the reorder-buffer tests
 the arbiter and reorder-buffer checkers, and the PHY port tests the FIFO and
 replay checkers. The scheduler tests carry the arbiter, age-matrix,
-deadline-queue and scheduler checkers, the retention tests the deadline-queue checker, and
-the refresh timing tests the tracker checker.
+transaction-queue, deadline-queue and scheduler checkers, the retention tests
+the deadline-queue checker, and the refresh timing tests the tracker checker.
 
 Where a property concerns order or loss, the checker follows one entry and
 counts the entries ahead of it. The harness chooses that entry freely, so a
@@ -477,8 +477,17 @@ first push after reset, the reorder-buffer checker the ID of the first
 allocation, and the write-buffer checker every slot. A proof is unbounded
 (PDR) unless a depth is given. A bounded proof covers every input sequence of
 that many cycles from reset. A cover task passes when every cover point of its
-harness is reached within its depth. A proof that fails, stops with an error or
-runs longer than 360 s (``FORMAL_TIMEOUT``) fails the target.
+harness is reached within its depth. A proof that fails, stops with an error
+or runs longer than 360 s (``FORMAL_TIMEOUT``) fails the target.
+
+``make formal`` also proves the loop-bound mutant waived in
+``dv/mutant_waivers.tsv`` equivalent to the design (``formal-mutant_equiv``).
+The mutant is applied to a copy of ``bhm_top.sv`` in the build folder, both
+versions are read with every submodule as a black box, and the equivalence
+commands of yosys (equiv_make, equiv_simple, equiv_induct) must prove every
+output and register of the two equal, or the target fails. The same run fails
+for a copy whose loop stops one index short, and for one that swaps the two
+sources of the maintenance command.
 
 .. list-table::
    :header-rows: 1
@@ -552,9 +561,11 @@ runs longer than 360 s (``FORMAL_TIMEOUT``) fails the target.
        the count from the oldest cycle then unacknowledged. PREA and the ACTs
        that reopen the acknowledged rows go out before the first replayed
        cycle that is not a power-down or self-refresh exit, and none after it.
-     - bounded, 13 cycles, and cover
+     - bounded, 13 cycles; bounded, 16 cycles with at most two errors;
+       cover, 16 cycles with at most two errors
      - NUM_BANKS 2, ROW_BITS 1, parity latency 1, one stage to the pins
-     - pass at 14 cycles, 132 s alone; cover 60 s
+     - pass at 14 cycles, 132 s alone (11 CPU-s at 13 cycles); pass, 103
+       CPU-s alone; cover 4 CPU-s alone
    * - ``bhm_timing``
      - No ACT, REFpb, RD, WR or PRE is reported ready while a rule it must
        keep is unmet: tRCD, tRP, tRAS, tRC, tRRD_L, tRRD_S, tFAW, tCCD_L,
@@ -575,6 +586,23 @@ runs longer than 360 s (``FORMAL_TIMEOUT``) fails the target.
      - bounded, 9 cycles
      - 128 entries, the low 4 bits of each 64-bit word free
      - pass, 210 s
+   * - ``bhm_txq``
+     - An entry issues only after every earlier entry of its line that is
+       not a check-burst write-back has left, unless it is a read issuing
+       forwarded bursts. An insert takes a free entry, the followed entry
+       keeps its line, leaves only after its last write burst or its final
+       read result, and leaves in the cycle after it can retire (a write
+       after its last burst, a read once the earlier entries of its line
+       have left). A forwarded read takes the youngest earlier write of its
+       line that has a burst left, which must be full and idle and must not
+       issue in the insert cycle, takes its write-buffer slot, and that
+       write issues no burst before the read's last forwarded burst. The
+       followed entry is starving from the cycle after its age reaches
+       ``age_cap``, and not before, its first cycle excepted.
+     - bounded, 16 cycles, and cover
+     - NUM_BANKS 2, ROW_BITS 1, QUEUE_DEPTH 2 (10 entries), two slots,
+       ``age_cap`` below 8
+     - pass, 39 CPU-s alone; cover 27 CPU-s alone
    * - ``bhm_sched``
      - A new read or write direction is kept for a second cycle. At most one
        direction has a starving head, that direction is kept while the head
@@ -653,21 +681,76 @@ The three runs in the table were taken on a machine shared with other work,
 where several proofs ran past 360 s. In the clean run of CI on the final tree
 all 18 proofs passed in 100 s with eight jobs, the longest being ``rob_bmc``
 (100 s), ``dlq_bmc`` (57 s), ``sched_bmc`` (37 s), ``replay_bmc`` (15 s),
-``bresp_d4`` (12 s) and ``timing_b8`` (11 s).
+``bresp_d4`` (12 s) and ``timing_b8`` (11 s). The four targets added after
+that run, ``replay_two``, ``txq_bmc``, ``txq_cover`` and ``mutant_equiv``,
+took 103, 39, 27 and 2 CPU-s, each run alone on the shared machine, and have
+not been through a clean CI run.
 
-The bounded replay proof reaches a second error (cover, 9 cycles) and a
-replayed cycle acknowledged (cover, 11 cycles), but not the replay that
-follows a second error, so the restart is checked there only in the few
-cycles after it. The PHY port tests check the restart through the bound
-checker, which saw 26 second errors in one run. The replay buffer depth (16)
-is fixed in the unit, so the proof cannot reach a full buffer. The
-transaction queue has no proof yet.
+The replay proof at 13 cycles allows an error in every cycle. It reaches a
+second error (cover, 9 cycles) and a replayed cycle acknowledged (cover, 11
+cycles), but not the end of the replay that follows a second error. The proof
+at 16 cycles assumes that no error is reported after the second one, which
+lets it reach a cycle replayed after the second error (cover, 12 cycles) and
+the end of that recovery (cover, 13 cycles), with the second error free to
+come at any point of the first recovery that the bound reaches. A third error
+is checked only within 13 cycles. The replay buffer depth (16) is fixed in the
+unit, so neither proof reaches a full buffer.
+
+The transaction-queue proof runs the queue at a depth of 2, below the legal
+32, with its parameter checks left out in the harness, and with the 8 internal
+entries of the design. The harness stands in for the scheduler and the read
+return with the queue's own input rules, so every legal sequence of 16 cycles
+is covered. The queue only marks a starving entry. The wait that follows is
+left to the scheduler, whose proof keeps the direction of a starving head, and
+no proof bounds it end to end. Unbounded proofs (PDR) of the queue did not
+finish in 600 s. Within 16 cycles the proof reaches a forwarded read that
+completes and leaves (cover, 11 cycles), a merge, a retry, a full host pool
+and a starving entry.
 
 The write-buffer, tracker, 8-entry deadline-queue and replay proofs were each
 run once on a copy of their unit with a one-line fault, and each failed: an
 empty line that freed the slot about to be allocated, ACT readiness that
 ignored tFAW, ready that stayed high on a full queue, and a restart one cycle
-past the oldest unacknowledged one.
+past the oldest unacknowledged one. A restart from the replay pointer instead
+of the oldest unacknowledged cycle when the error comes during a replay
+passes the 13-cycle replay proof and fails the 16-cycle one
+(``ReplayFollowed`` at step 13).
+
+The transaction-queue proof was run at 10 cycles on 16 copies of the queue
+with one fault each, and each failed on the property it was aimed at:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failed property
+   * - a write or a read that ignores its predecessor
+     - ``TxqLineOrder`` (two faults)
+   * - a host or an internal insert into a taken entry
+     - ``TxqInsertFree``, ``TxqInternalFree``
+   * - an internal insert indexed from the host allocation instead of the
+       top of the host pool
+     - ``TxqInsertDistinct``
+   * - a write that retires after its first burst
+     - ``TxqLeaveDone``
+   * - a scrub line that never retires after its final result
+     - ``TxqLeaveInTime``
+   * - a merge result that changes the slot of the entry
+     - ``TxqEntryKept``
+   * - an attach to a write that is not full, or that has started
+     - ``TxqForwardSource`` (two faults)
+   * - an attach that is never undone when its write starts
+     - ``TxqForwardSource``
+   * - a read that keeps its own write-buffer slot, or an older write that
+       stays the last write of its line
+     - ``TxqForwardData`` (two faults)
+   * - a write ready while reads are attached to it
+     - ``TxqForwardFirst``
+   * - the starving flag one cycle late, or one cycle early
+     - ``TxqStarving``, ``TxqStarvingLate``
+
+In simulation a copy of the queue whose reads ignore their predecessor failed
+``unit_sched_small_s2`` on ``TxqLineOrder`` in the event-driven simulator.
 
 Cover points
 ============
