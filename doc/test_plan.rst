@@ -601,6 +601,7 @@ sources of the maintenance command.
        ``age_cap``, and not before, its first cycle excepted.
      - bounded, 16 cycles, and cover
      - NUM_BANKS 2, ROW_BITS 1, QUEUE_DEPTH 2 (10 entries), two slots,
+       four write-buffer slots, strobes that make every entry type, and
        ``age_cap`` below 8
      - pass, 39 CPU-s alone; cover 27 CPU-s alone
    * - ``bhm_sched``
