@@ -125,11 +125,13 @@ module fv_txq
         assume (!(col_issue_i.first && col_issue_i.last));
       end
       if (!col_entry.write) begin
-        if (col_entry.fwd)
+        if (col_entry.fwd) begin
           assume (col_issue_i.op == COL_FWD);
-          else if (col_entry.etype == ENTRY_READ)
-            assume (col_issue_i.op inside {COL_RD, COL_RDA});
-            else assume (col_issue_i.op == COL_RD);
+        end else if (col_entry.etype == ENTRY_READ) begin
+          assume (col_issue_i.op inside {COL_RD, COL_RDA});
+        end else begin
+          assume (col_issue_i.op == COL_RD);
+        end
       end
     end
 
