@@ -463,6 +463,7 @@ module bhm_txq
 
       if (cam_fire && pred_onehot[i]) tail_d[i] = 1'b0;
       if (cam_fire && cam_write && last_write_onehot[i]) write_tail_d[i] = 1'b0;
+      entry_d[i].starving = age_q[i] >= cfg_sched_i.age_cap;
 
       if (ins_fire && 32'(alloc_idx) == i) begin
         valid_d[i]      = 1'b1;
@@ -492,8 +493,6 @@ module bhm_txq
 
       // a new line takes its hit from the table, which has already seen the last row command
       if (issue_auto_q && entry_d[i].bank[BANK_W-1:0] == issue_bank_q) entry_d[i].row_hit = 1'b0;
-
-      entry_d[i].starving = age_q[i] >= cfg_sched_i.age_cap;
     end
   end
 

@@ -110,7 +110,6 @@ module bhm_txq_check
   logic                         leave_due_q;
   logic       [      AGE_W-1:0] age_q;
   logic                         starve_due_q;
-  logic                         first_cycle_q;
 
   txq_entry_t                   entry;
   logic                         present;
@@ -139,46 +138,43 @@ module bhm_txq_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      following_q   <= 1'b0;
-      idx_q         <= '0;
-      line_q        <= '0;
-      ahead_q       <= '0;
-      src_valid_q   <= 1'b0;
-      src_idx_q     <= '0;
-      src_full_q    <= 1'b0;
-      src_idle_q    <= 1'b0;
-      src_issued_q  <= 1'b0;
-      src_wdb_q     <= '0;
-      fwd_done_q    <= 1'b0;
-      complete_q    <= 1'b0;
-      leave_due_q   <= 1'b0;
-      age_q         <= '0;
-      starve_due_q  <= 1'b0;
-      first_cycle_q <= 1'b0;
+      following_q  <= 1'b0;
+      idx_q        <= '0;
+      line_q       <= '0;
+      ahead_q      <= '0;
+      src_valid_q  <= 1'b0;
+      src_idx_q    <= '0;
+      src_full_q   <= 1'b0;
+      src_idle_q   <= 1'b0;
+      src_issued_q <= 1'b0;
+      src_wdb_q    <= '0;
+      fwd_done_q   <= 1'b0;
+      complete_q   <= 1'b0;
+      leave_due_q  <= 1'b0;
+      age_q        <= '0;
+      starve_due_q <= 1'b0;
     end else if (!following_q) begin
       if (track_i && ins_any) begin
-        following_q   <= 1'b1;
-        idx_q         <= ins_idx;
-        line_q        <= ins_line;
-        ahead_q       <= ins_ordered ? same_line : '0;
-        src_valid_q   <= ins_ordered && line_writes != '0;
-        src_idx_q     <= src_pick;
-        src_full_q    <= entries_o[src_pick].full;
-        src_idle_q    <= entries_o[src_pick].phase == BURST_DATA0;
-        src_issued_q  <= issue_entry_i[src_pick];
-        src_wdb_q     <= entries_o[src_pick].wdb_idx;
-        fwd_done_q    <= 1'b0;
-        complete_q    <= 1'b0;
-        leave_due_q   <= 1'b0;
-        age_q         <= '0;
-        starve_due_q  <= 1'b0;
-        first_cycle_q <= 1'b1;
+        following_q  <= 1'b1;
+        idx_q        <= ins_idx;
+        line_q       <= ins_line;
+        ahead_q      <= ins_ordered ? same_line : '0;
+        src_valid_q  <= ins_ordered && line_writes != '0;
+        src_idx_q    <= src_pick;
+        src_full_q   <= entries_o[src_pick].full;
+        src_idle_q   <= entries_o[src_pick].phase == BURST_DATA0;
+        src_issued_q <= issue_entry_i[src_pick];
+        src_wdb_q    <= entries_o[src_pick].wdb_idx;
+        fwd_done_q   <= 1'b0;
+        complete_q   <= 1'b0;
+        leave_due_q  <= 1'b0;
+        age_q        <= '0;
+        starve_due_q <= 1'b0;
       end
     end else if (!valid_o[idx_q]) begin
       following_q <= 1'b0;
     end else begin
-      ahead_q       <= ahead;
-      first_cycle_q <= 1'b0;
+      ahead_q <= ahead;
       if (issued && col_issue_i.op == COL_FWD && col_issue_i.last) fwd_done_q <= 1'b1;
       if (write_done || read_done) complete_q <= 1'b1;
       leave_due_q  <= complete_q && (entry.write || ahead == '0);
@@ -207,13 +203,9 @@ module bhm_txq_check
   `BHM_ASSERT(TxqForwardData, !forwarded || entry.wdb_idx == src_wdb_q)
   `BHM_ASSERT(TxqForwardFirst, !(forwarded && !fwd_done_q && issue_entry_i[src_idx_q]))
 
-  // an entry is marked starving from the cycle after its age reaches the cap
+  // an entry is marked starving from the cycle after its age reaches the cap, and not before
   `BHM_ASSERT(TxqStarving, !present || !starve_due_q || entry.starving)
-
-  // The flag of a new entry is registered from the age its place had before the insert,
-  // so in its first cycle an entry can show the flag of the one before it. That cycle is
-  // left out here and listed as a known issue.
-  `BHM_ASSERT(TxqStarvingLate, !present || first_cycle_q || starve_due_q || !entry.starving)
+  `BHM_ASSERT(TxqStarvingLate, !present || starve_due_q || !entry.starving)
 
   logic unused;
   assign unused = ^{ins_req_i, int_req_i};
