@@ -66,8 +66,8 @@ sim: $(REGS_OFFSETS)
 
 # each row runs once, in the simulator its group column names; Verilator rows also leave coverage
 RUN_ARGS = --list dv/tests.txt --build $(BUILD)/tests --jobs $(JOBS) \
-  --verilator "$(COVERAGE_VERILATOR)" --verilator-quick "$(COVERAGE_QUICK)" \
-  --quick-tops "$(COVERAGE_QUICK_TOPS)" --regs-offsets $(REGS_OFFSETS)
+  --verilator "$(COVERAGE_VERILATOR)" --verilator-optimize "$(COVERAGE_OPTIMIZE)" \
+  --optimized-tops "$(COVERAGE_OPTIMIZED_TOPS)" --regs-offsets $(REGS_OFFSETS)
 RUN_TESTS = python3 scripts/run_tests.py $(RUN_ARGS)
 
 test: $(REGS_OFFSETS)

@@ -5,12 +5,13 @@ COVERAGE_CCACHE := $(shell command -v ccache)
 COVERAGE_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps -Iinclude --unroll-count 4 -j 2 \
-  --MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(if $(COVERAGE_CCACHE),OBJCACHE=$(COVERAGE_CCACHE))'
+  --MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(if $(COVERAGE_CCACHE),OBJCACHE=$(COVERAGE_CCACHE))'
 
-# testbenches whose runs take seconds are compiled without optimization, which builds them in
-# less than half the CPU time and runs them up to five times slower
-COVERAGE_QUICK := --MAKEFLAGS 'OPT_FAST=-O0 OPT_GLOBAL=-O0'
-COVERAGE_QUICK_TOPS := tb_regs tb_phy_port tb_power
+# Testbenches are compiled without C++ optimization, which builds them in less than half the
+# CPU time and runs them up to five times slower. Those with runs of a minute or more are
+# optimized.
+COVERAGE_OPTIMIZE := --MAKEFLAGS 'OPT_FAST=-O1 OPT_GLOBAL=-O1'
+COVERAGE_OPTIMIZED_TOPS := tb_sched tb_refresh tb_errlog tb_timing
 
 COVERAGE_FLAGS = --waivers dv/coverage_waivers.tsv --out $(BUILD)/coverage
 

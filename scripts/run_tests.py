@@ -136,8 +136,8 @@ class Verilator:
     def __init__(self, args):
         self.args = args
         self.command = shlex.split(args.verilator)
-        self.quick = shlex.split(args.verilator_quick)
-        self.quick_tops = args.quick_tops.split()
+        self.optimize = shlex.split(args.verilator_optimize)
+        self.optimized_tops = args.optimized_tops.split()
         self.digest = source_digest(args.verilator)
         self.built = {}
 
@@ -147,8 +147,8 @@ class Verilator:
         stamp = os.path.join(folder, "built")
         params, _ = split_args(test["extra"])
         command = list(self.command)
-        if test["top"] in self.quick_tops:
-            command += self.quick
+        if test["top"] in self.optimized_tops:
+            command += self.optimize
         command += ["--top-module", test["top"], "--Mdir", folder]
         for file_list in test["lists"].split():
             command += ["-f", file_list]
@@ -325,8 +325,8 @@ def add_arguments(parser):
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=7200)
     parser.add_argument("--verilator", default="")
-    parser.add_argument("--verilator-quick", default="")
-    parser.add_argument("--quick-tops", default="")
+    parser.add_argument("--verilator-optimize", default="")
+    parser.add_argument("--optimized-tops", default="")
     parser.add_argument("--regs-offsets", default="build/regs/header_offsets.txt")
     parser.add_argument("--first", default="")
     parser.add_argument("--fail-fast", action="store_true")
