@@ -18,11 +18,22 @@ module bhm_rr_arb #(
   logic [N-1:0] masked_req;
   logic [N-1:0] pick_masked, pick_all;
 
+  // Bits above the lowest set one, by an OR in log steps. The borrow chain of x - 1 is
+  // built as a ripple, which is too slow across the 128 entries of the reorder buffer.
+  function automatic logic [N-1:0] above_lowest(input logic [N-1:0] bits);
+    logic [N-1:0] above;
+    above = bits << 1;
+    for (int unsigned step = 1; step < N; step *= 2) begin
+      above = above | (above << step);
+    end
+    return above;
+  endfunction
+
   assign masked_req = req_i & mask_q;
 
   always_comb begin
-    pick_masked = masked_req & ~(masked_req - 1'b1);
-    pick_all    = req_i & ~(req_i - 1'b1);
+    pick_masked = masked_req & ~above_lowest(masked_req);
+    pick_all    = req_i & ~above_lowest(req_i);
     gnt_o       = (masked_req != '0) ? pick_masked : pick_all;
     valid_o     = (req_i != '0);
   end
@@ -39,7 +50,7 @@ module bhm_rr_arb #(
   always_comb begin
     mask_d = mask_q;
     if (advance_i && valid_o) begin
-      mask_d = ~(gnt_o - 1'b1) & ~gnt_o;
+      mask_d = above_lowest(gnt_o);
     end
   end
 
