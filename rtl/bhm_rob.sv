@@ -60,7 +60,6 @@ module bhm_rob
   logic free_valid_d;
   logic [ROB_IDX_W-1:0] free_idx_q;
   logic [ROB_IDX_W-1:0] free_idx_d;
-  logic [ROB_DEPTH-1:0] free_search;
 
   logic alloc_fire;
   logic [ROB_DEPTH-1:0] alloc_onehot;
@@ -164,18 +163,31 @@ module bhm_rob
 
   // lowest free entry by a prefix OR in log steps, since a priority chain over all
   // entries is built as a ripple
-  logic [ROB_DEPTH-1:0] free_below;
+  function automatic logic [ROB_DEPTH-1:0] lowest(logic [ROB_DEPTH-1:0] mask);
+    logic [ROB_DEPTH-1:0] below;
+    below = mask << 1;
+    for (int unsigned step = 1; step < ROB_DEPTH; step *= 2) begin
+      below = below | (below << step);
+    end
+    return mask & ~below;
+  endfunction
+
+  // The entries free after an allocation and without one are both searched, and the
+  // allocation only selects between them, to keep alloc_valid_i off the search.
+  logic [ROB_DEPTH-1:0] free_all;
+  logic [ROB_DEPTH-1:0] free_rest;
+  logic [ROB_DEPTH-1:0] first_all;
+  logic [ROB_DEPTH-1:0] first_rest;
   logic [ROB_DEPTH-1:0] free_first;
 
   always_comb begin
-    free_search  = ~valid_q & ~alloc_onehot;
-    free_valid_d = |free_search;
-    free_below   = free_search << 1;
-    for (int unsigned step = 1; step < ROB_DEPTH; step *= 2) begin
-      free_below = free_below | (free_below << step);
-    end
-    free_first = free_search & ~free_below;
-    free_idx_d = onehot_index(free_first);
+    free_all     = ~valid_q;
+    free_rest    = ~valid_q & ~decode(free_idx_q);
+    first_all    = lowest(free_all);
+    first_rest   = lowest(free_rest);
+    free_first   = alloc_fire ? first_rest : first_all;
+    free_valid_d = alloc_fire ? free_rest != '0 : free_all != '0;
+    free_idx_d   = alloc_fire ? onehot_index(first_rest) : onehot_index(first_all);
   end
 
   // chain tail lookup on the live tails
