@@ -70,26 +70,14 @@ module bhm_dlq
   assign count        = tail_q - head_q;
   assign push_ready_o = count < PTR_W'(DEPTH);
 
-  // lowest set bit as a one-hot vector, in groups of eight, so that no borrow chain runs
-  // across the ring
-  localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS = DEPTH / GROUP;
+  `BHM_ASSERT_INIT(DlqDepthLegal, DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
 
-  `BHM_ASSERT_INIT(DlqDepthLegal, DEPTH >= GROUP && DEPTH % GROUP == 0)
-
+  // lowest set bit as a one-hot vector, from an OR of the bits below in log steps, so that
+  // no borrow chain runs across the ring
   function automatic logic [DEPTH-1:0] lowest(logic [DEPTH-1:0] mask);
-    logic [GROUPS-1:0] group_any;
-    logic [GROUPS-1:0] group_below;
-    logic [ DEPTH-1:0] below;
-    for (int unsigned g = 0; g < GROUPS; g++) group_any[g] = mask[g*GROUP+:GROUP] != '0;
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      group_below[g] = 1'b0;
-      for (int unsigned h = 0; h < g; h++) group_below[g] = group_below[g] | group_any[h];
-    end
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      below[i] = group_below[i/GROUP];
-      for (int unsigned j = (i / GROUP) * GROUP; j < i; j++) below[i] = below[i] | mask[j];
-    end
+    logic [DEPTH-1:0] below;
+    below = mask << 1;
+    for (int unsigned step = 1; step < DEPTH; step *= 2) below = below | (below << step);
     return mask & ~below;
   endfunction
 
@@ -321,6 +309,16 @@ module bhm_dlq
     else pick = pick_any;
   end
 
+  // The pick is the oldest candidate exactly when that candidate is of the kind the pick
+  // looked for, which keeps the three picks and their select off the flag.
+  logic [DEPTH-1:0] oldest_kind;
+
+  always_comb begin
+    if (use_closed) oldest_kind = closed_q;
+    else if (use_free) oldest_kind = free_q;
+    else oldest_kind = '1;
+  end
+
   // offer register ahead of the row decision
   logic                offer_valid_q;
   logic                offer_oldest_q;
@@ -352,7 +350,7 @@ module bhm_dlq
       offer_row_q    <= '0;
     end else begin
       offer_valid_q  <= candidate != '0;
-      offer_oldest_q <= (pick & pick_any) != '0;
+      offer_oldest_q <= (pick_any & oldest_kind) != '0;
       offer_idx_q    <= offer_idx_d;
       offer_bank_q   <= offer_bank_d;
       offer_row_q    <= offer_row_d;
