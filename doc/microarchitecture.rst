@@ -137,7 +137,9 @@ and the rest go to the skid in order. A pseudo channel delivers at most one
 line every two cycles, so two skid entries are enough.
 
 R is served by a round-robin arbiter over the chain heads and the latched
-successor whose data is present. When an entry is picked, its successor index
+successor whose data is present. The arbiter finds its grant and its next
+mask from an OR of the requests below in log steps, because the borrow chain
+of a subtraction across 128 requests is too slow. When an entry is picked, its successor index
 and link are latched for the next cycle, so one ID can return a line in each
 cycle without walking the chain. A line that arrives for a head while no
 stored line waits bypasses the RAM into the output register. Otherwise the
@@ -415,8 +417,8 @@ acknowledged ACT is compared with all 64 entries and clears the pending flag
 of every match. The count of entries in use is the pointer difference.
 
 Four rotating priority encoders start at the head. Each finds the lowest set
-bit in groups of eight entries, so no borrow chain runs across the ring, and
-the mask of entries at or after the head is a register that is loaded with the
+bit from an OR of the bits below it, formed in log steps, so no borrow chain
+runs across the ring, and the mask of entries at or after the head is a register that is loaded with the
 next head. The first encoder finds the oldest pending entry. Its index moves
 the head over the retired entries ahead of it in the next cycle, and its
 deadline is registered. The slack (the registered deadline minus the counter)
@@ -439,7 +441,9 @@ closed flag is set and the oldest whose free flag is set. While the queue is
 urgent the first is taken, and otherwise the second, or the third when no
 candidate bank is closed, or the first when none is free. The chosen entry's
 index, bank and row are registered with a flag that tells whether it is also
-the oldest candidate. In the next cycle the tracker's open flag and row of that
+the oldest candidate. That flag is the closed or free flag of the oldest
+candidate, whichever kind the choice looked for, so the three encoders and
+their select stay off its path. In the next cycle the tracker's open flag and row of that
 bank choose ACT, PRE or no request, which is registered as the request to the
 scheduler. A stale closed flag can therefore only change which entry is
 offered, never the command. The scheduler checks the ACT against the live
