@@ -784,7 +784,20 @@ module tb_retention_ctrl;
       cycle();
       run_until_fallback_ends(40 * sweep_cycles() + 100);
     end
-    need(seen_exit - start_exit >= 8, "fallback exits");
+
+    // an interval count of zero acts as one, and an interval below one cycle lasts one
+    for (int n = 0; n < 3; n++) begin
+      int exits = seen_exit;
+      temp_shift = (n == 2) ? 2'd3 : 2'd0;
+      cfg.sweep_intervals = (n == 0) ? 16'd0 : 16'd5;
+      trefi = (n == 0) ? 16'd64 : ((n == 1) ? 16'd3 : 16'd31);
+      cfg.exit_sweeps = 8'd2;
+      missed = 2'b01;
+      cycle();
+      run_until_fallback_ends(40 * sweep_cycles() + 100);
+      need(seen_exit == exits + 1, $sformatf("fallback exit with short sweeps, case %0d", n));
+    end
+    need(seen_exit - start_exit >= 11, "fallback exits");
     $display("tb_retention_ctrl: exit done, errors %0d", errors);
   endtask
 
@@ -939,6 +952,7 @@ module tb_retention_ctrl;
     phase_overflow();
     phase_causes(RET_NONE);
     phase_causes(RET_MSG);
+    phase_causes(RET_BUSY);
     phase_exit();
     phase_changes();
     phase_write_during_change();
