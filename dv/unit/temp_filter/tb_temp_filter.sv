@@ -30,6 +30,22 @@ module tb_temp_filter;
     $error("%s", msg);
   endfunction
 
+  // The synchronizer has two stages, so the filter must see the code of two edges before.
+  // The output latency is only bounded, so this is the check on the stage count.
+  logic [1:0][1:0] rate_seen;
+  int unsigned sync_checks = 0;
+
+  always @(posedge clk_i) rate_seen <= {rate_seen[0], temp_rate_i};
+
+  always @(negedge clk_i) begin
+    if (rst_ni && $time > 10) begin
+      sync_checks++;
+      if (dut.rate_sync !== rate_seen[1])
+        fail($sformatf(
+             "synchronizer output %0d, code two edges before %0d", dut.rate_sync, rate_seen[1]));
+    end
+  end
+
   // codes 0, 1, 2 and 3 are 1X, 2X, 4X and 4X
   function automatic logic [1:0] shift_of(logic [1:0] code);
     return (code == 2'd0) ? 2'd0 : (code == 2'd1) ? 2'd1 : 2'd2;
@@ -123,6 +139,7 @@ module tb_temp_filter;
     if (temp_shift_o != 2'd1) fail("code 1, stable for 3,000 cycles, not in effect at 1,000");
 
     $display("FIGURE changes %0d", changes);
+    if (sync_checks < 1000) fail($sformatf("synchronizer checked in %0d cycles", sync_checks));
     if (errors == 0 && changes > 10) begin
       $display("TEST temp_filter PASSED");
     end else begin
