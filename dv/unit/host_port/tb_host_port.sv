@@ -1014,6 +1014,16 @@ module tb_host_port
     for (int i = 0; i < BANK_W; i++) begin
       for (int j = 0; j < ROW_BITS; j++) cfg_map.bank_xor[i][j] = chance(30);
     end
+
+    // the fields of bank and row bits beyond the instance's own are unused, so any value
+    // there must leave the map unchanged
+    for (int i = 0; i < MAX_BANK_W; i++) begin
+      if (i >= BANK_W) cfg_map.bank_sel[i] = MAP_SEL_W'(urand(64));
+      for (int j = 0; j < MAX_ROW_W; j++) begin
+        if (i >= BANK_W || j >= ROW_BITS) cfg_map.bank_xor[i][j] = chance(50);
+      end
+    end
+    for (int j = ROW_BITS; j < MAX_ROW_W; j++) cfg_map.row_sel[j] = MAP_SEL_W'(urand(64));
   endtask
 
   // phases
