@@ -501,6 +501,8 @@ module tb_cbc #(
   int unsigned fwd_picks;
   int unsigned uncovered_fills;
   int model_pins_max;
+  int fill_pend_max;
+  int fill_picks[CBC_ENTRIES];
   int unsigned scrub_fixed;
   int unsigned stall_compared;
   int unsigned busy_lookups;
@@ -849,6 +851,8 @@ module tb_cbc #(
         if (model[k].pins > model_pins_max) model_pins_max = model[k].pins;
         if (pick.op inside {COL_RD, COL_RDA} && pick.check) begin
           fill_skip[k].push_back(model[k].dirty);
+          fill_picks[k]++;
+          if (fill_skip[k].size() > fill_pend_max) fill_pend_max = fill_skip[k].size();
           fills_since_reset++;
         end
       end else begin
@@ -2020,6 +2024,52 @@ module tb_cbc #(
     if (retries == earlier) fail("directed retry: no retry");
   endtask
 
+  // A fill for a line never read, then retries of three lines that were dirty when that
+  // fill was chosen and have been written back since. The first retry needs a fill of its
+  // own, and the second fill covers the other two lines, so two fills are pending at most.
+  task automatic directed_fill_chain();
+    int gid = fresh_gid();
+    int reads[3];
+    int last;
+    int k;
+    int picks;
+    drain();
+    wb_ready_pct = 0;
+    replay_pct   = 0;
+    inject_pct   = 0;
+    poison_pct   = 0;
+    for (int line = 0; line < 3; line++) void'(add_request(REQ_WRITE, gid, line, '1, 1'b0));
+    wait_idle();
+    k = find_entry(gid_bank(gid), gid_row(gid), gid_group(gid));
+    if (k < 0) begin
+      fail("directed fill_chain: the written group is not cached");
+      return;
+    end
+    picks = fill_picks[k];
+    fill_pend_max = 0;
+    rl_min = 80;
+    rl_max = 80;
+    ack_min = 2;
+    ack_max = 3;
+    pick_pct = 100;
+    for (int line = 0; line < 3; line++) begin
+      reads[line] = add_request(REQ_READ, gid, line, '0, 1'b0);
+      q[reads[line]].inject = 1;
+    end
+    foreach (reads[n]) while (q[reads[n]].valid && !q[reads[n]].busy) @(posedge clk);
+    repeat (20) @(posedge clk);
+    last = add_request(REQ_READ, gid, 3, '0, 1'b0);
+    while (q[last].valid && !q[last].busy) @(posedge clk);
+    wb_ready_pct = 100;
+    wait_idle();
+    default_knobs();
+    if (fill_picks[k] - picks != 2)
+      fail($sformatf(
+           "directed fill_chain: %0d fills on entry %0d, expected 2", fill_picks[k] - picks, k));
+    if (fill_pend_max != 2)
+      fail($sformatf("directed fill_chain: at most %0d fills pending, expected 2", fill_pend_max));
+  endtask
+
   // parity replays of writes and write-backs that are not acknowledged yet
   task automatic directed_replay();
     int wb_earlier = wb_replays;
@@ -2158,6 +2208,8 @@ module tb_cbc #(
     directed_retry();
     note("directed retry_skipped_fill");
     directed_retry_skipped_fill();
+    note("directed fill_chain");
+    directed_fill_chain();
     note("directed replay");
     directed_replay();
     note("directed flush");
@@ -2288,6 +2340,7 @@ module tb_cbc #(
              wb_acks, wb_replays, data_replays);
     $display("cbc: groups cached since reset %0d, unpin pairs %0d, fill with deposit %0d",
              gids_cached, dep_unpin_pairs, dep_fill_same);
+    $display("cbc: most fills pending on one entry %0d (from the fill chain on)", fill_pend_max);
     $display("cbc: most pins on one entry %0d, fills not covered by a pending fill %0d",
              model_pins_max, uncovered_fills);
     $display("cbc: scrub lines written back %0d, stall_o compared high %0d times", scrub_fixed,
