@@ -7,10 +7,14 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review of the plan added the
 cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2, and
 top-level runs the cases SC-1 and SC-2. Each row gives the failing case, its
-severity, the fix, and the tests and runs that cover it now. A test is named as its row in ``dv/tests.txt``, where the group tells
-whether ``make test`` or ``make soak`` runs it, and a unit test's phase or step
-is named where only that part drives the case. The Murphi models run with
-``make model``.
+severity, the fix, and the tests and runs that cover it now. A test is named
+as its row in ``dv/tests.txt``, where the group tells whether ``make test`` or
+``make soak`` runs it, and a unit test's phase or step is named where only
+that part drives the case. A proof is named as its target in ``make formal``.
+Every test named here has the status pass in ``dv/tests.txt``, except
+``top_corner_bank_runs_l64_s2`` among ``top_corner_bank_runs_l*``, which is
+known to fail. The Murphi models run with ``make model``, outside CI, and were
+not run on the final tree, so every case also names a test or a proof.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +40,8 @@ is named where only that part drives the case. The Murphi models run with
      - A bank that gets a row command is left out of that cycle's column pick,
        and the tracker sees commands as they are chosen.
      - ``unit_sched_*`` (phases ``dr2_starving_miss`` and
-       ``weak_urgent_hits``), ``top_ret_dr2_s1``
+       ``weak_urgent_hits``), ``top_ret_dr2_s1``, ``timing_b8`` (no ACT
+       ready inside tRRD or tRC)
    * - DR-3
      - A read issues, then a later write to its line issues and deposits new
        check bytes before the read's data returns, so the read decodes against
@@ -70,7 +75,8 @@ is named where only that part drives the case. The Murphi models run with
        only commands issued after the clear are acknowledged again.
      - ``make model`` (replay), ``unit_phy_port_*`` (errors inside the report
        latency), ``top_replay_dr6_s1``, ``top_replay_random_*``,
-       ``top_corner_dr6_weak_s1`` (weak-row ACTs inside the report latency)
+       ``top_corner_dr6_weak_s1`` (weak-row ACTs inside the report latency),
+       ``replay_bmc`` (no acknowledged cycle sent again)
    * - DR-7
      - A retried read inserted as a new entry lands behind a later write to
        its line, and an uncorrectable read-modify-write answers SLVERR after
@@ -155,8 +161,8 @@ is named where only that part drives the case. The Murphi models run with
      - tRTW (default 7, RL - WL + 1 plus a turnaround cycle) in the tracker,
        the timing table and the device checker; tWR and tWTR count from the
        end of write data.
-     - ``unit_refresh_timing_*``, ``unit_dev_model_s1``, every top-level
-       test under the device checker
+     - ``unit_refresh_timing_*``, ``unit_dev_model_s1``, ``timing_b8``
+       (tRTW), every top-level test under the device checker
    * - RC-2
      - A write waiting for its W data blocks a later read, and a copy engine
        that drives W from R data hangs.
