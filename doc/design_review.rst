@@ -216,7 +216,7 @@ not run on the final tree, so every case also names a test or a proof.
      - high
      - A fill also skips every byte that was dirty when the fill was issued.
      - ``make model`` (pipeline), ``unit_cbc_*`` (steps
-       ``fill_after_write_back`` and ``retry_skipped_fill``),
+       ``fill_after_write_back``, ``retry_skipped_fill`` and ``fill_chain``),
        ``top_ecc_mc2_s1``
    * - SC-1
      - A starving write head turns the read/write direction to writes while

@@ -42,7 +42,9 @@ Unit tests
        folding, holes and out-of-range lines, write-buffer contents, B order,
        backpressure on every channel, full write buffer, reads flowing while W
        is withheld (copy engine), lines without strobes that complete through
-       the last free slot and are never queued, reset under traffic
+       the last free slot and are never queued, reset under traffic, and a
+       random map whose fields for bank and row bits beyond the instance's own
+       hold random values
    * - ``unit_rob_*``
      - reorder buffer and RAM wrapper
      - random completion order, many IDs, one ID at full rate (DR-13), both
@@ -68,7 +70,8 @@ Unit tests
        against the newest data of its line, every valid byte through the
        lookup port, write-back requests with their byte enables and data,
        progress with every entry pinned or dirty, MC-1, MC-2, a retry that
-       meets a fill skipping its bytes, parity replays of writes and
+       meets a fill skipping its bytes, a chain of two fills pending on one
+       entry (step ``fill_chain``), parity replays of writes and
        write-backs, scrub entries, reset under traffic, and the code functions
        against an encoder of the testbench's own, at three parameter sets
    * - ``unit_refresh_*``
@@ -93,6 +96,19 @@ Unit tests
      - reset values, every writable field with random strobes, read-only and
        unmapped addresses, interrupts, the commit, the error log clear, the
        header's offsets
+   * - ``unit_regs_status_*``
+     - status registers
+     - every word address of the map against the register reference with
+       random status inputs: exactly the 27 status registers answer, each
+       with its fields in place, and the default instance's PARAMS value
+   * - ``unit_retention_ctrl_*``
+     - weak-row table, timing wheel and retention control
+     - the table window, the wheel at 1X, 2X and 4X, stalls and overflows,
+       every fallback cause in modes none, message and busy, the exit after
+       clean 4X sweeps at every temperature shift, with an interval count of
+       0 and intervals shorter than a cycle, saturating counts, every mode
+       change, writes during a change, and reset, each cycle against a
+       reference model
    * - ``unit_errlog_*``
      - error log and patrol scrub
      - every logged event against a reference model: both channels in one
@@ -122,7 +138,8 @@ Unit tests
        and resyncs
    * - ``unit_temp_filter_*``
      - temperature filter
-     - every change between the four codes at small counts, the delay of a
+     - the synchronizer's output against the code of two edges before,
+       every change between the four codes at small counts, the delay of a
        new code against TEMP_STABLE, codes held too briefly, the largest
        count of 65,535 and past it, and a code that takes effect at once when
        TEMP_STABLE is lowered below the time it has been stable
