@@ -1873,6 +1873,18 @@ module tb_cbc #(
     return unacked.size() == 0;
   endfunction
 
+  // A flush need not wait for the acknowledgement of a write burst without words, as it
+  // deposits nothing. Any other burst still unacknowledged would have left a dirty byte.
+  function automatic bit flush_clean();
+    for (int k = 0; k < CBC_ENTRIES; k++) begin
+      if (model[k].valid && (model[k].dirty != '0 || model[k].queued || model[k].flight)) return 0;
+    end
+    foreach (unacked[n]) begin
+      if (unacked[n].op.kind == OP_WB || unacked[n].op.words != '0) return 0;
+    end
+    return 1;
+  endfunction
+
   task automatic drain();
     int saved_ready = wb_ready_pct;
     int waited = 0;
@@ -2140,7 +2152,7 @@ module tb_cbc #(
     @(posedge clk);
     @(posedge clk);
     while (exp_flush_busy) @(posedge clk);
-    if (!cache_clean()) fail("directed flush: the cache holds dirty bytes after the flush");
+    if (!flush_clean()) fail("directed flush: the cache holds dirty bytes after the flush");
     if (queue_live() != 0) begin
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         if (q[i].valid && q[i].etype inside {ENTRY_WRITE, ENTRY_RMW, ENTRY_SCRUB})
