@@ -689,12 +689,98 @@ past the oldest unacknowledged one.
 Cover points
 ============
 
-The assertion modules carry cover properties (for example the reorder
-buffer's bypass, a full buffer and a stalled R channel), 86 in the unit
-testbenches' builds. Verilator counts them with ``--coverage-user``, and
-``make coverage`` writes each with its count to
-``build/coverage/cover_points.txt``. In the clean run of CI on the final tree
-85 were hit. The one that was not is ``FillCountFull`` of ``bhm_cbc``, an
-eighth pending fill on one cache entry, which needs a chain of writes,
-write-backs and re-reads within one read latency.
+The RTL carries 86 cover properties, each in the unit it watches. The
+wrappers carry none, so every one is built in a unit test. Verilator counts
+them with ``--coverage-user``, and ``make coverage`` writes each with its
+count to ``build/coverage/cover_points.txt``, followed by the number hit.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cover properties
+   * - ``bhm_cbc``
+     - ``FillCountFull``, ``FlushDone``
+   * - ``bhm_dlq``
+     - ``Full``, ``Missed``, ``Urgent``
+   * - ``bhm_errlog``
+     - ``BothChannels``, ``BucketReached``, ``LeakWithEvent``, ``Replacement``
+   * - ``bhm_host_port``
+     - ``EmptyLineRetired``, ``ReadWhileWriteWaits``
+   * - ``bhm_init``
+     - ``ChannelsTakeApart``, ``Done``, ``ValidWaits``
+   * - ``bhm_phy_port``
+     - ``ActAndReadSameCycle``, ``BackToBackWrites``, ``WriteFreedAfterReplay``
+   * - ``bhm_power``
+     - ``ChannelsTakeApart``, ``EntryWaitsForScrubOffer``, ``EntryWithdrawn``,
+       ``Overrun``, ``PowerDown``, ``SelfRefresh``, ``WindowClosedByRefresh``
+   * - ``bhm_rd_return``
+     - ``CorrectedLine``, ``FillThenData``, ``FwdCreditLow``, ``RdCreditLow``,
+       ``RetriedLine``, ``StrayData``
+   * - ``bhm_regs``
+     - ``CommitWhilePending``, ``EventAndClear``, ``IrqRaised``,
+       ``SlaveError``, ``TableRead``, ``TableWrite``, ``WindowLocked``
+   * - ``bhm_regs_ecc``
+     - ``CbcFlush``, ``ErrClear``
+   * - ``bhm_replay``
+     - ``ErrorInDrain``, ``ErrorInReopen``, ``ErrorInReplay``,
+       ``ForwardSkipped``, ``WakeIssued``
+   * - ``bhm_ret_ctrl``
+     - ``FallbackEntered``, ``FallbackLeft``, ``WriteDuringChange``
+   * - ``bhm_rob``
+     - ``BufferFull``, ``BypassTaken``, ``RStalled``, ``SuccessorPicked``
+   * - ``bhm_rob_wr``
+     - ``BothArrive``, ``SkidFull``
+   * - ``bhm_sb_rx``
+     - ``GapDiscard``, ``SequenceGap``
+   * - ``bhm_sched``
+     - ``DirectionSwitch``, ``FillPick``, ``IdleClose``, ``StarvingHeadTurn``,
+       ``StarvingRow``, ``WeakPreGrant``, ``WeakUrgentGrant``,
+       ``WriteBackForced``, ``WriteBackPick``
+   * - ``bhm_scrub``
+     - ``AllocWaits``, ``BothFixed``, ``LoadAtTake``, ``OfferWaits``,
+       ``RowWraps``, ``SlotHeld``
+   * - ``bhm_timing``
+     - ``TimeoutWithLaterDue``
+   * - ``bhm_txq``
+     - ``ForwardAttach``, ``ForwardAttachUndone``, ``MergeDone``,
+       ``QueueFull``, ``ReadRetried``, ``ScrubBehindHostWrite``,
+       ``WriteBackWithHostLine``
+   * - ``bhm_wdb``
+     - ``BufferFull``, ``EmptyManyBeats``, ``EmptySingleBeat``,
+       ``MergesBothChannels``, ``ScrubWaitsForW``
+   * - ``bhm_wrt``
+     - ``Revolution``, ``ScanStalled``, ``SlotOverflow``
+
+In the last run of ``make coverage``, from the 58 unit rows that run in
+Verilator, 85 of the 86 were hit.
+
+``FillCountFull`` (seven fills pending on one cache entry, the count at which
+an eighth is held back) cannot be reached in the cache's unit test. While
+fills are pending on an entry, a read needs a fill of its own only for a line
+whose bytes every pending fill skips. Such a line was dirty after the
+youngest pending fill was chosen, was written back after that, and lost its
+valid bytes to the retry of an uncorrectable read. Reads return in order, so
+every read whose retry adds a fill was chosen before the oldest pending fill.
+Its line was written before the read, because same-line order holds a
+younger write until the read is done, and the line must stay dirty until
+after the youngest pending fill. A write-back cleans every dirty byte of its
+entry. The write-back that lets the second fill be needed comes after the
+first fill was chosen and before the second, so it also cleans the line that
+a third fill would need, and no write can dirty that line again. Only a
+parity replay of an unacknowledged write deposits without a new write, and
+the unit testbench replays only while no read is outstanding. At most two
+fills can therefore be pending on one entry there.
+
+The step ``fill_chain`` builds that case: a fill for a line never read, then
+the retries of three lines that were dirty when it was chosen and have been
+written back since. The first retry needs a fill, and the second fill covers
+the other two lines. Every lookup is checked against the model, and the step
+fails unless exactly two fills are chosen on the entry and the most pending at
+once is two. No run
+of the four ``unit_cbc_*`` rows, in either simulator, showed more than two
+fills pending on one entry. At the top level a replay deposits again the
+check bytes of unacknowledged writes while reads are in flight, which this
+argument does not cover, and no top-level run measures the count. The
+hold-back of an eighth fill is therefore checked only by the unit's model
+and the assertion ``FillHeldBack``.
