@@ -69,6 +69,7 @@ module bhm_refresh
   localparam int LOW_NONE = 2 ** (LIMIT_W - 2) - 1;
   localparam int unsigned URGENT_CLAIMS = 3;
   localparam int unsigned CLAIM_W = $clog2(NUM_BANKS + 1);
+  localparam int unsigned PAY_DOWN_REFS = 2;
 
   `BHM_ASSERT_INIT(RefreshBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
 
@@ -377,13 +378,32 @@ module bhm_refresh
       balance_wide > -(limit_t'(pullin) << BANK_W));
   assign refresh_due = owed || pull_ok || at_limit;
 
+  // Once urgent in all-bank refresh, REFs are paid down to two below the limit before host
+  // ACTs may run again. At 16X one REF less its own tRFC buys back only four bank intervals,
+  // and a host row opened in that gap held every REF for tRAS, so the owed count never fell.
+  logic   paying_q;
+  logic   paying_d;
+  limit_t release_level;
+
+  assign release_level = limit_q - limit_t'(PAY_DOWN_REFS * NUM_BANKS);
+  assign paying_d = running && !per_bank_d &&
+      (urgent || (paying_q && owed && balance_wide > release_level));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paying_q <= 1'b0;
+    end else begin
+      paying_q <= paying_d;
+    end
+  end
+
   // all-bank refresh: for the mode, or once for a commit in per-bank mode
   logic all_bank_want;
   logic all_bank_due;
   logic per_bank_want;
 
   assign all_bank_want = running && !ref_busy_i && (per_bank_q ? commit_pending_q :
-      (urgent || ((owed || pull_ok) && idle) || (switch_wait && owed)));
+      (urgent || paying_q || ((owed || pull_ok) && idle) || (switch_wait && owed)));
   assign all_bank_due = per_bank_q || refresh_due;
   assign per_bank_want = running && per_bank_q && !commit_pending_q && (urgent || owed || pull_ok);
 
@@ -512,7 +532,7 @@ module bhm_refresh
   always_comb begin
     req_cmd_o = '{op: req_op_q, bank: MAX_BANK_W'(req_bank_q), row: '0, par: 1'b0};
     hold_o    = '0;
-    if (running && all_bank_want_q) hold_o = '1;
+    if (running && (all_bank_want_q || (paying_q && !per_bank_q))) hold_o = '1;
     else if (running && per_bank_want_q) hold_o = claim_q;
     case (req_op_q)
       ROW_PREA: req_valid_o = all_bank_want && prea_ok_i;
@@ -526,7 +546,7 @@ module bhm_refresh
 
   // urgent stays up while the request waits, so the scheduler can stop column commands to held
   // banks; otherwise a stream of reads keeps tRTP from ever being met
-  assign req_urgent_o  = urgent && (all_bank_want || per_bank_want);
+  assign req_urgent_o  = (urgent || paying_q) && (all_bank_want || per_bank_want);
   assign refpb_granted = req_gnt_i && req_op_q == ROW_REFPB;
   assign ref_granted   = req_gnt_i && req_op_q == ROW_REF;
   assign granted_mask  = refpb_granted ? NUM_BANKS'(1) << req_bank_q : '0;
