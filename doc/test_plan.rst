@@ -76,7 +76,8 @@ Unit tests
      - readiness against a reference model of every timing rule each cycle,
        including tRTW and power commands; both refresh modes at 1X, 2X and 4X,
        postponement and pull-in at their limits, a rise to 4X with refreshes
-       owed, steering under a stream, busy extension and time-out, shadow
+       owed, the pay-down of owed REFs after the urgent point at 4X and
+       16X, steering under a stream, busy extension and time-out, shadow
        commit, filter stability
    * - ``unit_phy_port_*``
      - PHY port and read return
@@ -180,6 +181,15 @@ Top-level tests
      - refresh mode and rate switching, postponement and pull-in limits,
        busy extensions and time-outs with their status and interrupt, the
        interrupt registers
+   * - ``top_refresh_urgent_fb16x_*``
+     - all-bank refresh at 16X (4X and a fallback started by a busy timeout
+       in busy mode), POSTPONE_MAX 8, no pull-in, and a master that keeps
+       both queues full for 40,000 cycles, so that owed REFs wait until
+       refresh is urgent. REF_STAT0.OWED, read on both lanes throughout, must
+       reach 7 and stay within 8. Some read must complete in every
+       2,000-cycle window with reads open, the REFs issued plus the change
+       in the owed count must be within two of the REFs due, and every line
+       is read back with no row lost.
    * - ``top_sched_*``
      - scheduler settings at their extremes under mixed traffic
    * - ``top_replay_<kind>_*``

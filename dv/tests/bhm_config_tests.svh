@@ -656,6 +656,126 @@ task automatic test_refresh_limit_phase();
   wait_idle();
 endtask
 
+// Queued host traffic at 16X all-bank refresh (4X and a retention fallback), with no PHY update:
+// owed REFs wait for the queue until refresh turns urgent (Refresh). Reads must keep completing,
+// the owed count must stay within POSTPONE_MAX and the REFs issued must follow the rate.
+localparam int unsigned URGENT_TRAFFIC_POSTPONE = 8;
+localparam int unsigned URGENT_TRAFFIC_WINDOW = 2000;
+
+task automatic test_refresh_urgent_traffic();
+  int unsigned cycles;
+  int unsigned owed;
+  int unsigned owed_max[NUM_PC];
+  int unsigned urgent_samples[NUM_PC];
+  int unsigned start_owed[NUM_PC];
+  longint start_count[NUM_PC];
+  longint start_cycle;
+  longint stop;
+  longint window_start;
+  longint window_lines;
+  longint windows;
+  real per_command;
+  real due;
+  real drift;
+  logic [31:0] data;
+  bit traffic_on;
+  if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 40000;
+  reg_write(REG_REF_CTRL, {12'd0, 4'd0, 4'd0, 4'(URGENT_TRAFFIC_POSTPONE), 7'd0, 1'b0});
+  set_device_postpone(URGENT_TRAFFIC_POSTPONE);
+  wait_init();
+
+  // 4X, then a busy timeout in busy mode starts a fallback of 255 clean sweeps
+  ret_setup_scaled(255);
+  ret_change(RET_BUSY);
+  temp_rate = 2'd2;
+  set_device_rate(2'd2);
+  wait_cycles(2000);
+  ret_expect_rate(2, "urgent_traffic");
+  reg_write(REG_REF_LIMIT, {16'd60, 16'd400});
+  dev_set_busy_limit(60);
+  ret_hold_refresh(0, TIMING_DEFAULT.trfc + 100);
+  wait_cycles(1500);
+  reg_write(REG_REF_LIMIT, {16'd400, 16'd400});
+  dev_set_busy_limit(400);
+  ret_expect_rate(4, "urgent_traffic in fallback");
+  per_command = real'(TIMING_DEFAULT.trefi) / 16.0;
+
+  // the master keeps the queues full, so no owed REF finds them empty
+  u_axi.set_gaps(0, 0, 0, 0, 0);
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    owed_max[pc] = 0;
+    urgent_samples[pc] = 0;
+    reg_read(ref_stat(pc, 0), data);
+    start_owed[pc]  = data[4:0];
+    start_count[pc] = config_refresh_count[pc];
+  end
+  start_cycle = cycle;
+  stop = cycle + cycles;
+  traffic_on = 1'b1;
+  windows = 0;
+  fork
+    begin
+      while (cycle < stop) replay_traffic(1, 4, 30, 32);
+      traffic_on = 1'b0;
+    end
+    while (traffic_on) begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        reg_read(ref_stat(pc, 0), data);
+        owed = data[4:0];
+        if (owed > owed_max[pc]) owed_max[pc] = owed;
+        if (owed >= URGENT_TRAFFIC_POSTPONE - 1) urgent_samples[pc]++;
+        if (owed > URGENT_TRAFFIC_POSTPONE) begin
+          test_fail($sformatf(
+                    "urgent_traffic: pc%0d owes %0d refreshes at cycle %0d, POSTPONE_MAX %0d",
+                    pc,
+                    owed,
+                    cycle,
+                    URGENT_TRAFFIC_POSTPONE
+                    ));
+        end
+      end
+      wait_cycles($urandom_range(20));
+    end
+
+    // reads complete in every window in which some are open
+    while (traffic_on) begin
+      window_start = cycle;
+      window_lines = u_sb.lines_read;
+      wait_cycles(URGENT_TRAFFIC_WINDOW);
+      if (u_sb.reads_outstanding() != 0 && u_sb.lines_read == window_lines) begin
+        test_fail($sformatf(
+                  "urgent_traffic: no read completed from cycle %0d to %0d", window_start, cycle));
+      end
+      windows++;
+    end
+  join
+
+  // REFs issued plus the change in the owed count, against the REFs due by the clock
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    reg_read(ref_stat(pc, 0), data);
+    due = real'(cycle - start_cycle) / per_command;
+    drift = real'(config_refresh_count[pc] - start_count[pc]) + real'(data[4:0]) -
+        real'(start_owed[pc]) - due;
+    $display(
+        "urgent_traffic: pc%0d, most owed %0d, %0d samples at the urgent point, %0d REFs, %0.1f due, drift %0.2f",
+        pc, owed_max[pc], urgent_samples[pc], config_refresh_count[pc] - start_count[pc], due,
+        drift);
+    if (urgent_samples[pc] == 0) begin
+      test_fail($sformatf(
+                "urgent_traffic: pc%0d never owed %0d refreshes, the urgent point was not reached",
+                pc,
+                URGENT_TRAFFIC_POSTPONE - 1
+                ));
+    end
+    if (drift > 2.0 || drift < -2.0)
+      test_fail($sformatf("urgent_traffic: pc%0d refreshes drift by %0.2f", pc, drift));
+  end
+  $display("urgent_traffic: %0d windows of %0d cycles, %0d lines read", windows,
+           URGENT_TRAFFIC_WINDOW, u_sb.lines_read);
+  read_back_pages();
+  if (dev_retention_violations() != 0) test_fail("urgent_traffic: rows lost");
+endtask
+
 // Refreshes on each lane and how the pseudo channel's one busy wire ends them, by the rule of
 // Refresh, Temperature and busy: a refresh ends once its tRFC or tRFCpb has passed and busy is
 // low, and a busy still high busy_limit cycles after that is a busy timeout, which ends it. The
@@ -1056,6 +1176,7 @@ task automatic run_config_test(string name, output bit found);
     "refresh_limits": test_refresh_limits(1'b0);
     "refresh_limits_per_bank": test_refresh_limits(1'b1);
     "refresh_limit_phase": test_refresh_limit_phase();
+    "refresh_urgent_traffic": test_refresh_urgent_traffic();
     "busy_all_bank": test_busy(1'b1);
     "busy_per_bank": test_busy(1'b0);
     "irq_regs": test_irq_regs();
