@@ -773,6 +773,19 @@ commands fit in the interval. At 16X an all-bank REF is due every 97 cycles at
 the reference timing, which leaves 25 cycles beside tRFC for PREA and tRP, so
 a busy extension at that rate lets the owed count grow.
 
+In all-bank refresh, refresh stays urgent from the urgent point until the
+balance is at most the limit less 2 · ``NUM_BANKS`` bank intervals, or until
+nothing is owed. For that time every bank is held against host ACTs, also
+while a REF runs, so the REFs follow each other at tRFC and the balance falls
+by the interval less tRFC with each of them. Host traffic runs again after
+the pay-down, until refresh is next urgent. The pay-down is needed at high
+rates. At 16X one REF buys back only about four bank intervals over its own
+tRFC, and a host row opened after it would delay the next REF by tRAS and
+tRP, so the owed count would stay at the limit and queued reads would never
+be served. At 16X and the reference timing, a queue that never empties sees
+six REFs in about 585 cycles, five of them back to back, and about 120
+cycles of host commands between the pay-downs.
+
 Retention window
 ----------------
 
@@ -822,7 +835,7 @@ Changes of limit, rate and mode
        starts
      - kept
    * - all-bank to per-bank
-     - taken only once the balance is at most ``postpone_max``
+     - taken only once the balance is below max(``postpone_max``, 1)
      - the excess over ``pullin_max`` REFpb is dropped
    * - timing commit REF in per-bank mode
      - pays ``NUM_BANKS``
@@ -830,12 +843,12 @@ Changes of limit, rate and mode
 
 A dropped refresh has already been done, so dropping it raises the recorded
 lowest reaches by the same amount. A switch to per-bank refresh also waits
-until no REF is running, because the REFpb that follows could not start before
-the next bank interval. Until the switch is taken, the engine stays in all-bank
+until no REF is running and the balance is below the per-bank limit, because
+the REFpb that follows could not start before the next bank interval. Until the switch is taken, the engine stays in all-bank
 refresh and asks for a REF whenever one is owed, whether or not requests are
-queued. Above a lowered limit the owed count may still rise by one while a REF
-is running, and it is back within the limit once the refreshes owed beyond it
-have been issued.
+queued. At or above a lowered limit, and after a switch to all-bank refresh,
+the owed count may still rise by one while a refresh is running, and it is
+back within the limit once the refreshes owed beyond it have been issued.
 
 Per-bank refresh in use
 -----------------------

@@ -583,14 +583,22 @@ banks, but the REF or REFpb itself waits until one is owed or may be pulled in.
 A register holds whether per-bank refresh is in use. It is cleared in the cycle
 the per-bank setting drops or the bank interval falls below its minimum, and
 the balance then takes the banks already refreshed and the round restarts. It
-is set again once the balance is at most ``postpone_max`` and no REF is
-running, because the REFpb that follows could otherwise not start before the
+is set again once the balance is below max(``postpone_max``, 1) and no REF
+is running, because the REFpb that follows could otherwise not start before the
 next bank interval.
 
 In all-bank refresh the engine asks for a REF when it is urgent, when it is
 owed or may pull in and the queue is empty, and whenever one is owed while a
 switch to per-bank refresh waits. It asks for PREA first when a bank is open,
 and holds all banks against ACT while it waits.
+
+A pay-down register is set whenever refresh is urgent in all-bank mode. It
+stays set while a REF is owed and the balance is above the registered limit
+less 2 · ``NUM_BANKS``, and it is cleared in per-bank mode and while the
+engine is stopped. While it is set the engine asks for REF as urgent and
+holds all banks, also while a REF runs. The hold from the wants starts a
+cycle late and no REF is wanted while one runs, so without the register a
+host ACT would take the first cycle after tRFC and hold the next REF for tRAS.
 
 In per-bank refresh the engine keeps a round mask of banks not yet refreshed
 and claims one bank of the round by the first matching tier below. It asks for

@@ -167,13 +167,11 @@ module bhm_refresh
 
   // limits
   logic     [POSTPONE_W-1:0] postpone_floor;
-  balance_t                  postpone;
   balance_t                  pullin;
   limit_t                    allowance_less_round;
   limit_t                    all_bank_limit;
 
   assign postpone_floor = (cfg_i.postpone_max == '0) ? POSTPONE_W'(1) : cfg_i.postpone_max;
-  assign postpone = balance_t'({1'b0, cfg_i.postpone_max});
   assign pullin = balance_t'({1'b0, cfg_i.pullin_max});
   assign allowance_less_round = limit_t'({1'b0, postpone_floor - 1'b1}) << BANK_W;
   assign all_bank_limit = allowance_less_round + limit_t'(1);
@@ -196,7 +194,10 @@ module bhm_refresh
   assign per_bank_fits = trefi >= per_bank_floor;
   assign per_bank_wanted = cfg_i.per_bank && per_bank_fits;
   assign leave_per_bank = running && per_bank_q && !per_bank_wanted;
-  assign switch_wait = !per_bank_q && per_bank_wanted && balance_q > postpone;
+  // the switch waits until the balance is below the per-bank limit, because at the limit the
+  // next interval would pass it before a REFpb could be issued
+  assign switch_wait = !per_bank_q && per_bank_wanted &&
+      balance_q >= balance_t'({1'b0, postpone_floor});
   assign enter_per_bank = running && !per_bank_q && per_bank_wanted && !switch_wait && !ref_busy_i;
   assign per_bank_d = (per_bank_q && !leave_per_bank) || enter_per_bank;
 
@@ -379,8 +380,8 @@ module bhm_refresh
   assign refresh_due = owed || pull_ok || at_limit;
 
   // Once urgent in all-bank refresh, REFs are paid down to two below the limit before host
-  // ACTs may run again. At 16X one REF less its own tRFC buys back only four bank intervals,
-  // and a host row opened in that gap held every REF for tRAS, so the owed count never fell.
+  // ACTs run again, because at 16X a REF buys back only about four bank intervals over its own
+  // tRFC, and a host row opened after each one would hold the next for tRAS.
   logic   paying_q;
   logic   paying_d;
   limit_t release_level;
@@ -597,25 +598,39 @@ module bhm_refresh
   assign unused_fields = ^{row_cmd_i.bank, row_cmd_i.row, row_cmd_i.par, cfg_i.temp_stable,
                            cfg_i.busy_limit};
 
-  // the owed count never grows past the limit, or past one at a limit of zero; above a lowered
-  // limit it is worked off until the balance is below the urgent point again
-  logic owed_within;
-  logic recovering_q;
+  // The owed count never grows past the limit, or past one at a limit of zero. A lowered limit
+  // or a switch to all-bank refresh can leave the count at the limit while a refresh runs, and
+  // the next interval then passes it, so from there the count is only worked off until the
+  // balance is below the urgent point again.
+  logic                  owed_within;
+  logic                  recovering_q;
+  logic [POSTPONE_W-1:0] postpone_q;
+  logic                  lowered;
+  logic                  owed_steady;
 
   assign owed_within = commands <= balance_t'({1'b0, postpone_floor});
+  assign lowered = cfg_i.postpone_max < postpone_q;
+  assign owed_steady = owed_within && !recovering_q && !lowered && !leave_per_bank;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      postpone_q <= '0;
+    end else begin
+      postpone_q <= cfg_i.postpone_max;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recovering_q <= 1'b0;
-    end else if (!owed_within) begin
+    end else if (!owed_within || lowered || leave_per_bank) begin
       recovering_q <= 1'b1;
     end else if (!at_limit) begin
       recovering_q <= 1'b0;
     end
   end
 
-  `BHM_ASSERT(OwedWithinLimit, owed_within && !recovering_q ##1 $stable(cfg_i.postpone_max)
-                               |-> owed_within)
+  `BHM_ASSERT(OwedWithinLimit, owed_steady ##1 $stable(cfg_i.postpone_max) |-> owed_within)
   `BHM_ASSERT(GrantNeedsRequest, req_gnt_i |-> req_valid_o)
   `BHM_ASSERT(GrantMatchesChoice,
               req_gnt_i |-> row_cmd_i.op == req_cmd_o.op && row_cmd_i.bank == req_cmd_o.bank)

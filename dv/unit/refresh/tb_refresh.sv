@@ -14,6 +14,7 @@ module tb_refresh;
   localparam int BALANCE_MAX = 1023;
   // refreshes of a bank between two visits of one row in the retention check
   localparam int RETENTION_SWEEP = 8;
+  localparam int PAY_DOWN_REFS = 2;
 
   typedef bit bool_t;
 
@@ -340,8 +341,10 @@ module tb_refresh;
   int balance;
   int phase;
   bit close;
+  bit paying;
   bit model_per_bank;
   bit recovering;
+  int postpone_seen;
   bit record_pending;
   int reach_pending;
   int clamp_pending;
@@ -363,6 +366,7 @@ module tb_refresh;
   int max_owed;
   int max_ahead;
   int forced_precharges;
+  int paid_down;
   int steered_refpb;
   int pulled_in_refreshes;
   int commits_done;
@@ -415,8 +419,10 @@ module tb_refresh;
     balance = 0;
     phase = 0;
     close = 1'b0;
+    paying = 1'b0;
     model_per_bank = 1'b0;
     recovering = 1'b0;
+    postpone_seen = 0;
     record_pending = 1'b0;
     reach_pending = 0;
     clamp_pending = 0;
@@ -529,6 +535,8 @@ module tb_refresh;
            ));
     if ((!enable || self_refresh) && (req_valid || hold != '0))
       fail($sformatf("cycle %0d: request or hold while stopped", now));
+    if (enable && !self_refresh && paying && !model_per_bank && hold != '1)
+      fail($sformatf("cycle %0d: hold %h while REFs are paid down", now, hold));
     if (model_pending && cfg_refresh.per_bank && model_per_bank && enable && !self_refresh &&
         now - commit_time > COMMIT_DEADLINE)
       fail($sformatf(
@@ -550,6 +558,8 @@ module tb_refresh;
     int step;
     int b;
     int urgent_floor;
+    bit urgent_now;
+    bit paying_next;
     int commands_before;
     int commands_after;
     int sum;
@@ -561,8 +571,10 @@ module tb_refresh;
     int base;
     int less_round;
     bit recovering_before;
+    bit lowered;
     int phase_before;
     running = enable && !self_refresh;
+    lowered = int'(cfg_refresh.postpone_max) < postpone_seen;
     b = int'(r.bank);
     shift = shift_seen;
     shift_seen = model_shift();
@@ -572,14 +584,23 @@ module tb_refresh;
     ref_all = gnt && r.op == ROW_REF;
     own = model_per_bank ? refpb : ref_all;
 
+    // Once urgent in all-bank refresh, the engine stays urgent while a REF is owed and the
+    // balance is above the limit less two all-bank intervals.
+    urgent_now = balance >= limit || (balance + 1 == limit && close);
+    paying_next = urgent_now ||
+        (paying && balance > 0 && balance > limit - PAY_DOWN_REFS * int'(NUM_BANKS));
+
     // what the engine asked for and got
     urgent_floor = limit;
+    if (gnt && paying && !snap_urgent)
+      fail($sformatf("cycle %0d: not urgent while paying down, balance %0d", now, balance));
+    if (ref_all && paying && !urgent_now) paid_down++;
     if (gnt && r.op == ROW_PRE && snap_hits[b]) begin
       forced_precharges++;
       if (!snap_urgent) fail($sformatf("cycle %0d: PRE of bank %0d with hits, not urgent", now, b));
     end
     if (gnt && ((balance >= urgent_floor && !snap_urgent) ||
-                (snap_urgent && balance < urgent_floor - 1)))
+                (snap_urgent && balance < urgent_floor - 1 && !paying)))
       fail($sformatf(
            "cycle %0d: urgent %0b with balance %0d, limit %0d", now, snap_urgent, balance, limit));
     if (own && commands_before <= 0) begin
@@ -619,7 +640,7 @@ module tb_refresh;
     // mode in use
     wanted = cfg_refresh.per_bank && per_bank_fits(shift);
     leave = running && model_per_bank && !wanted;
-    waiting = !model_per_bank && wanted && balance > int'(cfg_refresh.postpone_max);
+    waiting = !model_per_bank && wanted && balance >= postpone_floor();
     enter = running && !model_per_bank && wanted && !waiting && !snap_ref_busy;
 
     // balance and round
@@ -669,11 +690,13 @@ module tb_refresh;
     base = model_per_bank ? postpone_floor() : less_round + 1;
     limit = (least + less_round < base) ? least + less_round : base;
     if (running) close = phase_before + step * 17 >= int'(model_active.trefi) * (tick ? 2 : 1);
+    paying = running && !model_per_bank && paying_next;
 
     commands_after = commands_of(balance, model_per_bank);
-    recovering_before = recovering;
-    if (commands_after > postpone_floor()) recovering = 1'b1;
+    recovering_before = recovering || lowered || leave;
+    if (commands_after > postpone_floor() || lowered || leave) recovering = 1'b1;
     else if (balance < limit) recovering = 1'b0;
+    postpone_seen = int'(cfg_refresh.postpone_max);
     if (commands_after > max_owed) max_owed = commands_after;
     if (-commands_after > max_ahead) max_ahead = -commands_after;
     if (!model_per_bank && enable) all_bank_phases++;
@@ -816,16 +839,17 @@ module tb_refresh;
 
   task automatic report_phase(string name);
     $display(
-        "tb_refresh: %s: max owed %0d, max ahead %0d, forced PRE %0d, REFpb to idle banks %0d, pulled in %0d, rounds %0d, ext %0d, timeouts %0d, commits %0d, all-bank cycles %0d, mode switches %0d, errors %0d",
-        name, max_owed, max_ahead, forced_precharges, steered_refpb, pulled_in_refreshes,
-        round_count, ext_pulses, timeout_pulses, commits_done, all_bank_phases, mode_switches,
-        errors);
+        "tb_refresh: %s: max owed %0d, max ahead %0d, forced PRE %0d, paid-down REF %0d, REFpb to idle banks %0d, pulled in %0d, rounds %0d, ext %0d, timeouts %0d, commits %0d, all-bank cycles %0d, mode switches %0d, errors %0d",
+        name, max_owed, max_ahead, forced_precharges, paid_down, steered_refpb,
+        pulled_in_refreshes, round_count, ext_pulses, timeout_pulses, commits_done,
+        all_bank_phases, mode_switches, errors);
   endtask
 
   task automatic clear_marks();
     max_owed = 0;
     max_ahead = 0;
     forced_precharges = 0;
+    paid_down = 0;
     steered_refpb = 0;
     pulled_in_refreshes = 0;
     commits_done = 0;
@@ -870,6 +894,7 @@ module tb_refresh;
     temp_target = 3;
     phase_traffic(PHASE_CYCLES / 2, T_RANDOM, T_ALL_HITS, 1000);
     report_phase("all-bank to 4X");
+    need(paid_down > 0, "all-bank REFs paid down after the urgent point");
 
     // per-bank, streaming at 1X
     clear_marks();
@@ -958,6 +983,7 @@ module tb_refresh;
     phase_traffic(PHASE_CYCLES / 4, T_RANDOM, T_STREAM, 1000);
     report_phase("fallback 16X");
     need(all_bank_phases > PHASE_CYCLES / 2 - 100 && mode_switches >= 2, "all-bank refresh at 16X");
+    need(paid_down > 0, "all-bank REFs paid down at 16X");
 
     // no drift: refreshes issued and owed follow NUM_BANKS per tREFI
     begin
