@@ -779,10 +779,10 @@ nothing is owed. For that time every bank is held against host ACTs, also
 while a REF runs, so the REFs follow each other at tRFC and the balance falls
 by the interval less tRFC with each of them. Host traffic runs again after
 the pay-down, until refresh is next urgent. The pay-down is needed at high
-rates. At 16X one REF buys back only about four bank intervals over its own
-tRFC, and a host row opened after it would delay the next REF by tRAS and
-tRP, so the owed count would stay at the limit and queued reads would never
-be served. At 16X and the reference timing, a queue that never empties sees
+rates. At 16X only about a quarter of each interval is left beside tRFC, and
+a host row opened after each REF would delay the next one by tRAS and tRP, so
+the owed count would stay at the limit and queued reads would never be
+served. At 16X and the reference timing, a queue that never empties sees
 six REFs in about 585 cycles, five of them back to back, and about 120
 cycles of host commands between the pay-downs.
 

@@ -380,8 +380,8 @@ module bhm_refresh
   assign refresh_due = owed || pull_ok || at_limit;
 
   // Once urgent in all-bank refresh, REFs are paid down to two below the limit before host
-  // ACTs run again, because at 16X a REF buys back only about four bank intervals over its own
-  // tRFC, and a host row opened after each one would hold the next for tRAS.
+  // ACTs run again, because at 16X only about a quarter of each interval is left beside tRFC,
+  // and a host row opened after each REF would hold the next one for tRAS.
   logic   paying_q;
   logic   paying_d;
   limit_t release_level;
