@@ -181,11 +181,12 @@ Top-level tests
      - refresh mode and rate switching, postponement and pull-in limits,
        busy extensions and time-outs with their status and interrupt, the
        interrupt registers
-   * - ``top_refresh_urgent_fb16x_*``
+   * - ``top_refresh_urgent_fb16x_*``, ``top_refresh_urgent_ab4x_s5``,
+       ``top_refresh_urgent_ab1x_s6``
      - all-bank refresh at 16X (4X and a fallback started by a busy timeout
-       in busy mode), POSTPONE_MAX 8, no pull-in, and a master that keeps
-       both queues full for 40,000 cycles, so that owed REFs wait until
-       refresh is urgent. REF_STAT0.OWED, read on both lanes throughout, must
+       in busy mode), at 4X and at 1X, POSTPONE_MAX 8, no pull-in, and a
+       master that keeps both queues full for 40,000 cycles, so that owed
+       REFs wait until refresh is urgent. REF_STAT0.OWED, read on both lanes throughout, must
        reach 7 and stay within 8. Some read must complete in every
        2,000-cycle window with reads open, the REFs issued plus the change
        in the owed count must be within two of the REFs due, and every line

@@ -656,14 +656,18 @@ task automatic test_refresh_limit_phase();
   wait_idle();
 endtask
 
-// Queued host traffic at 16X all-bank refresh (4X and a retention fallback), with no PHY update:
-// owed REFs wait for the queue until refresh turns urgent (Refresh). Reads must keep completing,
-// the owed count must stay within POSTPONE_MAX and the REFs issued must follow the rate.
+// Queued host traffic in all-bank refresh, by default at 16X (+CODE=2 and a retention fallback
+// with +FALLBACK=1), with no PHY update: owed REFs wait for the queue until refresh turns urgent
+// (Refresh). Reads must keep completing, the owed count must stay within POSTPONE_MAX and the
+// REFs issued must follow the rate.
 localparam int unsigned URGENT_TRAFFIC_POSTPONE = 8;
 localparam int unsigned URGENT_TRAFFIC_WINDOW = 2000;
 
 task automatic test_refresh_urgent_traffic();
   int unsigned cycles;
+  int unsigned code;
+  int unsigned fallback;
+  int unsigned rate;
   int unsigned owed;
   int unsigned owed_max[NUM_PC];
   int unsigned urgent_samples[NUM_PC];
@@ -680,25 +684,35 @@ task automatic test_refresh_urgent_traffic();
   logic [31:0] data;
   bit traffic_on;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 40000;
+  if (!$value$plusargs("CODE=%d", code)) code = 2;
+  if (!$value$plusargs("FALLBACK=%d", fallback)) fallback = 1;
+  rate = (1 << shift_of(2'(code))) * ((fallback != 0) ? 4 : 1);
   reg_write(REG_REF_CTRL, {12'd0, 4'd0, 4'd0, 4'(URGENT_TRAFFIC_POSTPONE), 7'd0, 1'b0});
   set_device_postpone(URGENT_TRAFFIC_POSTPONE);
   wait_init();
-
-  // 4X, then a busy timeout in busy mode starts a fallback of 255 clean sweeps
-  ret_setup_scaled(255);
-  ret_change(RET_BUSY);
-  temp_rate = 2'd2;
-  set_device_rate(2'd2);
+  if (fallback != 0) begin
+    ret_setup_scaled(255);
+    ret_change(RET_BUSY);
+  end else begin
+    set_device_scale(128);
+  end
+  temp_rate = 2'(code);
+  set_device_rate(2'(code));
   wait_cycles(2000);
-  ret_expect_rate(2, "urgent_traffic");
-  reg_write(REG_REF_LIMIT, {16'd60, 16'd400});
-  dev_set_busy_limit(60);
-  ret_hold_refresh(0, TIMING_DEFAULT.trfc + 100);
-  wait_cycles(1500);
-  reg_write(REG_REF_LIMIT, {16'd400, 16'd400});
-  dev_set_busy_limit(400);
-  ret_expect_rate(4, "urgent_traffic in fallback");
-  per_command = real'(TIMING_DEFAULT.trefi) / 16.0;
+  ret_expect_rate(shift_of(2'(code)), "urgent_traffic");
+
+  // a busy timeout in busy mode starts a fallback of 255 clean sweeps
+  if (fallback != 0) begin
+    reg_write(REG_REF_LIMIT, {16'd60, 16'd400});
+    dev_set_busy_limit(60);
+    ret_hold_refresh(0, TIMING_DEFAULT.trfc + 100);
+    wait_cycles(1500);
+    reg_write(REG_REF_LIMIT, {16'd400, 16'd400});
+    dev_set_busy_limit(400);
+    ret_expect_rate(shift_of(2'(code)) + 2, "urgent_traffic in fallback");
+  end
+  per_command = real'(TIMING_DEFAULT.trefi) / real'(rate);
+  $display("urgent_traffic: rate %0dX, all-bank interval %0.1f cycles", rate, per_command);
 
   // the master keeps the queues full, so no owed REF finds them empty
   u_axi.set_gaps(0, 0, 0, 0, 0);
