@@ -844,9 +844,9 @@ Changes of limit, rate and mode
 A dropped refresh has already been done, so dropping it raises the recorded
 lowest reaches by the same amount. A switch to per-bank refresh also waits
 until no REF is running and the balance is below the per-bank limit, because
-the REFpb that follows could not start before the next bank interval. Until the switch is taken, the engine stays in all-bank
-refresh and asks for a REF whenever one is owed, whether or not requests are
-queued. At or above a lowered limit, and after a switch to all-bank refresh,
+the REFpb that follows could not start before the next bank interval. Until
+the switch is taken, the engine stays in all-bank refresh and asks for a REF
+whenever one is owed, whether or not requests are queued. At or above a lowered limit, and after a switch to all-bank refresh,
 the owed count may still rise by one while a refresh is running, and it is
 back within the limit once the refreshes owed beyond it have been issued.
 

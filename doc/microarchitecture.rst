@@ -584,8 +584,8 @@ A register holds whether per-bank refresh is in use. It is cleared in the cycle
 the per-bank setting drops or the bank interval falls below its minimum, and
 the balance then takes the banks already refreshed and the round restarts. It
 is set again once the balance is below max(``postpone_max``, 1) and no REF
-is running, because the REFpb that follows could otherwise not start before the
-next bank interval.
+is running, because the REFpb that follows could otherwise not start before
+the next bank interval.
 
 In all-bank refresh the engine asks for a REF when it is urgent, when it is
 owed or may pull in and the queue is empty, and whenever one is owed while a
