@@ -846,9 +846,10 @@ lowest reaches by the same amount. A switch to per-bank refresh also waits
 until no REF is running and the balance is below the per-bank limit, because
 the REFpb that follows could not start before the next bank interval. Until
 the switch is taken, the engine stays in all-bank refresh and asks for a REF
-whenever one is owed, whether or not requests are queued. At or above a lowered limit, and after a switch to all-bank refresh,
-the owed count may still rise by one while a refresh is running, and it is
-back within the limit once the refreshes owed beyond it have been issued.
+whenever one is owed, whether or not requests are queued. At or above a
+lowered limit, and after a switch to all-bank refresh, the owed count may
+still rise by one while a refresh is running, and it is back within the limit
+once the refreshes owed beyond it have been issued.
 
 Per-bank refresh in use
 -----------------------
