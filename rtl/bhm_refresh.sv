@@ -69,6 +69,7 @@ module bhm_refresh
   localparam int LOW_NONE = 2 ** (LIMIT_W - 2) - 1;
   localparam int unsigned URGENT_CLAIMS = 3;
   localparam int unsigned CLAIM_W = $clog2(NUM_BANKS + 1);
+  localparam int unsigned PAY_DOWN_REFS = 2;
 
   `BHM_ASSERT_INIT(RefreshBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
 
@@ -166,13 +167,11 @@ module bhm_refresh
 
   // limits
   logic     [POSTPONE_W-1:0] postpone_floor;
-  balance_t                  postpone;
   balance_t                  pullin;
   limit_t                    allowance_less_round;
   limit_t                    all_bank_limit;
 
   assign postpone_floor = (cfg_i.postpone_max == '0) ? POSTPONE_W'(1) : cfg_i.postpone_max;
-  assign postpone = balance_t'({1'b0, cfg_i.postpone_max});
   assign pullin = balance_t'({1'b0, cfg_i.pullin_max});
   assign allowance_less_round = limit_t'({1'b0, postpone_floor - 1'b1}) << BANK_W;
   assign all_bank_limit = allowance_less_round + limit_t'(1);
@@ -195,7 +194,10 @@ module bhm_refresh
   assign per_bank_fits = trefi >= per_bank_floor;
   assign per_bank_wanted = cfg_i.per_bank && per_bank_fits;
   assign leave_per_bank = running && per_bank_q && !per_bank_wanted;
-  assign switch_wait = !per_bank_q && per_bank_wanted && balance_q > postpone;
+  // the switch waits until the balance is below the per-bank limit, because at the limit the
+  // next interval would pass it before a REFpb could be issued
+  assign switch_wait = !per_bank_q && per_bank_wanted &&
+      balance_q >= balance_t'({1'b0, postpone_floor});
   assign enter_per_bank = running && !per_bank_q && per_bank_wanted && !switch_wait && !ref_busy_i;
   assign per_bank_d = (per_bank_q && !leave_per_bank) || enter_per_bank;
 
@@ -377,13 +379,32 @@ module bhm_refresh
       balance_wide > -(limit_t'(pullin) << BANK_W));
   assign refresh_due = owed || pull_ok || at_limit;
 
+  // Once urgent in all-bank refresh, REFs are paid down to two below the limit before host
+  // ACTs run again, because at 16X only about a quarter of each interval is left beside tRFC,
+  // and a host row opened after each REF would hold the next one for tRAS.
+  logic   paying_q;
+  logic   paying_d;
+  limit_t release_level;
+
+  assign release_level = limit_q - limit_t'(PAY_DOWN_REFS * NUM_BANKS);
+  assign paying_d = running && !per_bank_d &&
+      (urgent || (paying_q && owed && balance_wide > release_level));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paying_q <= 1'b0;
+    end else begin
+      paying_q <= paying_d;
+    end
+  end
+
   // all-bank refresh: for the mode, or once for a commit in per-bank mode
   logic all_bank_want;
   logic all_bank_due;
   logic per_bank_want;
 
   assign all_bank_want = running && !ref_busy_i && (per_bank_q ? commit_pending_q :
-      (urgent || ((owed || pull_ok) && idle) || (switch_wait && owed)));
+      (urgent || paying_q || ((owed || pull_ok) && idle) || (switch_wait && owed)));
   assign all_bank_due = per_bank_q || refresh_due;
   assign per_bank_want = running && per_bank_q && !commit_pending_q && (urgent || owed || pull_ok);
 
@@ -512,7 +533,7 @@ module bhm_refresh
   always_comb begin
     req_cmd_o = '{op: req_op_q, bank: MAX_BANK_W'(req_bank_q), row: '0, par: 1'b0};
     hold_o    = '0;
-    if (running && all_bank_want_q) hold_o = '1;
+    if (running && (all_bank_want_q || (paying_q && !per_bank_q))) hold_o = '1;
     else if (running && per_bank_want_q) hold_o = claim_q;
     case (req_op_q)
       ROW_PREA: req_valid_o = all_bank_want && prea_ok_i;
@@ -526,7 +547,7 @@ module bhm_refresh
 
   // urgent stays up while the request waits, so the scheduler can stop column commands to held
   // banks; otherwise a stream of reads keeps tRTP from ever being met
-  assign req_urgent_o  = urgent && (all_bank_want || per_bank_want);
+  assign req_urgent_o  = (urgent || paying_q) && (all_bank_want || per_bank_want);
   assign refpb_granted = req_gnt_i && req_op_q == ROW_REFPB;
   assign ref_granted   = req_gnt_i && req_op_q == ROW_REF;
   assign granted_mask  = refpb_granted ? NUM_BANKS'(1) << req_bank_q : '0;
@@ -577,25 +598,39 @@ module bhm_refresh
   assign unused_fields = ^{row_cmd_i.bank, row_cmd_i.row, row_cmd_i.par, cfg_i.temp_stable,
                            cfg_i.busy_limit};
 
-  // the owed count never grows past the limit, or past one at a limit of zero; above a lowered
-  // limit it is worked off until the balance is below the urgent point again
-  logic owed_within;
-  logic recovering_q;
+  // The owed count never grows past the limit, or past one at a limit of zero. A lowered limit
+  // or a switch to all-bank refresh can leave the count at the limit while a refresh runs, and
+  // the next interval then passes it, so from there the count is only worked off until the
+  // balance is below the urgent point again.
+  logic                  owed_within;
+  logic                  recovering_q;
+  logic [POSTPONE_W-1:0] postpone_q;
+  logic                  lowered;
+  logic                  owed_steady;
 
   assign owed_within = commands <= balance_t'({1'b0, postpone_floor});
+  assign lowered = cfg_i.postpone_max < postpone_q;
+  assign owed_steady = owed_within && !recovering_q && !lowered && !leave_per_bank;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      postpone_q <= '0;
+    end else begin
+      postpone_q <= cfg_i.postpone_max;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recovering_q <= 1'b0;
-    end else if (!owed_within) begin
+    end else if (!owed_within || lowered || leave_per_bank) begin
       recovering_q <= 1'b1;
     end else if (!at_limit) begin
       recovering_q <= 1'b0;
     end
   end
 
-  `BHM_ASSERT(OwedWithinLimit, owed_within && !recovering_q ##1 $stable(cfg_i.postpone_max)
-                               |-> owed_within)
+  `BHM_ASSERT(OwedWithinLimit, owed_steady ##1 $stable(cfg_i.postpone_max) |-> owed_within)
   `BHM_ASSERT(GrantNeedsRequest, req_gnt_i |-> req_valid_o)
   `BHM_ASSERT(GrantMatchesChoice,
               req_gnt_i |-> row_cmd_i.op == req_cmd_o.op && row_cmd_i.bank == req_cmd_o.bank)
