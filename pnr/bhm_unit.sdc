@@ -21,14 +21,16 @@ set_input_delay -min 150 -clock clk $inputs
 set_output_delay -min -100 -clock clk $outputs
 
 # configuration ports come straight from the register block's flops, so
-# they must leave it within 15 % of the period and arrive by 20 %
+# they must leave it within 20 % of the period and arrive by 25 %. A flop
+# held to 150 ps at BC reaches about 340 ps at WC, which a budget of 15 %
+# did not leave room for.
 set config_inputs [get_ports -quiet cfg*_i]
 if {[llength $config_inputs] > 0} {
-  set_input_delay -max [expr {0.2 * $clock_period}] -clock clk $config_inputs
+  set_input_delay -max [expr {0.25 * $clock_period}] -clock clk $config_inputs
 }
 set config_outputs [get_ports -quiet cfg*_o]
 if {[llength $config_outputs] > 0} {
-  set_output_delay -max [expr {0.85 * $clock_period}] -clock clk $config_outputs
+  set_output_delay -max [expr {0.8 * $clock_period}] -clock clk $config_outputs
 }
 
 # a path straight through a unit, such as a ready that steers a valid, gets
@@ -40,7 +42,7 @@ foreach port $config_inputs {
 }
 set_max_delay [expr {1.55 * $clock_period}] -from $data_inputs -to $outputs
 if {[llength $config_inputs] > 0} {
-  set_max_delay [expr {1.15 * $clock_period}] -from $config_inputs -to $outputs
+  set_max_delay [expr {1.2 * $clock_period}] -from $config_inputs -to $outputs
 }
 
 # the reset is not buffered before placement, so only data pins are timed
