@@ -1,6 +1,6 @@
-# gatesyn tools/synth_layout.tcl TOP FILE_LIST SDC OUT_DIR PARAMS THREADS LIB...
-lassign $argv top file_list sdc out_dir params threads
-set libs [lrange $argv 6 end]
+# gatesyn tools/synth_layout.tcl TOP FILE_LIST SDC OUT_DIR PARAMS THREADS EFFORT LIB...
+lassign $argv top file_list sdc out_dir params threads effort
+set libs [lrange $argv 7 end]
 file mkdir $out_dir
 set_thread_count $threads
 
@@ -32,7 +32,7 @@ read_sdc $sdc
 # aim 100 ps short of the layout's clock, which leaves room for wires and hold buffers
 set_clock_uncertainty -setup 150 [get_clocks clk]
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-synthesize -stages $out_dir/stages
+synthesize -effort $effort -stages $out_dir/stages
 report_results
 report_checks
 report_cell_usage

@@ -32,7 +32,12 @@ PNR_TOOL := laypnr
 EQV_TOOL := eqcheck
 
 # $(call layout_synth_run,TOP,FILE_LIST,SDC,OUT_DIR,PARAMS,THREADS)
-layout_synth_run = $(SYN_TOOL) $(CURDIR)/tools/synth_layout.tcl $(1) $(2) $(3) $(4) "$(5)" $(6) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
+layout_synth_run = $(SYN_TOOL) $(CURDIR)/tools/synth_layout.tcl $(1) $(2) $(3) $(4) "$(5)" $(6) \
+  $(or $(layout_synth_effort_$(1)),medium) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
+
+# the scheduler's pick misses the clock at medium effort, and high gains
+# about 80 ps of it in the synthesis estimate
+layout_synth_effort_bhm_sched := high
 
 # $(call layout_ref_run,TOP,FILE_LIST,OUT_FILE,PARAMS)
 layout_ref_run = $(SYN_TOOL) ref --top $(1) -I include -D SYNTHESIS=1 $(foreach p,$(4),-G $(p)) \
