@@ -6,8 +6,9 @@ The design is laid out unit by unit on the ASAP7 platform of
 OpenROAD-flow-scripts. Each unit is synthesized alone at the slow corner, and
 the flow takes that netlist from floorplan to routing, fill and the final
 report. ``make pnr`` runs every unit in turn, and ``make pnr-NAME`` runs one
-(for example ``make pnr-bhm_retention``). Both run outside CI. The results of a
-unit are in ``build/pnr/NAME``.
+(for example ``make pnr-bhm_retention``). Both run outside CI, and
+``make -k pnr`` goes on past a unit that fails. The results of a unit are in
+``build/pnr/NAME``.
 
 Units
 =====
@@ -17,7 +18,14 @@ Every unit of ``rtl/`` is in exactly one layout. Shared building blocks
 and the packages) are laid out in every unit that instantiates them. The
 scheduler, the transaction queue and the check-burst cache pass 40,000 cells
 at the default sizes, so they are laid out at 8 banks, 13 row bits and a queue
-depth of 32.
+depth of 32, the smallest sizes the design allows.
+
+The check-burst cache still has 45,227 cells at these sizes. Its 16 entries
+are fixed by the package, and each holds a check burst of 32 bytes with a
+valid, a dirty and a write-back bit and a 3-bit skip count per byte, which
+makes about 8,650 of its registers. The queue depth only sets how many queue
+entries keep a cache index (40 at a depth of 32), so no size parameter makes
+the cache smaller, and it is laid out as it is.
 
 .. list-table::
    :header-rows: 1
@@ -72,8 +80,12 @@ depth of 32.
      - reduced
      -
 
-The wrappers ``bhm_pc`` and ``bhm_top`` hold the connections between units and
-a few gates of their own. They are not laid out.
+The wrappers ``bhm_pc`` and ``bhm_top`` are not laid out. They hold the
+connections between the units and a few gates of their own, so a layout of
+their own would show little, and the whole design (553,554 cells in
+synthesis) has not been laid out in one piece. The paths between units are
+covered by the port budgets below, except for chains through more than one
+unit.
 
 Constraints
 ===========
@@ -102,32 +114,45 @@ the whole clock latency of the unit, and the padding broke setup at WC.
      - 60 % (1,500 ps)
      - 40 % from a register to the port
    * - configuration inputs (``cfg*_i``)
-     - 20 % (500 ps)
-     - 80 % from the port to a register
-   * - configuration outputs of the register block (``cfg*_o``)
-     - 85 % (2,125 ps)
-     - 15 % from its register to the port
+     - 25 % (625 ps)
+     - 75 % from the port to a register
+   * - configuration outputs (``cfg*_o``)
+     - 80 % (2,000 ps)
+     - 20 % from a register to the port
    * - a path from an input straight to an output
      - by ``set_max_delay``
      - 35 % (875 ps)
 
 A path from a register of one unit to a register of another therefore uses at
 most 40 % of the period on each side and leaves 20 % (500 ps) for the wires
-between the units. A configuration port is driven straight from a flop of the
-register block, which must reach its port by 15 % of the period, so the
-receiving unit sees it by 20 %. A path that passes through a unit from port to
-port (a ready that steers a valid, or a configuration field that steers a
-request) is given 35 % of the period. The unit budgets do not cover a chain
-of three units through such a path, and only the assembled design can time
-it.
+between the units. A configuration port is driven straight from a flop, in
+the register block or in the refresh engine (``cfg_timing_o``). It must reach
+its port by 20 % of the period, and the receiving unit takes it to arrive by
+25 %, which leaves 5 % for the wires. A path that passes through a unit from
+port to port (a ready that steers a valid, or a configuration field that
+steers a request) is given 35 % of the period. The unit budgets do not cover
+a chain of three units through such a path, and only the assembled design
+can time it.
+
+The configuration outputs had 15 % of the period before, which could not be
+met together with the hold budget. The delay from a flop to its port at WC is
+about 2.2 times that at BC, so an output padded to hold until 150 ps at BC
+arrives near 340 ps at WC, while 15 % less the uncertainty leaves 325 ps.
+Hold repair stopped about 20 ps short at BC in ``bhm_refresh`` and
+``bhm_regs``, because more padding would have broken setup at WC. At 20 %
+the same output has 450 ps at WC.
 
 The reset ``rst_ni`` is not buffered by synthesis, so it is not timed
 (``set_false_path``). The temperature code ``temp_rate_i`` enters through its
 own synchronizer and is not timed either. Synthesis for layout aims 100 ps
 short of the clock, and repair in the flow keeps 20 ps of setup and hold
-margin. Hold repair in the flow stops at a fifth of the instance count, so
+margin. The scheduler is synthesized at a higher effort than the other
+units, which took 82 ps off its worst path in the synthesis estimate. Hold
+repair in the flow stops at a fifth of the instance count, so
 ``pnr/repair_hold.tcl`` repairs hold once more after the clock tree with a
-limit of 60 %. Units with wide ports take a pin on every routing track.
+limit of 60 %. Units with wide ports take a pin on every routing track, and
+units with macros are placed at 30 % core utilization with a halo of 2 µm
+around each macro.
 
 Checks
 ======
@@ -138,16 +163,21 @@ setup and hold at each corner. ``scripts/pnr_check.py`` reads these reports
 and the router's metrics, and fails on a missing report or figure, an
 unrouted net, a DRC violation of the router, or a negative slack at either
 corner. ``make pnr`` then proves the routed netlist (``6_final.v``) equal to
-the RTL of the unit with the equivalence checker, at the same parameters.
-Only a proof passes.
+the RTL of the unit with the equivalence checker, at the same parameters, on
+three threads and within an hour. Only a proof passes.
 
 Results
 =======
 
 The table gives the last run of each unit with the settings in ``pnr/``.
-Cells are the placed standard cells without fill, including tap cells,
-buffers and hold buffers. Slacks are in picoseconds, and the total negative
-slack was 0 wherever the worst slack is positive.
+Every figure in a row was measured by ``make pnr-NAME`` of that unit, with
+``PNR_CORES`` at 3 on a shared machine of 8 cores. Where that target stopped
+at a failed check, the proof was run by ``make pnr-equiv-NAME``. Cells are the
+placed standard cells without fill, including tap cells, buffers and hold
+buffers. Slacks are in picoseconds, and the total negative slack was 0
+wherever the worst slack is positive. The run time is the wall time of
+``make pnr-NAME`` from synthesis to the end of the proof, and it changed with
+the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -161,7 +191,7 @@ slack was 0 wherever the worst slack is positive.
      - BC hold
      - Router DRC, unrouted nets
      - Equivalence
-     - Check
+     - Run time (min:s)
    * - ``bhm_temp_filter``
      - 120 / 242
      - 101
@@ -171,57 +201,87 @@ slack was 0 wherever the worst slack is positive.
      - +20.4
      - 0, 0
      - proved
-     - pass
-   * - ``bhm_scrub``
-     - 815 / 1,593
-     - 357
-     - +321.4
-     - +35.1
-     - +652.8
-     - +17.9
-     - 0, 0
-     - proved
-     - pass
+     - 0:52
    * - ``bhm_init``
-     - 559 / 1,372
+     - 559 / 1,369
      - 257
-     - +379.5
-     - +101.9
-     - +682.0
-     - +21.3
+     - +439.6
+     - +98.7
+     - +705.7
+     - +22.0
      - 0, 0
      - proved
-     - pass
+     - 0:58
+   * - ``bhm_scrub``
+     - 805 / 1,581
+     - 356
+     - +318.4
+     - +27.7
+     - +646.2
+     - +18.2
+     - 0, 0
+     - proved
+     - 0:57
    * - ``bhm_power``
-     - 1,190 / 1,829
-     - 502
-     - +271.7
-     - +36.8
-     - +624.9
-     - +19.8
+     - 1,192 / 1,818
+     - 503
+     - +246.2
+     - +25.9
+     - +608.7
+     - +18.1
      - 0, 0
      - proved
-     - pass
+     - 1:01
+   * - ``bhm_retention``
+     - 2,387 / 11,277 and 4 macros
+     - 48,051
+     - -8.9 (total -17.5)
+     - +70.2
+     - +457.1
+     - +20.4
+     - 0, 0
+     - proved
+     - 1:03
+   * - ``bhm_refresh``
+     - 2,938 / 5,313
+     - 1,045
+     - +53.3
+     - +25.0
+     - +257.9
+     - +16.6
+     - 0, 0
+     - proved
+     - 1:44
    * - ``bhm_errlog``
-     - 5,497 / 8,910
-     - 1,998
-     - +545.7
-     - +33.8
-     - +752.5
-     - +14.0
+     - 5,464 / 8,866
+     - 1,993
+     - +538.4
+     - +36.1
+     - +749.2
+     - +16.3
      - 0, 0
      - proved
-     - pass
+     - 1:11
+   * - ``bhm_regs``
+     - 6,423 / 15,065
+     - 2,408
+     - +53.4
+     - +30.1
+     - +251.3
+     - +15.4
+     - 0, 0
+     - proved
+     - 2:13
    * - ``bhm_timing``
-     - 13,274 / 17,470
-     - 4,256
-     - +222.0
-     - +38.6
-     - +585.3
-     - +9.0
+     - 13,286 / 17,452
+     - 4,263
+     - +198.1
+     - +42.4
+     - +595.0
+     - +8.3
      - 0, 0
      - proved
-     - pass
+     - 2:26
    * - ``bhm_dlq``
      - 17,765 / 25,705
      - 5,442
@@ -231,62 +291,103 @@ slack was 0 wherever the worst slack is positive.
      - +19.1
      - 0, 0
      - proved
-     - pass
+     - 1:40
+   * - ``bhm_txq``
+     - 21,708 / 33,322
+     - 7,125
+     - +97.4
+     - +37.3
+     - +539.7
+     - +10.8
+     - 0, 0
+     - proved
+     - 4:08
+   * - ``bhm_sched``
+     - 23,739 / 33,341
+     - 7,034
+     - -162.5 (total -19,578.9)
+     - +32.8
+     - +340.5
+     - +19.8
+     - 0, 0
+     - proved
+     - 9:24
+   * - ``bhm_host_port``
+     - 26,589 / 57,902 and 18 macros
+     - 29,410
+     - +20.8
+     - +43.3
+     - +496.9
+     - +18.3
+     - 0, 0
+     - proved
+     - 5:07
    * - ``bhm_phy_port``
-     - 27,995 / 49,812
-     - 9,166
-     - +99.4
-     - +38.5
-     - +509.9
-     - +10.1
-     - 0, 0
-     - not ended after 6 minutes
-     - timing and routing pass
-   * - ``bhm_retention``
-     - 2,389 / 10,949 and 4 macros
-     - 48,051
-     - +90.0
-     - +83.4
-     - +474.6
-     - +19.6
+     - 28,342 / 49,901
+     - 9,203
+     - +90.7
+     - +39.2
+     - +486.8
+     - +9.4
      - 0, 0
      - proved
-     - pass
-   * - ``bhm_refresh``
-     - 3,027 / 5,105
-     - 1,066
-     - +6.7
-     - +26.8
-     - +172.2
-     - -19.8 (total -2,214.8)
+     - 3:45
+   * - ``bhm_rob``
+     - 35,145 / not reported, and 8 macros
+     - not reported
+     - not reported
+     - not reported
+     - not reported
+     - not reported
+     - 326, not reported
+     - proved
+     - 3:00
+   * - ``bhm_cbc``
+     - 45,227 / 66,263
+     - 14,300
+     - +184.2
+     - +38.2
+     - +529.0
+     - +14.8
      - 0, 0
      - proved
-     - fails on hold
-   * - ``bhm_regs``
-     - 6,440 / 13,202
-     - 2,422
-     - +4.8
-     - +32.3
-     - +160.6
-     - -22.1 (total -9,632.1)
-     - 0, 0
-     - proved
-     - fails on hold
+     - 7:15
 
-The proof of ``bhm_phy_port`` had not ended when these figures were taken,
-so that layout is not yet shown equal to its RTL.
+``make pnr-bhm_sched`` and ``make pnr-bhm_retention`` stop at the failed
+check and ``make pnr-bhm_rob`` in the final report, so their run times leave
+out the proof. ``make pnr-equiv-NAME`` proved these three netlists, in 1:51
+for the scheduler and in under 15 s for the other two. Thirteen of the
+sixteen layouts pass every check. The other three are described below, with
+every attempt that was run.
 
-In ``bhm_refresh`` and ``bhm_regs`` every failing hold endpoint is an output,
-and in ``bhm_regs`` every one is a configuration output (``cfg*_o``). Such an
-output must leave the unit within 15 % of the period and hold until 150 ps,
-and hold repair stopped short of the minimum at BC, because the padding would
-break setup at WC.
+``bhm_sched`` misses setup at WC by 162.5 ps on 233 endpoints. Its pick
+reaches the column and row command outputs (``col_issue_o``, ``row_cmd_o``,
+``issue_entry_o``) 1,113 ps after the clock edge at WC, clock tree included,
+where the output budget allows 950 ps. The paths from inputs such as
+``enable_i`` to its registers miss by up to 136 ps. Synthesized at the default
+effort, the same unit missed by 239.7 ps. The miss lies in the depth of the
+pick logic, about twenty gates, and not in the placement, so it needs a
+change to the RTL or a budget of its own for the pick ports, which the units
+that take the pick would then have to meet.
 
-The other units were not laid out with these settings in the time
-available: ``bhm_host_port``, ``bhm_rob``,
-``bhm_txq``, ``bhm_sched`` and ``bhm_cbc``. Under an earlier budget, which gave
-port-to-port paths 10 to 20 % of the period, the synthesis estimate missed
-the clock for ``bhm_host_port`` (from ``cfg_map_i`` to
-``rob_alloc_decerr_o``) and ``bhm_sched`` (from ``wr_ok_i`` to ``col_issue_o``),
-all port-to-port paths. At the reduced sizes ``bhm_cbc`` still has 46,530
-cells.
+``bhm_retention`` misses setup at WC by 8.9 ps on two outputs, from the
+write tracker's pointer (``u_wrt.ptr_q``) to ``dlq_push_valid_o``. Every
+register of the unit waits for a clock tree that also reaches the four RAMs
+on a die of 219 µm, and the launch of this path came 287 ps after the edge.
+The tree changes from run to run with small changes of the netlist. Under the
+earlier configuration budget (configuration inputs at 20 %) the same unit met
+setup with 90.0 ps to spare, with a tree of at most 246 ps, from a netlist
+that differed by two cells. A die at 40 % utilization missed by 29.4 ps, a
+netlist synthesized at a higher effort by 70.9 ps, and sink clusters of at
+most 20 µm in the clock tree by 29.3 ps. None of these is kept.
+
+``bhm_rob`` does not route clean. The router leaves 326 spacing faults and
+shorts on M4 at the pins of the register file ``g_macro[7]``, which was
+placed 2.7 µm from the next one, and the final report stops on the shorts,
+because no parasitics can be extracted. The figures of the final report are
+therefore missing. The routed database, timed with parasitics estimated from
+the placement outside the make targets, has 67,442 cells on 25,276 µm², no
+unrouted net, and slacks of +138.2 and +26.0 ps (setup and hold) at WC and
++517.8 and +20.0 ps at BC. Halos of 4 µm and 10 µm around the macros left
+779 and 1,087 faults, at the pins of three register files each, so the halo
+stays at 2 µm.
