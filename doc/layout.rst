@@ -23,7 +23,7 @@ depth of 32, the smallest sizes the design allows.
 The check-burst cache still has 45,227 cells at these sizes. Its 16 entries
 are fixed by the package, and each holds a check burst of 32 bytes with a
 valid, a dirty and a write-back bit and a 3-bit skip count per byte, which
-makes about 8,650 of its registers. The queue depth only sets how many queue
+makes 7,168 of its 8,653 registers. The queue depth only sets how many queue
 entries keep a cache index (40 at a depth of 32), so no size parameter makes
 the cache smaller, and it is laid out as it is.
 
