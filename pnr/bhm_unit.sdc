@@ -20,10 +20,9 @@ set_output_delay -max $port_delay -clock clk $outputs
 set_input_delay -min 150 -clock clk $inputs
 set_output_delay -min -100 -clock clk $outputs
 
-# configuration ports come straight from the register block's flops, so
-# they must leave it within 20 % of the period and arrive by 25 %. A flop
-# held to 150 ps at BC reaches about 340 ps at WC, which a budget of 15 %
-# did not leave room for.
+# configuration ports come straight from flops and must leave the unit within
+# 20 % of the period, as a flop held to 150 ps at BC reaches about 340 ps at
+# WC, and arrive by 25 %
 set config_inputs [get_ports -quiet cfg*_i]
 if {[llength $config_inputs] > 0} {
   set_input_delay -max [expr {0.25 * $clock_period}] -clock clk $config_inputs
