@@ -31,6 +31,11 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # room for the macros and their halos
 export CORE_UTILIZATION = 30
+
+# a unit's own macro placement, where it has one
+ifneq ($(wildcard $(PNR_HOME)/$(PNR_UNIT)_macros.tcl),)
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/$(PNR_UNIT)_macros.tcl
+endif
 endif
 
 export POST_CTS_TCL = $(PNR_HOME)/repair_hold.tcl
