@@ -39,42 +39,15 @@ the cache smaller, and it is laid out as it is.
      - default
      - 18 ``fakeregfile_64x64``
    * - ``bhm_rob``
-     - ``bhm_rob_wr``
-     - default
-     - 8 ``fakeregfile_128x64``
-   * - ``bhm_regs``
-     - ``bhm_regs_map``, ``bhm_regs_status``, ``bhm_regs_ecc``
-     - default
-     -
-   * - ``bhm_retention``
-     - ``bhm_sb_rx``, ``bhm_wrt``, ``bhm_ret_ctrl``, ``bhm_sweep_timer``
-     - default
-     - 4 ``fakeram7_2048x39``
-   * - ``bhm_scrub``, ``bhm_errlog``, ``bhm_init``, ``bhm_power``,
-       ``bhm_temp_filter``
-     - none besides shared blocks
-     - default
-     -
-   * - ``bhm_timing``
-     - ``bhm_timing_timer``
-     - default
-     -
-   * - ``bhm_refresh``, ``bhm_dlq``
-     - none
-     - default
-     -
-   * - ``bhm_phy_port``
-     - ``bhm_replay``, ``bhm_rd_return``
-     - default
-     -
-   * - ``bhm_txq``
-     - ``bhm_age_matrix``
-     - reduced
-     -
-   * - ``bhm_sched``
-     - ``bhm_sched_stage1``
-     - reduced
-     -
+     - 35,145 / 66,917 and 8 macros
+     - 25,276
+     - +118.7
+     - +52.6
+     - +559.7
+     - +15.1
+     - 0, 0
+     - proved
+     - 3:39
    * - ``bhm_cbc``
      - none
      - reduced
@@ -153,6 +126,13 @@ repair in the flow stops at a fifth of the instance count, so
 limit of 60 %. Units with wide ports take a pin on every routing track, and
 units with macros are placed at 30 % core utilization with a halo of 2 µm
 around each macro.
+
+The eight register files of ``bhm_rob`` are placed by
+``pnr/bhm_rob_macros.tcl``, in two columns of four at the sides of the core
+with their pins facing inward and on M4 tracks.
+Where the placer arranged them itself, the router left 326, 779 and 1,087
+spacing faults and shorts on M4 at the pins of some of them, at halos of 2, 4
+and 10 µm, and the final report stopped on the shorts.
 
 Checks
 ======
@@ -354,11 +334,10 @@ the load of the machine.
      - 7:15
 
 ``make pnr-bhm_sched`` and ``make pnr-bhm_retention`` stop at the failed
-check and ``make pnr-bhm_rob`` in the final report, so their run times leave
-out the proof. ``make pnr-equiv-NAME`` proved these three netlists, in 1:51
-for the scheduler and in under 15 s for the other two. Thirteen of the
-sixteen layouts pass every check. The other three are described below, with
-every attempt that was run.
+check, so their run times leave out the proof. ``make pnr-equiv-NAME`` proved
+both netlists, in 1:51 for the scheduler and in a few seconds for the
+retention unit. Fourteen of the sixteen layouts pass every check. The other
+two are described below, with every attempt that was run.
 
 ``bhm_sched`` misses setup at WC by 162.5 ps on 233 endpoints. Its pick
 reaches the column and row command outputs (``col_issue_o``, ``row_cmd_o``,
@@ -380,14 +359,3 @@ setup with 90.0 ps to spare, with a tree of at most 246 ps, from a netlist
 that differed by two cells. A die at 40 % utilization missed by 29.4 ps, a
 netlist synthesized at a higher effort by 70.9 ps, and sink clusters of at
 most 20 µm in the clock tree by 29.3 ps. None of these is kept.
-
-``bhm_rob`` does not route clean. The router leaves 326 spacing faults and
-shorts on M4 at the pins of the register file ``g_macro[7]``, which was
-placed 2.7 µm from the next one, and the final report stops on the shorts,
-because no parasitics can be extracted. The figures of the final report are
-therefore missing. The routed database, timed with parasitics estimated from
-the placement outside the make targets, has 67,442 cells on 25,276 µm², no
-unrouted net, and slacks of +138.2 and +26.0 ps (setup and hold) at WC and
-+517.8 and +20.0 ps at BC. Halos of 4 µm and 10 µm around the macros left
-779 and 1,087 faults, at the pins of three register files each, so the halo
-stays at 2 µm.
