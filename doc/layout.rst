@@ -357,5 +357,6 @@ The tree changes from run to run with small changes of the netlist. Under the
 earlier configuration budget (configuration inputs at 20 %) the same unit met
 setup with 90.0 ps to spare, with a tree of at most 246 ps, from a netlist
 that differed by two cells. A die at 40 % utilization missed by 29.4 ps, a
-netlist synthesized at a higher effort by 70.9 ps, and sink clusters of at
-most 20 µm in the clock tree by 29.3 ps. None of these is kept.
+netlist synthesized at a higher effort by 70.9 ps, sink clusters of at most
+20 µm in the clock tree by 29.3 ps, and the RAMs placed by hand in two pairs
+with their pins facing a channel by 111.1 ps. None of these is kept.
