@@ -39,15 +39,42 @@ the cache smaller, and it is laid out as it is.
      - default
      - 18 ``fakeregfile_64x64``
    * - ``bhm_rob``
-     - 35,145 / 66,917 and 8 macros
-     - 25,276
-     - +118.7
-     - +52.6
-     - +559.7
-     - +15.1
-     - 0, 0
-     - proved
-     - 3:39
+     - ``bhm_rob_wr``
+     - default
+     - 8 ``fakeregfile_128x64``
+   * - ``bhm_regs``
+     - ``bhm_regs_map``, ``bhm_regs_status``, ``bhm_regs_ecc``
+     - default
+     -
+   * - ``bhm_retention``
+     - ``bhm_sb_rx``, ``bhm_wrt``, ``bhm_ret_ctrl``, ``bhm_sweep_timer``
+     - default
+     - 4 ``fakeram7_2048x39``
+   * - ``bhm_scrub``, ``bhm_errlog``, ``bhm_init``, ``bhm_power``,
+       ``bhm_temp_filter``
+     - none besides shared blocks
+     - default
+     -
+   * - ``bhm_timing``
+     - ``bhm_timing_timer``
+     - default
+     -
+   * - ``bhm_refresh``, ``bhm_dlq``
+     - none
+     - default
+     -
+   * - ``bhm_phy_port``
+     - ``bhm_replay``, ``bhm_rd_return``
+     - default
+     -
+   * - ``bhm_txq``
+     - ``bhm_age_matrix``
+     - reduced
+     -
+   * - ``bhm_sched``
+     - ``bhm_sched_stage1``
+     - reduced
+     -
    * - ``bhm_cbc``
      - none
      - reduced
@@ -313,15 +340,15 @@ the load of the machine.
      - proved
      - 3:45
    * - ``bhm_rob``
-     - 35,145 / not reported, and 8 macros
-     - not reported
-     - not reported
-     - not reported
-     - not reported
-     - not reported
-     - 326, not reported
+     - 35,145 / 66,917 and 8 macros
+     - 25,276
+     - +118.7
+     - +52.6
+     - +559.7
+     - +15.1
+     - 0, 0
      - proved
-     - 3:00
+     - 3:39
    * - ``bhm_cbc``
      - 45,227 / 66,263
      - 14,300
