@@ -156,10 +156,11 @@ around each macro.
 
 The eight register files of ``bhm_rob`` are placed by
 ``pnr/bhm_rob_macros.tcl``, in two columns of four at the sides of the core
-with their pins facing inward and on M4 tracks.
-Where the placer arranged them itself, the router left 326, 779 and 1,087
-spacing faults and shorts on M4 at the pins of some of them, at halos of 2, 4
-and 10 µm, and the final report stopped on the shorts.
+with their pins facing inward and on M4 tracks. Where the placer arranged
+them itself, at halos of 2, 4 and 10 µm, the router left 326, 779 and 1,087
+spacing faults and shorts on M4 at the pins of some of them, and at 2 µm the
+final report stopped on the shorts, because no parasitics could be
+extracted.
 
 Checks
 ======

@@ -34,7 +34,7 @@ pnr-%:
 	  PNR_SDC=$(PNR_HOME)/bhm_unit.sdc PNR_MACROS="$(PNR_MACROS_$*)" \
 	  NUM_CORES=$(PNR_CORES) $(layout_flow_vars) \
 	  -o results/asap7/$*/base/1_2_yosys.v -o results/asap7/$*/base/1_2_yosys.sdc finish > flow.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	  || { tail -n 30 flow.log; exit 1; }
 	set -o pipefail; python3 scripts/pnr_check.py $(BUILD)/pnr/$* $* | tee $(BUILD)/pnr/$*/check.txt
 	$(MAKE) --no-print-directory pnr-equiv-$*
 
