@@ -251,15 +251,15 @@ the load of the machine.
      - proved
      - 1:03
    * - ``bhm_refresh``
-     - 2,938 / 5,313
-     - 1,045
-     - +53.3
-     - +25.0
-     - +257.9
-     - +16.6
+     - 2,995 / 5,428
+     - 1,055
+     - +52.8
+     - +24.3
+     - +257.6
+     - +16.1
      - 0, 0
      - proved
-     - 1:44
+     - 1:31
    * - ``bhm_errlog``
      - 5,464 / 8,866
      - 1,993
@@ -291,25 +291,25 @@ the load of the machine.
      - proved
      - 2:26
    * - ``bhm_dlq``
-     - 17,765 / 25,705
-     - 5,442
-     - +159.6
-     - +42.3
-     - +557.5
-     - +19.1
+     - 18,492 / 26,566
+     - 5,595
+     - +194.3
+     - +52.8
+     - +572.0
+     - +17.9
      - 0, 0
      - proved
-     - 1:40
+     - 2:50
    * - ``bhm_txq``
-     - 21,708 / 33,322
-     - 7,125
-     - +97.4
-     - +37.3
-     - +539.7
-     - +10.8
+     - 21,666 / 33,610
+     - 7,126
+     - +100.4
+     - +30.6
+     - +530.9
+     - +14.4
      - 0, 0
      - proved
-     - 4:08
+     - 4:29
    * - ``bhm_sched``
      - 23,739 / 33,341
      - 7,034
@@ -329,7 +329,7 @@ the load of the machine.
      - +18.3
      - 0, 0
      - proved
-     - 5:07
+     - 5:31
    * - ``bhm_phy_port``
      - 28,342 / 49,901
      - 9,203
@@ -341,15 +341,15 @@ the load of the machine.
      - proved
      - 3:45
    * - ``bhm_rob``
-     - 35,145 / 66,917 and 8 macros
-     - 25,276
-     - +118.7
-     - +52.6
-     - +559.7
-     - +15.1
+     - 36,296 / 70,648 and 8 macros
+     - 25,543
+     - +93.7
+     - +52.9
+     - +549.3
+     - +18.0
      - 0, 0
      - proved
-     - 3:39
+     - 7:16
    * - ``bhm_cbc``
      - 45,227 / 66,263
      - 14,300
