@@ -11,7 +11,7 @@ COVERAGE_VERILATOR := verilator --binary --timing --assert --coverage-line --cov
 # CPU time and runs them up to five times slower. Those with runs of a minute or more are
 # optimized.
 COVERAGE_OPTIMIZE := --MAKEFLAGS 'OPT_FAST=-O1 OPT_GLOBAL=-O1'
-COVERAGE_OPTIMIZED_TOPS := tb_sched tb_refresh tb_errlog tb_timing
+COVERAGE_OPTIMIZED_TOPS := tb_sched tb_refresh tb_errlog tb_timing tb_cbc
 
 COVERAGE_FLAGS = --waivers dv/coverage_waivers.tsv --out $(BUILD)/coverage
 
