@@ -1096,6 +1096,10 @@ module tb_top
     g_dev[0].u_dev.set_unwritten_zero(1'b1);
     g_dev[1].u_dev.set_unwritten_zero(1'b1);
     apply_reset(10);
+
+    // each test of the run_*_test lists is called in a fork of its own, so that Verilator builds it
+    // as a separate coroutine. Inlined into this block, the whole suite became one C++ function
+    // that took the compiler most of an hour.
     begin
       bit found;
       run_retention_test(test_name, found);

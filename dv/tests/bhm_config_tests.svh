@@ -1048,20 +1048,22 @@ endtask
 task automatic run_config_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "timing_commit": test_timing_commit(1'b0);
-    "timing_commit_all_bank": test_timing_commit(1'b1);
-    "init_sequence": test_init_sequence(TIMING_SLOW);
-    "timing_wide": test_init_sequence(TIMING_WIDE);
-    "refresh_switch": test_refresh_switch();
-    "refresh_limits": test_refresh_limits(1'b0);
-    "refresh_limits_per_bank": test_refresh_limits(1'b1);
-    "refresh_limit_phase": test_refresh_limit_phase();
-    "busy_all_bank": test_busy(1'b1);
-    "busy_per_bank": test_busy(1'b0);
-    "irq_regs": test_irq_regs();
-    "sched_extremes": test_sched_extremes(1'b0);
-    "sched_extremes_batch": test_sched_extremes(1'b1);
-    "sched_setting": test_sched_setting();
+    // verilog_format: off
+    "timing_commit": fork test_timing_commit(1'b0); join
+    "timing_commit_all_bank": fork test_timing_commit(1'b1); join
+    "init_sequence": fork test_init_sequence(TIMING_SLOW); join
+    "timing_wide": fork test_init_sequence(TIMING_WIDE); join
+    "refresh_switch": fork test_refresh_switch(); join
+    "refresh_limits": fork test_refresh_limits(1'b0); join
+    "refresh_limits_per_bank": fork test_refresh_limits(1'b1); join
+    "refresh_limit_phase": fork test_refresh_limit_phase(); join
+    "busy_all_bank": fork test_busy(1'b1); join
+    "busy_per_bank": fork test_busy(1'b0); join
+    "irq_regs": fork test_irq_regs(); join
+    "sched_extremes": fork test_sched_extremes(1'b0); join
+    "sched_extremes_batch": fork test_sched_extremes(1'b1); join
+    "sched_setting": fork test_sched_setting(); join
+    // verilog_format: on
     default: found = 1'b0;
   endcase
 endtask

@@ -874,12 +874,14 @@ endtask
 task automatic run_corner_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "dr6_weak": test_dr6_weak();
-    "sr_frames": test_sr_frames();
-    "upd_busy": test_upd_busy();
-    "ret_bank_runs": test_ret_bank_runs();
-    "reset_apb": test_reset_apb();
-    "faw_partial_act": test_faw_partial_act();
+    // verilog_format: off
+    "dr6_weak": fork test_dr6_weak(); join
+    "sr_frames": fork test_sr_frames(); join
+    "upd_busy": fork test_upd_busy(); join
+    "ret_bank_runs": fork test_ret_bank_runs(); join
+    "reset_apb": fork test_reset_apb(); join
+    "faw_partial_act": fork test_faw_partial_act(); join
+    // verilog_format: on
     default: found = 1'b0;
   endcase
 endtask

@@ -314,9 +314,11 @@ endtask
 task automatic run_coverage_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "replay_states": test_replay_states();
-    "stray_data": test_stray_data();
-    "replay_forward": test_replay_forward();
+    // verilog_format: off
+    "replay_states": fork test_replay_states(); join
+    "stray_data": fork test_stray_data(); join
+    "replay_forward": fork test_replay_forward(); join
+    // verilog_format: on
     default: found = 1'b0;
   endcase
 endtask

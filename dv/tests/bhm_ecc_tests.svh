@@ -2050,27 +2050,29 @@ endtask
 task automatic run_ecc_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "ecc_code": test_ecc_code();
-    "ecc_strobes": test_ecc_strobes();
-    "ecc_empty_lines": test_ecc_empty_lines();
-    "sr_scrub": test_sr_scrub();
-    "ecc_correctable": test_ecc_correctable();
-    "ecc_uncorrectable": test_ecc_uncorrectable();
-    "ecc_retry": test_ecc_retry();
-    "ecc_dr3": test_ecc_dr3();
-    "ecc_dr4": test_ecc_dr4();
-    "ecc_dr5": test_ecc_dr5();
-    "ecc_dr7": test_ecc_dr7();
-    "ecc_mc1": test_ecc_mc1();
-    "ecc_mc2": test_ecc_mc2();
-    "ecc_scrub": test_ecc_scrub();
-    "ecc_bucket": test_ecc_bucket();
-    "ecc_records": test_ecc_records();
-    "ecc_cache_full": test_ecc_cache_full();
-    "ecc_forward": test_ecc_forward();
-    "ecc_writeback": test_ecc_writeback();
-    "ecc_random": test_ecc_random();
-    "ecc_flush": test_ecc_flush();
+    // verilog_format: off
+    "ecc_code": fork test_ecc_code(); join
+    "ecc_strobes": fork test_ecc_strobes(); join
+    "ecc_empty_lines": fork test_ecc_empty_lines(); join
+    "sr_scrub": fork test_sr_scrub(); join
+    "ecc_correctable": fork test_ecc_correctable(); join
+    "ecc_uncorrectable": fork test_ecc_uncorrectable(); join
+    "ecc_retry": fork test_ecc_retry(); join
+    "ecc_dr3": fork test_ecc_dr3(); join
+    "ecc_dr4": fork test_ecc_dr4(); join
+    "ecc_dr5": fork test_ecc_dr5(); join
+    "ecc_dr7": fork test_ecc_dr7(); join
+    "ecc_mc1": fork test_ecc_mc1(); join
+    "ecc_mc2": fork test_ecc_mc2(); join
+    "ecc_scrub": fork test_ecc_scrub(); join
+    "ecc_bucket": fork test_ecc_bucket(); join
+    "ecc_records": fork test_ecc_records(); join
+    "ecc_cache_full": fork test_ecc_cache_full(); join
+    "ecc_forward": fork test_ecc_forward(); join
+    "ecc_writeback": fork test_ecc_writeback(); join
+    "ecc_random": fork test_ecc_random(); join
+    "ecc_flush": fork test_ecc_flush(); join
+    // verilog_format: on
     default: found = 1'b0;
   endcase
 endtask

@@ -644,15 +644,17 @@ endtask
 task automatic run_order_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "order_forward_race": test_order_forward_race();
-    "order_narrow_whole_line": test_order_narrow_whole_line();
-    "order_forward_mix": test_order_forward_mix();
-    "order_line_storm": test_order_line_storm();
-    "order_wrap_fixed": test_order_wrap_fixed();
-    "order_long_bursts": test_order_long_bursts();
-    "order_full_buffers": test_order_full_buffers();
-    "order_one_id": test_order_one_id();
-    "order_map_xor": test_order_map_xor();
+    // verilog_format: off
+    "order_forward_race": fork test_order_forward_race(); join
+    "order_narrow_whole_line": fork test_order_narrow_whole_line(); join
+    "order_forward_mix": fork test_order_forward_mix(); join
+    "order_line_storm": fork test_order_line_storm(); join
+    "order_wrap_fixed": fork test_order_wrap_fixed(); join
+    "order_long_bursts": fork test_order_long_bursts(); join
+    "order_full_buffers": fork test_order_full_buffers(); join
+    "order_one_id": fork test_order_one_id(); join
+    "order_map_xor": fork test_order_map_xor(); join
+    // verilog_format: on
     default: found = 1'b0;
   endcase
 endtask

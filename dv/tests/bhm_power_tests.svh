@@ -1075,17 +1075,19 @@ endtask
 task automatic run_power_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "power_down": test_power_down();
-    "self_refresh": test_self_refresh();
-    "power_reset": test_power_reset();
-    "power_parity": test_power_parity();
-    "upd_owed": test_upd_owed();
-    "upd_overrun": test_upd_overrun();
-    "upd_ctl": test_upd_ctl();
-    "upd_traffic": test_upd_traffic();
-    "sr_supplemental": test_sr_supplemental();
-    "upd_deadline": test_upd_deadline();
-    "upd_refresh": test_upd_refresh();
+    // verilog_format: off
+    "power_down": fork test_power_down(); join
+    "self_refresh": fork test_self_refresh(); join
+    "power_reset": fork test_power_reset(); join
+    "power_parity": fork test_power_parity(); join
+    "upd_owed": fork test_upd_owed(); join
+    "upd_overrun": fork test_upd_overrun(); join
+    "upd_ctl": fork test_upd_ctl(); join
+    "upd_traffic": fork test_upd_traffic(); join
+    "sr_supplemental": fork test_sr_supplemental(); join
+    "upd_deadline": fork test_upd_deadline(); join
+    "upd_refresh": fork test_upd_refresh(); join
+    // verilog_format: on
     default: found = 1'b0;
   endcase
 endtask

@@ -679,14 +679,16 @@ endtask
 task automatic run_replay_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "replay_kind": test_replay_kind();
-    "replay_init": test_replay_init();
-    "replay_second": test_replay_second();
-    "replay_latency_write": test_replay_latency_write();
-    "replay_faw_partial": test_replay_faw_partial();
-    "replay_random": test_replay_random();
-    "replay_counts": test_replay_counts();
-    "replay_reset": test_replay_reset();
+    // verilog_format: off
+    "replay_kind": fork test_replay_kind(); join
+    "replay_init": fork test_replay_init(); join
+    "replay_second": fork test_replay_second(); join
+    "replay_latency_write": fork test_replay_latency_write(); join
+    "replay_faw_partial": fork test_replay_faw_partial(); join
+    "replay_random": fork test_replay_random(); join
+    "replay_counts": fork test_replay_counts(); join
+    "replay_reset": fork test_replay_reset(); join
+    // verilog_format: on
     default: found = 1'b0;
   endcase
 endtask

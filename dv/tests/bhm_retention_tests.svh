@@ -1691,35 +1691,37 @@ endtask
 task automatic run_retention_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "ret_sideband_selfcheck": test_ret_sideband_selfcheck();
-    "ret_busy_model": test_ret_busy_model();
-    "ret_checker_selfcheck": test_ret_checker_selfcheck();
-    "ret_message_rate": test_ret_message_rate();
-    "ret_mode_none": test_ret_mode_none();
-    "ret_mode_busy": test_ret_mode(RET_BUSY);
-    "ret_mode_message": test_ret_mode(RET_MSG);
-    "ret_mode_table": test_ret_mode(RET_TABLE);
-    "ret_fallback_crc": test_ret_fallback("crc");
-    "ret_fallback_strobe_gap": test_ret_fallback("strobe_gap");
-    "ret_fallback_seq_gap": test_ret_fallback("seq_gap");
-    "ret_fallback_overflow": test_ret_fallback("overflow");
-    "ret_fallback_missed": test_ret_fallback("missed");
-    "ret_fallback_busy_timeout": test_ret_fallback("busy_timeout");
-    "ret_fallback_restart": test_ret_fallback_restart();
-    "ret_stray": test_ret_stray();
-    "ret_changes": test_ret_changes();
-    "ret_dr10": test_ret_dr10();
-    "ret_dr11": test_ret_dr11();
-    "ret_temp_table": test_ret_temperature(RET_TABLE, 1'b0);
-    "ret_temp_message": test_ret_temperature(RET_MSG, 1'b0);
-    "ret_temp_fallback": test_ret_temperature(RET_BUSY, 1'b1);
-    "ret_4x_owed": test_ret_4x_owed();
-    "ret_dr2": test_ret_dr2();
-    "ret_crc_stretched": test_ret_crc_stretched();
-    "ret_open_row": test_ret_open_row();
-    "ret_reset": test_ret_reset();
-    "perf_ret_rand": test_perf_ret_rand();
-    "perf_ret_seq": test_perf_ret_seq();
+    // verilog_format: off
+    "ret_sideband_selfcheck": fork test_ret_sideband_selfcheck(); join
+    "ret_busy_model": fork test_ret_busy_model(); join
+    "ret_checker_selfcheck": fork test_ret_checker_selfcheck(); join
+    "ret_message_rate": fork test_ret_message_rate(); join
+    "ret_mode_none": fork test_ret_mode_none(); join
+    "ret_mode_busy": fork test_ret_mode(RET_BUSY); join
+    "ret_mode_message": fork test_ret_mode(RET_MSG); join
+    "ret_mode_table": fork test_ret_mode(RET_TABLE); join
+    "ret_fallback_crc": fork test_ret_fallback("crc"); join
+    "ret_fallback_strobe_gap": fork test_ret_fallback("strobe_gap"); join
+    "ret_fallback_seq_gap": fork test_ret_fallback("seq_gap"); join
+    "ret_fallback_overflow": fork test_ret_fallback("overflow"); join
+    "ret_fallback_missed": fork test_ret_fallback("missed"); join
+    "ret_fallback_busy_timeout": fork test_ret_fallback("busy_timeout"); join
+    "ret_fallback_restart": fork test_ret_fallback_restart(); join
+    "ret_stray": fork test_ret_stray(); join
+    "ret_changes": fork test_ret_changes(); join
+    "ret_dr10": fork test_ret_dr10(); join
+    "ret_dr11": fork test_ret_dr11(); join
+    "ret_temp_table": fork test_ret_temperature(RET_TABLE, 1'b0); join
+    "ret_temp_message": fork test_ret_temperature(RET_MSG, 1'b0); join
+    "ret_temp_fallback": fork test_ret_temperature(RET_BUSY, 1'b1); join
+    "ret_4x_owed": fork test_ret_4x_owed(); join
+    "ret_dr2": fork test_ret_dr2(); join
+    "ret_crc_stretched": fork test_ret_crc_stretched(); join
+    "ret_open_row": fork test_ret_open_row(); join
+    "ret_reset": fork test_ret_reset(); join
+    "perf_ret_rand": fork test_perf_ret_rand(); join
+    "perf_ret_seq": fork test_perf_ret_seq(); join
+    // verilog_format: on
     default: found = 1'b0;
   endcase
 endtask

@@ -902,33 +902,35 @@ endtask
 
 task automatic run_test(string name);
   case (name)
-    "smoke": test_smoke();
-    "bursts": test_bursts();
-    "narrow": test_narrow();
-    "errors": test_errors();
-    "exclusive": test_exclusive();
-    "random": test_random();
-    "backpressure": test_backpressure();
-    "rob_full": test_rob_full();
-    "wdb_full": test_wdb_full();
-    "wdb_fill": test_wdb_fill();
-    "copy_engine": test_copy_engine();
-    "line_race": test_line_race();
-    "read_after_b": test_read_after_b();
-    "reset_traffic": test_reset_traffic();
-    "reset_self_refresh": test_reset_low_power(1'b1);
-    "reset_power_down": test_reset_low_power(1'b0);
-    "refresh": test_refresh();
-    "refresh_all_bank": test_refresh_all_bank();
-    "regs": test_regs();
-    "scoreboard_selfcheck": test_scoreboard_selfcheck();
-    "perf_seq": test_perf_seq();
-    "perf_rand": test_perf_rand();
-    "perf_latency": test_perf_latency();
-    "perf_latency_check_miss": test_perf_latency_check_miss();
-    "dr1": test_dr1();
-    "dr12": test_dr12();
-    "dr13": test_dr13();
+    // verilog_format: off
+    "smoke": fork test_smoke(); join
+    "bursts": fork test_bursts(); join
+    "narrow": fork test_narrow(); join
+    "errors": fork test_errors(); join
+    "exclusive": fork test_exclusive(); join
+    "random": fork test_random(); join
+    "backpressure": fork test_backpressure(); join
+    "rob_full": fork test_rob_full(); join
+    "wdb_full": fork test_wdb_full(); join
+    "wdb_fill": fork test_wdb_fill(); join
+    "copy_engine": fork test_copy_engine(); join
+    "line_race": fork test_line_race(); join
+    "read_after_b": fork test_read_after_b(); join
+    "reset_traffic": fork test_reset_traffic(); join
+    "reset_self_refresh": fork test_reset_low_power(1'b1); join
+    "reset_power_down": fork test_reset_low_power(1'b0); join
+    "refresh": fork test_refresh(); join
+    "refresh_all_bank": fork test_refresh_all_bank(); join
+    "regs": fork test_regs(); join
+    "scoreboard_selfcheck": fork test_scoreboard_selfcheck(); join
+    "perf_seq": fork test_perf_seq(); join
+    "perf_rand": fork test_perf_rand(); join
+    "perf_latency": fork test_perf_latency(); join
+    "perf_latency_check_miss": fork test_perf_latency_check_miss(); join
+    "dr1": fork test_dr1(); join
+    "dr12": fork test_dr12(); join
+    "dr13": fork test_dr13(); join
+    // verilog_format: on
     default: begin
       bit found;
       run_order_test(name, found);
