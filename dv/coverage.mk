@@ -7,18 +7,14 @@ COVERAGE_VERILATOR := verilator --binary --timing --assert --coverage-line --cov
   --timescale 1ns/1ps -Iinclude --unroll-count 4 -j 2 \
   --MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(if $(COVERAGE_CCACHE),OBJCACHE=$(COVERAGE_CCACHE))'
 
-COVERAGE_FLAGS = --waivers dv/coverage_waivers.tsv --out $(BUILD)/coverage
+COVERAGE_FLAGS = --rows dv/coverage_rows.txt --waivers dv/coverage_waivers.tsv --out $(BUILD)/coverage
 
-.PHONY: coverage coverage-top coverage-summary
+.PHONY: coverage coverage-summary
 
-# the unit rows, whose runs of the last make test are used where the sources are unchanged
+# the unit rows and the top-level rows of dv/coverage_rows.txt, with the runs of the last
+# make test where the sources are unchanged
 coverage: $(REGS_OFFSETS)
 	python3 scripts/coverage.py $(RUN_ARGS) $(COVERAGE_FLAGS)
-
-# the unit rows and the top-level rows of dv/coverage_rows.txt, outside CI, because one
-# Verilator build of tb_top compiles for most of an hour
-coverage-top: $(REGS_OFFSETS)
-	python3 scripts/coverage.py $(RUN_ARGS) $(COVERAGE_FLAGS) --rows dv/coverage_rows.txt
 
 # summary and annotation again from the merged data, after the exclusions change
 coverage-summary:

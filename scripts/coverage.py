@@ -148,6 +148,11 @@ def summarize(merged, args):
             branches[file_name][0] += int(hit)
 
     files = sorted(set(lines) | set(branches))
+
+    # every module of the design list must have been measured, the top-level wrappers included
+    unmeasured = [name for name in design_modules(args.design_list) if name not in files]
+    for name in unmeasured:
+        print(f"{name}: no coverage points in the merged data")
     rows = []
     totals = [0, 0, 0, 0]
     for file_name in files:
@@ -219,7 +224,19 @@ def summarize(merged, args):
     if code.returncode != 0:
         print(code.stdout + code.stderr)
         return False
-    return not stale
+    return not stale and not unmeasured
+
+
+def design_modules(path):
+    names = []
+    with open(path) as handle:
+        for line in handle:
+            name = line.split("//", 1)[0].strip()
+            if name.endswith(".sv") and os.path.exists(name):
+                with open(name) as source:
+                    if re.search(r"^\s*module\b", source.read(), re.M):
+                        names.append(name)
+    return names
 
 
 def main():
@@ -227,6 +244,7 @@ def main():
     add_arguments(parser)
     parser.add_argument("--rows", default="")
     parser.add_argument("--waivers", default="dv/coverage_waivers.tsv")
+    parser.add_argument("--design-list", default="rtl/bhm.f")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--summary-only", action="store_true")
