@@ -105,6 +105,7 @@ task automatic test_power_down();
   longint start;
   logic [31:0] state;
   bit entered;
+  bit asleep[NUM_PC];
   if (!$value$plusargs("PD_IDLE=%d", idle)) idle = $urandom_range(300, 20);
   $display("power_down: PWR_PD_IDLE %0d", idle);
 
@@ -137,12 +138,17 @@ task automatic test_power_down();
                cycle - start);
     end
 
-    // traffic wakes it
-    for (int pc = 0; pc < NUM_PC; pc++) pdx_before[pc] = pdx_count[pc];
+    // traffic wakes it. A lane can be back in power-down by the time the last R beat leaves,
+    // because its own commands may end more than PWR_PD_IDLE cycles earlier, so the exit is
+    // counted rather than the state read at the end.
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      pdx_before[pc] = pdx_count[pc];
+      asleep[pc] = dev_power_down(pc);
+    end
     replay_traffic(60, 4, 50);
     wait_idle();
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      if (dev_power_down(pc)) begin
+      if (asleep[pc] && pdx_count[pc] == pdx_before[pc]) begin
         test_fail($sformatf("power_down: pc%0d still in power-down after traffic", pc));
       end
     end
