@@ -7,7 +7,9 @@ drives one unit against its own model. A top-level test drives ``bhm_top``
 through the AXI4 and APB4 models, with a device model behind each pseudo
 channel that checks every timing rule, parity, retention and the data path,
 and a scoreboard that checks every transaction against the memory model. Most
-top-level runs start from a random two-state state of the design.
+top-level runs start from a random two-state state of the design. The
+top-level rows that ``make coverage`` measures (``dv/coverage_rows.txt``) run
+in Verilator, and the others in the event-driven simulator.
 
 The device model can fail the parity of a command cycle, as a flipped row or
 column record or as a bare report: at a chosen cycle, on the *n*-th command of
@@ -236,8 +238,9 @@ Top-level tests
    * - ``top_power_down_s1``, ``top_power_self_refresh_s1``
      - entry on the idle timers no earlier than PWR_PD_IDLE or PWR_SR_IDLE
        cycles after the last request, PWR_STATE, no command and no refresh in
-       self-refresh, exit for traffic with the data read back, no entry once
-       disabled, under a retention scaled by 256
+       self-refresh, an exit for traffic on every lane that was asleep when
+       it started, the data read back, no entry once disabled, under a
+       retention scaled by 256
    * - ``top_power_sr_scrub_*``
      - patrol scrub at an interval of 30 to 120 cycles: scrub entries while
        the idle count runs, self-refresh no earlier than PWR_SR_IDLE cycles
