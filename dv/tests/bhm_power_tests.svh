@@ -105,6 +105,7 @@ task automatic test_power_down();
   longint start;
   logic [31:0] state;
   bit entered;
+  bit asleep[NUM_PC];
   if (!$value$plusargs("PD_IDLE=%d", idle)) idle = $urandom_range(300, 20);
   $display("power_down: PWR_PD_IDLE %0d", idle);
 
@@ -137,12 +138,17 @@ task automatic test_power_down();
                cycle - start);
     end
 
-    // traffic wakes it
-    for (int pc = 0; pc < NUM_PC; pc++) pdx_before[pc] = pdx_count[pc];
+    // traffic wakes it. A lane can be back in power-down by the time the last R beat leaves,
+    // because its own commands may end more than PWR_PD_IDLE cycles earlier, so the exit is
+    // counted rather than the state read at the end.
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      pdx_before[pc] = pdx_count[pc];
+      asleep[pc] = dev_power_down(pc);
+    end
     replay_traffic(60, 4, 50);
     wait_idle();
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      if (dev_power_down(pc)) begin
+      if (asleep[pc] && pdx_count[pc] == pdx_before[pc]) begin
         test_fail($sformatf("power_down: pc%0d still in power-down after traffic", pc));
       end
     end
@@ -1075,17 +1081,19 @@ endtask
 task automatic run_power_test(string name, output bit found);
   found = 1'b1;
   case (name)
-    "power_down": test_power_down();
-    "self_refresh": test_self_refresh();
-    "power_reset": test_power_reset();
-    "power_parity": test_power_parity();
-    "upd_owed": test_upd_owed();
-    "upd_overrun": test_upd_overrun();
-    "upd_ctl": test_upd_ctl();
-    "upd_traffic": test_upd_traffic();
-    "sr_supplemental": test_sr_supplemental();
-    "upd_deadline": test_upd_deadline();
-    "upd_refresh": test_upd_refresh();
+    // verilog_format: off
+    "power_down": fork test_power_down(); join
+    "self_refresh": fork test_self_refresh(); join
+    "power_reset": fork test_power_reset(); join
+    "power_parity": fork test_power_parity(); join
+    "upd_owed": fork test_upd_owed(); join
+    "upd_overrun": fork test_upd_overrun(); join
+    "upd_ctl": fork test_upd_ctl(); join
+    "upd_traffic": fork test_upd_traffic(); join
+    "sr_supplemental": fork test_sr_supplemental(); join
+    "upd_deadline": fork test_upd_deadline(); join
+    "upd_refresh": fork test_upd_refresh(); join
+    // verilog_format: on
     default: found = 1'b0;
   endcase
 endtask
