@@ -13,14 +13,19 @@ COVERAGE_VERILATOR := verilator --binary --timing --assert --coverage-line --cov
 COVERAGE_OPTIMIZE := --MAKEFLAGS 'OPT_FAST=-O1 OPT_GLOBAL=-O1'
 COVERAGE_OPTIMIZED_TOPS := tb_sched tb_refresh tb_errlog tb_timing tb_cbc
 
-COVERAGE_FLAGS = --rows dv/coverage_rows.txt --waivers dv/coverage_waivers.tsv --out $(BUILD)/coverage
+COVERAGE_FLAGS = --waivers dv/coverage_waivers.tsv --out $(BUILD)/coverage
 
-.PHONY: coverage coverage-summary
+.PHONY: coverage coverage-top coverage-summary
 
-# the unit rows and the top-level rows of dv/coverage_rows.txt, with the runs of the last
-# make test where the sources are unchanged
+# every row that runs in Verilator, the few top-level rows marked so among them, with the runs
+# of the last make test where the sources are unchanged
 coverage: $(REGS_OFFSETS)
 	python3 scripts/coverage.py $(RUN_ARGS) $(COVERAGE_FLAGS)
+
+# the same with the top-level rows of dv/coverage_rows.txt, outside CI, because their runs in
+# Verilator take about half an hour of CPU time
+coverage-top: $(REGS_OFFSETS)
+	python3 scripts/coverage.py $(RUN_ARGS) $(COVERAGE_FLAGS) --rows dv/coverage_rows.txt
 
 # summary and annotation again from the merged data, after the exclusions change
 coverage-summary:

@@ -34,6 +34,8 @@ def select(tests, names):
     for test in tests:
         if test["group"] == "unit" and test["status"] == "pass":
             (chosen if "verilator" in test["simulators"] else left_out).append(test)
+        elif test["group"] in ("top", "perf") and "verilator" in test["simulators"]:
+            chosen.append(test)
     for name in names:
         test = by_name[name]
         if test["status"] != "pass":

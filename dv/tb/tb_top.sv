@@ -1084,6 +1084,12 @@ module tb_top
     $finish;
   endtask
 
+  string test_randstate;
+
+  function automatic void test_random_start();
+    process::self().set_randstate(test_randstate);
+  endfunction
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
@@ -1097,9 +1103,11 @@ module tb_top
     g_dev[1].u_dev.set_unwritten_zero(1'b1);
     apply_reset(10);
 
-    // each test of the run_*_test lists is called in a fork of its own, so that Verilator builds it
+    // Each test of the run_*_test lists is called in a fork of its own, so that Verilator builds it
     // as a separate coroutine. Inlined into this block, the whole suite became one C++ function
-    // that took the compiler most of an hour.
+    // that took the compiler most of an hour. The fork starts from this block's random state, so
+    // a test draws the same stimulus as when it ran here.
+    test_randstate = process::self().get_randstate();
     begin
       bit found;
       run_retention_test(test_name, found);

@@ -1183,21 +1183,21 @@ task automatic run_config_test(string name, output bit found);
   found = 1'b1;
   case (name)
     // verilog_format: off
-    "timing_commit": fork test_timing_commit(1'b0); join
-    "timing_commit_all_bank": fork test_timing_commit(1'b1); join
-    "init_sequence": fork test_init_sequence(TIMING_SLOW); join
-    "timing_wide": fork test_init_sequence(TIMING_WIDE); join
-    "refresh_switch": fork test_refresh_switch(); join
-    "refresh_limits": fork test_refresh_limits(1'b0); join
-    "refresh_limits_per_bank": fork test_refresh_limits(1'b1); join
-    "refresh_limit_phase": fork test_refresh_limit_phase(); join
-    "refresh_urgent_traffic": fork test_refresh_urgent_traffic(); join
-    "busy_all_bank": fork test_busy(1'b1); join
-    "busy_per_bank": fork test_busy(1'b0); join
-    "irq_regs": fork test_irq_regs(); join
-    "sched_extremes": fork test_sched_extremes(1'b0); join
-    "sched_extremes_batch": fork test_sched_extremes(1'b1); join
-    "sched_setting": fork test_sched_setting(); join
+    "timing_commit": fork begin test_random_start(); test_timing_commit(1'b0); end join
+    "timing_commit_all_bank": fork begin test_random_start(); test_timing_commit(1'b1); end join
+    "init_sequence": fork begin test_random_start(); test_init_sequence(TIMING_SLOW); end join
+    "timing_wide": fork begin test_random_start(); test_init_sequence(TIMING_WIDE); end join
+    "refresh_switch": fork begin test_random_start(); test_refresh_switch(); end join
+    "refresh_limits": fork begin test_random_start(); test_refresh_limits(1'b0); end join
+    "refresh_limits_per_bank": fork begin test_random_start(); test_refresh_limits(1'b1); end join
+    "refresh_limit_phase": fork begin test_random_start(); test_refresh_limit_phase(); end join
+    "refresh_urgent_traffic": fork begin test_random_start(); test_refresh_urgent_traffic(); end join
+    "busy_all_bank": fork begin test_random_start(); test_busy(1'b1); end join
+    "busy_per_bank": fork begin test_random_start(); test_busy(1'b0); end join
+    "irq_regs": fork begin test_random_start(); test_irq_regs(); end join
+    "sched_extremes": fork begin test_random_start(); test_sched_extremes(1'b0); end join
+    "sched_extremes_batch": fork begin test_random_start(); test_sched_extremes(1'b1); end join
+    "sched_setting": fork begin test_random_start(); test_sched_setting(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase

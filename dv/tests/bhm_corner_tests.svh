@@ -875,12 +875,12 @@ task automatic run_corner_test(string name, output bit found);
   found = 1'b1;
   case (name)
     // verilog_format: off
-    "dr6_weak": fork test_dr6_weak(); join
-    "sr_frames": fork test_sr_frames(); join
-    "upd_busy": fork test_upd_busy(); join
-    "ret_bank_runs": fork test_ret_bank_runs(); join
-    "reset_apb": fork test_reset_apb(); join
-    "faw_partial_act": fork test_faw_partial_act(); join
+    "dr6_weak": fork begin test_random_start(); test_dr6_weak(); end join
+    "sr_frames": fork begin test_random_start(); test_sr_frames(); end join
+    "upd_busy": fork begin test_random_start(); test_upd_busy(); end join
+    "ret_bank_runs": fork begin test_random_start(); test_ret_bank_runs(); end join
+    "reset_apb": fork begin test_random_start(); test_reset_apb(); end join
+    "faw_partial_act": fork begin test_random_start(); test_faw_partial_act(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase

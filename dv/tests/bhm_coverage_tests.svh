@@ -315,9 +315,9 @@ task automatic run_coverage_test(string name, output bit found);
   found = 1'b1;
   case (name)
     // verilog_format: off
-    "replay_states": fork test_replay_states(); join
-    "stray_data": fork test_stray_data(); join
-    "replay_forward": fork test_replay_forward(); join
+    "replay_states": fork begin test_random_start(); test_replay_states(); end join
+    "stray_data": fork begin test_random_start(); test_stray_data(); end join
+    "replay_forward": fork begin test_random_start(); test_replay_forward(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase

@@ -2051,27 +2051,27 @@ task automatic run_ecc_test(string name, output bit found);
   found = 1'b1;
   case (name)
     // verilog_format: off
-    "ecc_code": fork test_ecc_code(); join
-    "ecc_strobes": fork test_ecc_strobes(); join
-    "ecc_empty_lines": fork test_ecc_empty_lines(); join
-    "sr_scrub": fork test_sr_scrub(); join
-    "ecc_correctable": fork test_ecc_correctable(); join
-    "ecc_uncorrectable": fork test_ecc_uncorrectable(); join
-    "ecc_retry": fork test_ecc_retry(); join
-    "ecc_dr3": fork test_ecc_dr3(); join
-    "ecc_dr4": fork test_ecc_dr4(); join
-    "ecc_dr5": fork test_ecc_dr5(); join
-    "ecc_dr7": fork test_ecc_dr7(); join
-    "ecc_mc1": fork test_ecc_mc1(); join
-    "ecc_mc2": fork test_ecc_mc2(); join
-    "ecc_scrub": fork test_ecc_scrub(); join
-    "ecc_bucket": fork test_ecc_bucket(); join
-    "ecc_records": fork test_ecc_records(); join
-    "ecc_cache_full": fork test_ecc_cache_full(); join
-    "ecc_forward": fork test_ecc_forward(); join
-    "ecc_writeback": fork test_ecc_writeback(); join
-    "ecc_random": fork test_ecc_random(); join
-    "ecc_flush": fork test_ecc_flush(); join
+    "ecc_code": fork begin test_random_start(); test_ecc_code(); end join
+    "ecc_strobes": fork begin test_random_start(); test_ecc_strobes(); end join
+    "ecc_empty_lines": fork begin test_random_start(); test_ecc_empty_lines(); end join
+    "sr_scrub": fork begin test_random_start(); test_sr_scrub(); end join
+    "ecc_correctable": fork begin test_random_start(); test_ecc_correctable(); end join
+    "ecc_uncorrectable": fork begin test_random_start(); test_ecc_uncorrectable(); end join
+    "ecc_retry": fork begin test_random_start(); test_ecc_retry(); end join
+    "ecc_dr3": fork begin test_random_start(); test_ecc_dr3(); end join
+    "ecc_dr4": fork begin test_random_start(); test_ecc_dr4(); end join
+    "ecc_dr5": fork begin test_random_start(); test_ecc_dr5(); end join
+    "ecc_dr7": fork begin test_random_start(); test_ecc_dr7(); end join
+    "ecc_mc1": fork begin test_random_start(); test_ecc_mc1(); end join
+    "ecc_mc2": fork begin test_random_start(); test_ecc_mc2(); end join
+    "ecc_scrub": fork begin test_random_start(); test_ecc_scrub(); end join
+    "ecc_bucket": fork begin test_random_start(); test_ecc_bucket(); end join
+    "ecc_records": fork begin test_random_start(); test_ecc_records(); end join
+    "ecc_cache_full": fork begin test_random_start(); test_ecc_cache_full(); end join
+    "ecc_forward": fork begin test_random_start(); test_ecc_forward(); end join
+    "ecc_writeback": fork begin test_random_start(); test_ecc_writeback(); end join
+    "ecc_random": fork begin test_random_start(); test_ecc_random(); end join
+    "ecc_flush": fork begin test_random_start(); test_ecc_flush(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase

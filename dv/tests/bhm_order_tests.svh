@@ -645,15 +645,15 @@ task automatic run_order_test(string name, output bit found);
   found = 1'b1;
   case (name)
     // verilog_format: off
-    "order_forward_race": fork test_order_forward_race(); join
-    "order_narrow_whole_line": fork test_order_narrow_whole_line(); join
-    "order_forward_mix": fork test_order_forward_mix(); join
-    "order_line_storm": fork test_order_line_storm(); join
-    "order_wrap_fixed": fork test_order_wrap_fixed(); join
-    "order_long_bursts": fork test_order_long_bursts(); join
-    "order_full_buffers": fork test_order_full_buffers(); join
-    "order_one_id": fork test_order_one_id(); join
-    "order_map_xor": fork test_order_map_xor(); join
+    "order_forward_race": fork begin test_random_start(); test_order_forward_race(); end join
+    "order_narrow_whole_line": fork begin test_random_start(); test_order_narrow_whole_line(); end join
+    "order_forward_mix": fork begin test_random_start(); test_order_forward_mix(); end join
+    "order_line_storm": fork begin test_random_start(); test_order_line_storm(); end join
+    "order_wrap_fixed": fork begin test_random_start(); test_order_wrap_fixed(); end join
+    "order_long_bursts": fork begin test_random_start(); test_order_long_bursts(); end join
+    "order_full_buffers": fork begin test_random_start(); test_order_full_buffers(); end join
+    "order_one_id": fork begin test_random_start(); test_order_one_id(); end join
+    "order_map_xor": fork begin test_random_start(); test_order_map_xor(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase

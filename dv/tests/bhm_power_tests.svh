@@ -1082,17 +1082,17 @@ task automatic run_power_test(string name, output bit found);
   found = 1'b1;
   case (name)
     // verilog_format: off
-    "power_down": fork test_power_down(); join
-    "self_refresh": fork test_self_refresh(); join
-    "power_reset": fork test_power_reset(); join
-    "power_parity": fork test_power_parity(); join
-    "upd_owed": fork test_upd_owed(); join
-    "upd_overrun": fork test_upd_overrun(); join
-    "upd_ctl": fork test_upd_ctl(); join
-    "upd_traffic": fork test_upd_traffic(); join
-    "sr_supplemental": fork test_sr_supplemental(); join
-    "upd_deadline": fork test_upd_deadline(); join
-    "upd_refresh": fork test_upd_refresh(); join
+    "power_down": fork begin test_random_start(); test_power_down(); end join
+    "self_refresh": fork begin test_random_start(); test_self_refresh(); end join
+    "power_reset": fork begin test_random_start(); test_power_reset(); end join
+    "power_parity": fork begin test_random_start(); test_power_parity(); end join
+    "upd_owed": fork begin test_random_start(); test_upd_owed(); end join
+    "upd_overrun": fork begin test_random_start(); test_upd_overrun(); end join
+    "upd_ctl": fork begin test_random_start(); test_upd_ctl(); end join
+    "upd_traffic": fork begin test_random_start(); test_upd_traffic(); end join
+    "sr_supplemental": fork begin test_random_start(); test_sr_supplemental(); end join
+    "upd_deadline": fork begin test_random_start(); test_upd_deadline(); end join
+    "upd_refresh": fork begin test_random_start(); test_upd_refresh(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase

@@ -680,14 +680,14 @@ task automatic run_replay_test(string name, output bit found);
   found = 1'b1;
   case (name)
     // verilog_format: off
-    "replay_kind": fork test_replay_kind(); join
-    "replay_init": fork test_replay_init(); join
-    "replay_second": fork test_replay_second(); join
-    "replay_latency_write": fork test_replay_latency_write(); join
-    "replay_faw_partial": fork test_replay_faw_partial(); join
-    "replay_random": fork test_replay_random(); join
-    "replay_counts": fork test_replay_counts(); join
-    "replay_reset": fork test_replay_reset(); join
+    "replay_kind": fork begin test_random_start(); test_replay_kind(); end join
+    "replay_init": fork begin test_random_start(); test_replay_init(); end join
+    "replay_second": fork begin test_random_start(); test_replay_second(); end join
+    "replay_latency_write": fork begin test_random_start(); test_replay_latency_write(); end join
+    "replay_faw_partial": fork begin test_random_start(); test_replay_faw_partial(); end join
+    "replay_random": fork begin test_random_start(); test_replay_random(); end join
+    "replay_counts": fork begin test_random_start(); test_replay_counts(); end join
+    "replay_reset": fork begin test_random_start(); test_replay_reset(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase

@@ -1692,35 +1692,35 @@ task automatic run_retention_test(string name, output bit found);
   found = 1'b1;
   case (name)
     // verilog_format: off
-    "ret_sideband_selfcheck": fork test_ret_sideband_selfcheck(); join
-    "ret_busy_model": fork test_ret_busy_model(); join
-    "ret_checker_selfcheck": fork test_ret_checker_selfcheck(); join
-    "ret_message_rate": fork test_ret_message_rate(); join
-    "ret_mode_none": fork test_ret_mode_none(); join
-    "ret_mode_busy": fork test_ret_mode(RET_BUSY); join
-    "ret_mode_message": fork test_ret_mode(RET_MSG); join
-    "ret_mode_table": fork test_ret_mode(RET_TABLE); join
-    "ret_fallback_crc": fork test_ret_fallback("crc"); join
-    "ret_fallback_strobe_gap": fork test_ret_fallback("strobe_gap"); join
-    "ret_fallback_seq_gap": fork test_ret_fallback("seq_gap"); join
-    "ret_fallback_overflow": fork test_ret_fallback("overflow"); join
-    "ret_fallback_missed": fork test_ret_fallback("missed"); join
-    "ret_fallback_busy_timeout": fork test_ret_fallback("busy_timeout"); join
-    "ret_fallback_restart": fork test_ret_fallback_restart(); join
-    "ret_stray": fork test_ret_stray(); join
-    "ret_changes": fork test_ret_changes(); join
-    "ret_dr10": fork test_ret_dr10(); join
-    "ret_dr11": fork test_ret_dr11(); join
-    "ret_temp_table": fork test_ret_temperature(RET_TABLE, 1'b0); join
-    "ret_temp_message": fork test_ret_temperature(RET_MSG, 1'b0); join
-    "ret_temp_fallback": fork test_ret_temperature(RET_BUSY, 1'b1); join
-    "ret_4x_owed": fork test_ret_4x_owed(); join
-    "ret_dr2": fork test_ret_dr2(); join
-    "ret_crc_stretched": fork test_ret_crc_stretched(); join
-    "ret_open_row": fork test_ret_open_row(); join
-    "ret_reset": fork test_ret_reset(); join
-    "perf_ret_rand": fork test_perf_ret_rand(); join
-    "perf_ret_seq": fork test_perf_ret_seq(); join
+    "ret_sideband_selfcheck": fork begin test_random_start(); test_ret_sideband_selfcheck(); end join
+    "ret_busy_model": fork begin test_random_start(); test_ret_busy_model(); end join
+    "ret_checker_selfcheck": fork begin test_random_start(); test_ret_checker_selfcheck(); end join
+    "ret_message_rate": fork begin test_random_start(); test_ret_message_rate(); end join
+    "ret_mode_none": fork begin test_random_start(); test_ret_mode_none(); end join
+    "ret_mode_busy": fork begin test_random_start(); test_ret_mode(RET_BUSY); end join
+    "ret_mode_message": fork begin test_random_start(); test_ret_mode(RET_MSG); end join
+    "ret_mode_table": fork begin test_random_start(); test_ret_mode(RET_TABLE); end join
+    "ret_fallback_crc": fork begin test_random_start(); test_ret_fallback("crc"); end join
+    "ret_fallback_strobe_gap": fork begin test_random_start(); test_ret_fallback("strobe_gap"); end join
+    "ret_fallback_seq_gap": fork begin test_random_start(); test_ret_fallback("seq_gap"); end join
+    "ret_fallback_overflow": fork begin test_random_start(); test_ret_fallback("overflow"); end join
+    "ret_fallback_missed": fork begin test_random_start(); test_ret_fallback("missed"); end join
+    "ret_fallback_busy_timeout": fork begin test_random_start(); test_ret_fallback("busy_timeout"); end join
+    "ret_fallback_restart": fork begin test_random_start(); test_ret_fallback_restart(); end join
+    "ret_stray": fork begin test_random_start(); test_ret_stray(); end join
+    "ret_changes": fork begin test_random_start(); test_ret_changes(); end join
+    "ret_dr10": fork begin test_random_start(); test_ret_dr10(); end join
+    "ret_dr11": fork begin test_random_start(); test_ret_dr11(); end join
+    "ret_temp_table": fork begin test_random_start(); test_ret_temperature(RET_TABLE, 1'b0); end join
+    "ret_temp_message": fork begin test_random_start(); test_ret_temperature(RET_MSG, 1'b0); end join
+    "ret_temp_fallback": fork begin test_random_start(); test_ret_temperature(RET_BUSY, 1'b1); end join
+    "ret_4x_owed": fork begin test_random_start(); test_ret_4x_owed(); end join
+    "ret_dr2": fork begin test_random_start(); test_ret_dr2(); end join
+    "ret_crc_stretched": fork begin test_random_start(); test_ret_crc_stretched(); end join
+    "ret_open_row": fork begin test_random_start(); test_ret_open_row(); end join
+    "ret_reset": fork begin test_random_start(); test_ret_reset(); end join
+    "perf_ret_rand": fork begin test_random_start(); test_perf_ret_rand(); end join
+    "perf_ret_seq": fork begin test_random_start(); test_perf_ret_seq(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase

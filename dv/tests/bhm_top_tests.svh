@@ -903,33 +903,33 @@ endtask
 task automatic run_test(string name);
   case (name)
     // verilog_format: off
-    "smoke": fork test_smoke(); join
-    "bursts": fork test_bursts(); join
-    "narrow": fork test_narrow(); join
-    "errors": fork test_errors(); join
-    "exclusive": fork test_exclusive(); join
-    "random": fork test_random(); join
-    "backpressure": fork test_backpressure(); join
-    "rob_full": fork test_rob_full(); join
-    "wdb_full": fork test_wdb_full(); join
-    "wdb_fill": fork test_wdb_fill(); join
-    "copy_engine": fork test_copy_engine(); join
-    "line_race": fork test_line_race(); join
-    "read_after_b": fork test_read_after_b(); join
-    "reset_traffic": fork test_reset_traffic(); join
-    "reset_self_refresh": fork test_reset_low_power(1'b1); join
-    "reset_power_down": fork test_reset_low_power(1'b0); join
-    "refresh": fork test_refresh(); join
-    "refresh_all_bank": fork test_refresh_all_bank(); join
-    "regs": fork test_regs(); join
-    "scoreboard_selfcheck": fork test_scoreboard_selfcheck(); join
-    "perf_seq": fork test_perf_seq(); join
-    "perf_rand": fork test_perf_rand(); join
-    "perf_latency": fork test_perf_latency(); join
-    "perf_latency_check_miss": fork test_perf_latency_check_miss(); join
-    "dr1": fork test_dr1(); join
-    "dr12": fork test_dr12(); join
-    "dr13": fork test_dr13(); join
+    "smoke": fork begin test_random_start(); test_smoke(); end join
+    "bursts": fork begin test_random_start(); test_bursts(); end join
+    "narrow": fork begin test_random_start(); test_narrow(); end join
+    "errors": fork begin test_random_start(); test_errors(); end join
+    "exclusive": fork begin test_random_start(); test_exclusive(); end join
+    "random": fork begin test_random_start(); test_random(); end join
+    "backpressure": fork begin test_random_start(); test_backpressure(); end join
+    "rob_full": fork begin test_random_start(); test_rob_full(); end join
+    "wdb_full": fork begin test_random_start(); test_wdb_full(); end join
+    "wdb_fill": fork begin test_random_start(); test_wdb_fill(); end join
+    "copy_engine": fork begin test_random_start(); test_copy_engine(); end join
+    "line_race": fork begin test_random_start(); test_line_race(); end join
+    "read_after_b": fork begin test_random_start(); test_read_after_b(); end join
+    "reset_traffic": fork begin test_random_start(); test_reset_traffic(); end join
+    "reset_self_refresh": fork begin test_random_start(); test_reset_low_power(1'b1); end join
+    "reset_power_down": fork begin test_random_start(); test_reset_low_power(1'b0); end join
+    "refresh": fork begin test_random_start(); test_refresh(); end join
+    "refresh_all_bank": fork begin test_random_start(); test_refresh_all_bank(); end join
+    "regs": fork begin test_random_start(); test_regs(); end join
+    "scoreboard_selfcheck": fork begin test_random_start(); test_scoreboard_selfcheck(); end join
+    "perf_seq": fork begin test_random_start(); test_perf_seq(); end join
+    "perf_rand": fork begin test_random_start(); test_perf_rand(); end join
+    "perf_latency": fork begin test_random_start(); test_perf_latency(); end join
+    "perf_latency_check_miss": fork begin test_random_start(); test_perf_latency_check_miss(); end join
+    "dr1": fork begin test_random_start(); test_dr1(); end join
+    "dr12": fork begin test_random_start(); test_dr12(); end join
+    "dr13": fork begin test_random_start(); test_dr13(); end join
     // verilog_format: on
     default: begin
       bit found;
