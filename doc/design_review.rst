@@ -115,7 +115,8 @@ not run on the final tree, so every case also names a test or a proof.
        misses while the queue is more than half full, and a window bound and
        a limit of frames for one bank per window for each geometry in the
        specification.
-     - ``top_ret_dr10_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %), with
+     - ``top_ret_dr10_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %, in
+       ``make soak``), with
        the base die sending at the specification's rate in steady state and in
        no bank order, and ``top_corner_bank_runs_l13_s8``, with the frames in
        runs for one bank at the limit. Longer runs are measured in
@@ -128,7 +129,8 @@ not run on the final tree, so every case also names a test or a proof.
      - The specification limits table mode to 8,192 weak rows per channel;
        larger populations use a device-initiated mode.
      - ``top_ret_dr11_s1`` (8,192 entries, retention divided by 32, with
-       host traffic that fills every tFAW window)
+       host traffic that fills every tFAW window, in ``make soak``), and
+       ``top_ret_mode_table_s1`` in ``make test``
    * - DR-12
      - At 32 banks per-bank refresh takes 10.2 % of the ACT slots, so random
        reads cannot reach 90 % of the tFAW bound.

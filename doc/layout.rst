@@ -178,6 +178,9 @@ Results
 =======
 
 The table gives the last run of each unit with the settings in ``pnr/``.
+The refresh engine, the deadline queue, the transaction queue, the reorder
+buffer, the host port and the scheduler were run on the final RTL. The other
+units were run on RTL that has not changed since.
 Every figure in a row was measured by ``make pnr-NAME`` of that unit, with
 ``PNR_CORES`` at 3 on a shared machine of 8 cores. Where that target stopped
 at a failed check, the proof was run by ``make pnr-equiv-NAME``. Cells are the
@@ -311,15 +314,15 @@ the load of the machine.
      - proved
      - 4:29
    * - ``bhm_sched``
-     - 23,739 / 33,341
-     - 7,034
-     - -162.5 (total -19,578.9)
-     - +32.8
-     - +340.5
-     - +19.8
+     - 23,925 / 33,384
+     - 7,082
+     - -178.2 (total -19,274.8)
+     - +30.0
+     - +338.5
+     - +17.9
      - 0, 0
      - proved
-     - 9:24
+     - 2:58
    * - ``bhm_host_port``
      - 26,589 / 57,902 and 18 macros
      - 29,410
@@ -363,11 +366,13 @@ the load of the machine.
 
 ``make pnr-bhm_sched`` and ``make pnr-bhm_retention`` stop at the failed
 check, so their run times leave out the proof. ``make pnr-equiv-NAME`` proved
-both netlists, in 1:51 for the scheduler and in a few seconds for the
+both netlists, in 14 s for the scheduler and in a few seconds for the
 retention unit. Fourteen of the sixteen layouts pass every check. The other
 two are described below, with every attempt that was run.
 
-``bhm_sched`` misses setup at WC by 162.5 ps on 233 endpoints. Its pick
+``bhm_sched`` misses setup at WC by 178.2 ps on the final RTL, and by
+162.5 ps on 233 endpoints before the last change to the round-robin arbiter
+that it instantiates. Its pick
 reaches the column and row command outputs (``col_issue_o``, ``row_cmd_o``,
 ``issue_entry_o``) 1,113 ps after the clock edge at WC, clock tree included,
 where the output budget allows 950 ps. The paths from inputs such as

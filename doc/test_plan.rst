@@ -7,9 +7,11 @@ drives one unit against its own model. A top-level test drives ``bhm_top``
 through the AXI4 and APB4 models, with a device model behind each pseudo
 channel that checks every timing rule, parity, retention and the data path,
 and a scoreboard that checks every transaction against the memory model. Most
-top-level runs start from a random two-state state of the design. The
-top-level rows that ``make coverage`` measures (``dv/coverage_rows.txt``) run
-in Verilator, and the others in the event-driven simulator.
+top-level runs start from a random two-state state of the design. The two
+top-level rows marked ``top:verilator`` (``top_smoke_s1`` and
+``top_upd_deadline_s1``) run in Verilator and give ``make coverage`` the
+wrappers, and the others run in the event-driven simulator. ``make
+coverage-top`` also runs the rows of ``dv/coverage_rows.txt`` in Verilator.
 
 The device model can fail the parity of a command cycle, as a flipped row or
 column record or as a bare report: at a chosen cycle, on the *n*-th command of
