@@ -70,15 +70,10 @@ module bhm_dlq
   assign count        = tail_q - head_q;
   assign push_ready_o = count < PTR_W'(DEPTH);
 
-  `BHM_ASSERT_INIT(DlqDepthLegal, DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
+  `BHM_ASSERT_INIT(DlqDepthLegal, DEPTH >= 2 && DEPTH <= LOWEST_W && (DEPTH & (DEPTH - 1)) == 0)
 
-  // lowest set bit as a one-hot vector, from an OR of the bits below in log steps, so that
-  // no borrow chain runs across the ring
   function automatic logic [DEPTH-1:0] lowest(logic [DEPTH-1:0] mask);
-    logic [DEPTH-1:0] below;
-    below = mask << 1;
-    for (int unsigned step = 1; step < DEPTH; step *= 2) below = below | (below << step);
-    return mask & ~below;
+    return DEPTH'(lowest_onehot(LOWEST_W'(mask)));
   endfunction
 
   // first set bit of a mask at or after the head, wrapping around

@@ -533,7 +533,7 @@ module bhm_refresh
   always_comb begin
     req_cmd_o = '{op: req_op_q, bank: MAX_BANK_W'(req_bank_q), row: '0, par: 1'b0};
     hold_o    = '0;
-    if (running && (all_bank_want_q || (paying_q && !per_bank_q))) hold_o = '1;
+    if (running && (all_bank_want_q || paying_q)) hold_o = '1;
     else if (running && per_bank_want_q) hold_o = claim_q;
     case (req_op_q)
       ROW_PREA: req_valid_o = all_bank_want && prea_ok_i;

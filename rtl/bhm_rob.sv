@@ -161,18 +161,7 @@ module bhm_rob
   assign alloc_fire = alloc_valid_i && free_valid_q;
   assign alloc_onehot = decode(free_idx_q) & {ROB_DEPTH{alloc_fire}};
 
-  // lowest free entry by a prefix OR in log steps, since a priority chain over all
-  // entries is built as a ripple
-  function automatic logic [ROB_DEPTH-1:0] lowest(logic [ROB_DEPTH-1:0] mask);
-    logic [ROB_DEPTH-1:0] below;
-    below = mask << 1;
-    for (int unsigned step = 1; step < ROB_DEPTH; step *= 2) begin
-      below = below | (below << step);
-    end
-    return mask & ~below;
-  endfunction
-
-  // The entries free after an allocation and without one are both searched, and the
+  // The lowest free entry is searched both after an allocation and without one, and the
   // allocation only selects between them, to keep alloc_valid_i off the search.
   logic [ROB_DEPTH-1:0] free_all;
   logic [ROB_DEPTH-1:0] free_rest;
@@ -183,8 +172,8 @@ module bhm_rob
   always_comb begin
     free_all     = ~valid_q;
     free_rest    = ~valid_q & ~decode(free_idx_q);
-    first_all    = lowest(free_all);
-    first_rest   = lowest(free_rest);
+    first_all    = ROB_DEPTH'(lowest_onehot(LOWEST_W'(free_all)));
+    first_rest   = ROB_DEPTH'(lowest_onehot(LOWEST_W'(free_rest)));
     free_first   = alloc_fire ? first_rest : first_all;
     free_valid_d = alloc_fire ? free_rest != '0 : free_all != '0;
     free_idx_d   = alloc_fire ? onehot_index(first_rest) : onehot_index(first_all);

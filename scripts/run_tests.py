@@ -257,7 +257,6 @@ def run_rows(tests, args, simulator=None):
                 with condition:
                     report(test, kind, False, 0.0, repr(error), args)
                     results.append((test, kind, False, 0.0, None))
-                    usage.append((kind, 0.0))
             with condition:
                 ready.extend(new)
                 ready.sort(key=lambda task: task[0])
@@ -304,8 +303,9 @@ def run_rows(tests, args, simulator=None):
     totals = {}
     for kind, cpu in usage:
         totals[kind] = totals.get(kind, 0.0) + cpu
-    print("CPU time: " + ", ".join(f"{kind} {seconds / 60:.1f} min"
-                                   for kind, seconds in sorted(totals.items())), flush=True)
+    if totals:
+        print("CPU time: " + ", ".join(f"{kind} {seconds / 60:.1f} min"
+                                       for kind, seconds in sorted(totals.items())), flush=True)
     return results
 
 
