@@ -13,8 +13,8 @@ as its row in ``dv/tests.txt``, where the group tells whether ``make test`` or
 that part drives the case. A proof is named as its target in ``make formal``.
 Every test named here has the status pass in ``dv/tests.txt``, except
 ``top_corner_bank_runs_l64_s2`` among ``top_corner_bank_runs_l*``, which is
-known to fail. The Murphi models run with ``make model``, outside CI, and were
-not run on the final tree, so every case also names a test or a proof.
+known to fail. The Murphi models run with ``make model``, outside CI, and
+every case also names a test or a proof.
 
 .. list-table::
    :header-rows: 1

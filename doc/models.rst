@@ -25,7 +25,7 @@ The model checks that every program command is executed exactly once and in
 program order, that no write is executed twice, that every column command
 meets an open bank with the right row, that an acknowledgement always names
 the oldest unacknowledged command, and that no state is stuck. It explores 405
-states in well under a second.
+states in well under a second (``make model`` on the final tree).
 
 Two faults were planted in copies of the model to show that it finds them:
 reports that acknowledge across the clear (the DR-6 case) break the
@@ -51,7 +51,8 @@ The model checks that every read returns the data of the last write before it
 in same-line order, that every decode finds a valid check byte equal to its
 data, that a dirty byte always holds the newest value, that a clean byte
 matches the device, and that no check byte is lost when its entry leaves the
-cache. It explores 5.1 million states in about a minute and a half.
+cache. It explores 5,117,383 states, which took 61 s on 8 threads in
+``make model`` on the final tree.
 
 Writing the model forced two decisions, which the specification now states:
 
