@@ -921,14 +921,16 @@ while the wheel is stopped and to the scan while it runs.
 The wheel keeps the current slot and a slot timer that counts down from the
 period minus one, loaded at the start of the wheel and at every slot start
 from ``slot_period`` >> temperature shift. The scan keeps a pointer to the
-next unscanned entry and reads that entry ahead of its use. The start of the
-wheel and each return to slot 0 read entry 0, and each push reads the next
-entry, so the head is the RAM output in the cycle after a read and a held copy
-of it after that. The head is pushed in the cycle its slot is at or before the
-current slot and the queue of its pseudo channel is ready, and the same
-decision selects the next RAM address. This gives one push per cycle with a
-RAM latency of one, at the cost of a path from the RAM output to the RAM
-address.
+next unscanned entry and reads that entry ahead of its use. A flag registered
+with the pointer tells that the pointer has reached ``table_len``, which keeps
+the length compare off the push. A new table length therefore takes effect in
+the cycle after it arrives. The start of the wheel and each return to slot 0
+read entry 0, and each push reads the next entry, so the head is the RAM
+output in the cycle after a read and a held copy of it after that. The head is
+pushed in the cycle its slot is at or before the current slot and the queue of
+its pseudo channel is ready, and the same decision selects the next RAM
+address. This gives one push per cycle with a RAM latency of one, at the cost
+of a path from the RAM output to the RAM address.
 
 =================  ==============================================================
 Cycle              Action
@@ -973,9 +975,11 @@ every cause event.
 The cause events are reduced to one per cause and a lowest code in the cycle
 they arrive. CRC errors and sequence gaps are masked outside message mode, and
 bad frames there are added to the stray count. Each count is a 16-bit
-saturating adder with an increment of up to four, because both pseudo
-channels and the wheel can report in one cycle. The rate boost is registered
-from the next fallback state and the next change state.
+saturating adder with an increment of up to four, because both pseudo channels
+and the wheel can report in one cycle. A clear loads the increment of its own
+cycle behind the adder, so the clear input does not pass through the carry
+chain. The rate boost is registered from the next fallback state and the next
+change state.
 
 Registers
 =========

@@ -46,9 +46,11 @@ module bhm_ret_ctrl
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [INC_W-1:0] inc_t;
 
+  // the clear selects after the adder, to keep the clear input off the carry chain
   function automatic count_t count_add(count_t count, inc_t inc, logic clear);
     logic [COUNT_W:0] sum;
-    sum = {1'b0, (clear ? count_t'(0) : count)} + (COUNT_W + 1)'(inc);
+    sum = {1'b0, count} + (COUNT_W + 1)'(inc);
+    if (clear) return count_t'(inc);
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 

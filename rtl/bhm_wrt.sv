@@ -46,6 +46,8 @@ module bhm_wrt
   // scan state
   logic       [     WRT_IDX_W:0] ptr_d;
   logic       [     WRT_IDX_W:0] ptr_q;
+  logic                          done_d;
+  logic                          done_q;
   logic                          read_q;
   wrt_entry_t                    head_q;
 
@@ -56,7 +58,6 @@ module bhm_wrt
   logic       [  RET_TIME_W-1:0] period;
   logic       [  RET_TIME_W-1:0] period_load;
   wrt_entry_t                    head;
-  logic                          done;
   logic                          next_done;
   logic                          due;
   logic                          push;
@@ -79,11 +80,10 @@ module bhm_wrt
 
   // the entry at the scan pointer: straight from the RAM after a read, held after that
   assign head = read_q ? ram_rdata : head_q;
-  assign done = ptr_q >= table_len_i;
   assign next_done = (ptr_q + 1'b1) >= table_len_i;
-  assign due = active && !done && (head.slot <= slot_q);
+  assign due = active && !done_q && (head.slot <= slot_q);
   assign push = due && push_ready_i[head.pc];
-  assign late_head = !done && (head.slot < slot_q);
+  assign late_head = !done_q && (head.slot < slot_q);
 
   always_comb begin
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
@@ -95,16 +95,22 @@ module bhm_wrt
   assign wake_o = due;
 
   // scan pointer, and the read of the next entry
+  //
+  // the end of the table is registered with the pointer to keep the length compare off the
+  // push, so a new table length applies from the cycle after it arrives
   always_comb begin
     ptr_d     = ptr_q;
+    done_d    = ptr_q >= table_len_i;
     scan_read = 1'b0;
     scan_addr = ptr_q[WRT_IDX_W-1:0] + 1'b1;
     if (start || wrap) begin
       ptr_d     = '0;
+      done_d    = table_len_i == '0;
       scan_read = 1'b1;
       scan_addr = '0;
     end else if (push) begin
       ptr_d     = ptr_q + 1'b1;
+      done_d    = next_done;
       scan_read = 1'b1;
     end
   end
@@ -130,6 +136,7 @@ module bhm_wrt
       slot_q       <= '0;
       timer_q      <= '0;
       ptr_q        <= '0;
+      done_q       <= 1'b1;
       read_q       <= 1'b0;
       started_q    <= 1'b0;
       wrapped_q    <= 1'b0;
@@ -141,10 +148,11 @@ module bhm_wrt
       slot_q       <= slot_d;
       timer_q      <= timer_d;
       ptr_q        <= ptr_d;
+      done_q       <= done_d;
       read_q       <= run_i && scan_read;
       started_q    <= tick;
       wrapped_q    <= wrap;
-      wrap_late_q  <= wrap && (push ? !next_done : !done);
+      wrap_late_q  <= wrap && (push ? !next_done : !done_q);
       overflow_q   <= active && started_q && (wrapped_q ? wrap_late_q : late_head);
       revolution_q <= wrap;
     end
@@ -179,9 +187,10 @@ module bhm_wrt
   `BHM_ASSERT(WindowOnlyWhileStopped, win_en_i |-> !run_i)
   `BHM_ASSERT(TableLenInRange, table_len_i <= (WRT_IDX_W + 1)'(WRT_DEPTH))
   `BHM_ASSERT(PointerInRange, ptr_q <= (WRT_IDX_W + 1)'(WRT_DEPTH))
+  `BHM_ASSERT(DoneFollowsPointer, active |-> done_q == (ptr_q >= $past(table_len_i)))
   `BHM_ASSERT(OnePushPerCycle, $onehot0(push_valid_o))
   `BHM_ASSERT(PushOnlyWhenReady, (push_valid_o & ~push_ready_i) == '0)
-  `BHM_ASSERT(HeadKnown, active && !done |-> !$isunknown(head))
+  `BHM_ASSERT(HeadKnown, active && !done_q |-> !$isunknown(head))
   `BHM_ASSERT(PushRowKnown, push |-> !$isunknown(push_row_o))
 
   `BHM_COVER(ScanStalled, due && !push)
