@@ -244,15 +244,15 @@ the load of the machine.
      - proved
      - 1:01
    * - ``bhm_retention``
-     - 2,387 / 11,277 and 4 macros
-     - 48,051
-     - -8.9 (total -17.5)
-     - +70.2
-     - +457.1
-     - +20.4
+     - 2,391 / 10,829 and 4 macros
+     - 48,055
+     - +92.1
+     - +51.7
+     - +435.2
+     - +19.8
      - 0, 0
      - proved
-     - 1:03
+     - 3:05
    * - ``bhm_refresh``
      - 2,995 / 5,428
      - 1,055
@@ -364,11 +364,11 @@ the load of the machine.
      - proved
      - 7:15
 
-``make pnr-bhm_sched`` and ``make pnr-bhm_retention`` stop at the failed
-check, so their run times leave out the proof. ``make pnr-equiv-NAME`` proved
-both netlists, in 14 s for the scheduler and in a few seconds for the
-retention unit. Fourteen of the sixteen layouts pass every check. The other
-two are described below, with every attempt that was run.
+``make pnr-bhm_sched`` stops at the failed check, so its run time leaves
+out the proof. ``make pnr-equiv-bhm_sched`` proved its netlist in 14 s.
+Fifteen of the sixteen layouts pass every check. The scheduler is described
+below, with every attempt that was run. The retention unit was run with
+``PNR_CORES`` at 2.
 
 ``bhm_sched`` misses setup at WC by 178.2 ps on the final RTL, and by
 162.5 ps on 233 endpoints before the last change to the round-robin arbiter
@@ -382,14 +382,13 @@ pick logic, about twenty gates, and not in the placement, so it needs a
 change to the RTL or a budget of its own for the pick ports, which the units
 that take the pick would then have to meet.
 
-``bhm_retention`` misses setup at WC by 8.9 ps on two outputs, from the
-write tracker's pointer (``u_wrt.ptr_q``) to ``dlq_push_valid_o``. Every
-register of the unit waits for a clock tree that also reaches the four RAMs
-on a die of 219 µm, and the launch of this path came 287 ps after the edge.
-The tree changes from run to run with small changes of the netlist. Under the
-earlier configuration budget (configuration inputs at 20 %) the same unit met
-setup with 90.0 ps to spare, with a tree of at most 246 ps, from a netlist
-that differed by two cells. A die at 40 % utilization missed by 29.4 ps, a
-netlist synthesized at a higher effort by 70.9 ps, sink clusters of at most
-20 µm in the clock tree by 29.3 ps, and the RAMs placed by hand in two pairs
-with their pins facing a channel by 111.1 ps. None of these is kept.
+``bhm_retention`` missed setup at WC by 8.9 ps on the path from the write
+tracker's pointer through the table-length compare into ``dlq_push_valid_o``.
+Its clock tree also reaches the four RAMs and launched that path 287 ps after
+the edge. A die at 40 % utilization, a netlist synthesized at a higher effort,
+sink clusters of at most 20 µm in the clock tree, and the RAMs placed by hand
+in two pairs missed by 29 to 111 ps and are not kept. The end-of-table flag
+is now registered with the pointer, and the clear of the cause counts selects
+behind their adders. The unit then met setup at WC with 92.1 ps to spare, on
+the path from ``dlq_missed_i`` into a cause count, with a clock tree of about
+200 ps. Its outputs keep at least 131 ps.
