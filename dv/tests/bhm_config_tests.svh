@@ -420,7 +420,9 @@ task automatic test_refresh_switch();
   int unsigned stable;
   int shift;
   int unsigned scale;
+  longint cycles;
   if (!$value$plusargs("SCALE=%d", scale)) scale = 256;
+  if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 240000;
   set_device_scale(scale);
   stable = ($urandom_range(1) == 0) ? 32 : 400;
   reg_write(REG_REF_LIMIT, {16'd400, 16'(stable)});
@@ -429,7 +431,7 @@ task automatic test_refresh_switch();
   ref_ctrl = 32'h0008_0801;
   u_axi.set_gaps(20, 20, 20, 10, 10);
   config_traffic_on = 1'b1;
-  stop = cycle + 240000;
+  stop = cycle + cycles;
   fork
     background_traffic(50, 6);
     begin
