@@ -511,7 +511,9 @@ allocation, and the write-buffer checker every slot. A proof is unbounded
 (PDR) unless a depth is given. A bounded proof covers every input sequence of
 that many cycles from reset. A cover task passes when every cover point of its
 harness is reached within its depth. A proof that fails, stops with an error
-or runs longer than 360 s (``FORMAL_TIMEOUT``) fails the target.
+or runs longer than 900 s (``FORMAL_TIMEOUT``) fails the target. The limit is
+far above the longest proof of an idle machine (under two minutes), because a
+run on a loaded machine stopped two of them at the earlier limit of 360 s.
 
 ``make formal`` also proves the loop-bound mutant waived in
 ``dv/mutant_waivers.tsv`` equivalent to the design (``formal-mutant_equiv``).

@@ -28,7 +28,7 @@ FORMAL_PROOFS := \
   age_matrix_n8
 
 # a proof that runs longer than this fails
-FORMAL_TIMEOUT ?= 360
+FORMAL_TIMEOUT ?= 900
 
 FORMAL_DIR := $(BUILD)/formal
 
