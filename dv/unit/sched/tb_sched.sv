@@ -2363,9 +2363,18 @@ module tb_sched;
   localparam int PERF_WARMUP = 2000;
   localparam int PERF_CYCLES = 60000;
 
+  // The two simulators draw different numbers from $random with a seed, so the performance
+  // stimulus comes from an xorshift of the testbench's own to give equal figures in both.
+  function automatic int unsigned xorshift(inout int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
   task automatic perf_run(string name, int weak_per_million, output int reads);
-    int host_seed;
-    int weak_seed;
+    int unsigned host_seed;
+    int unsigned weak_seed;
     int start;
     start_test(name, TIMING_DEFAULT, sched_base);
     wk_window = RET_DEFAULT.window;
@@ -2380,14 +2389,17 @@ module tb_sched;
         int unsigned bank;
         int unsigned row;
         int unsigned slot;
-        bank = $unsigned($random(host_seed)) % NUM_BANKS;
-        row  = $unsigned($random(host_seed)) % (1 << ROW_BITS);
-        slot = $unsigned($random(host_seed)) % DATA_SLOTS;
+        bank = xorshift(host_seed) % NUM_BANKS;
+        row  = xorshift(host_seed) % (1 << ROW_BITS);
+        slot = xorshift(host_seed) % DATA_SLOTS;
         want(0, 1, bank, row, slot);
       end
-      if ($unsigned($random(weak_seed)) % 1000000 < weak_per_million) begin
-        want_weak($unsigned($random(weak_seed)) % NUM_BANKS, $unsigned($random(weak_seed)
-                  ) % (1 << ROW_BITS));
+      if (xorshift(weak_seed) % 1000000 < weak_per_million) begin
+        int unsigned bank;
+        int unsigned row;
+        bank = xorshift(weak_seed) % NUM_BANKS;
+        row  = xorshift(weak_seed) % (1 << ROW_BITS);
+        want_weak(bank, row);
       end
       if (c == PERF_WARMUP) start = col_log_t.size();
       @(posedge clk);
@@ -2397,6 +2409,8 @@ module tb_sched;
              name, reads, PERF_CYCLES,
              100.0 * real'(reads) * real'(TIMING_DEFAULT.tfaw) / (4.0 * real'(PERF_CYCLES)),
              weak_urgent_grants, weak_high_grants, weak_idle_grants);
+    $display("tb: %s %0d weak rows, stimulus state %08x %08x", name,
+             weak_rows.size() + weak_wanted.size(), host_seed, weak_seed);
     drain();
     drain_weak();
     if (weak_missed_events != 0) fail($sformatf("%s: missed deadline events", name));
