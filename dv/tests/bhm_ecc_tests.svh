@@ -1521,7 +1521,7 @@ endtask
 // random traffic with transient and sticky flips, backpressure and a reset under traffic; a
 // transient check flip can stay in the cache, so its group takes no further flips, which keeps
 // every word below three flips in one decode
-bit ecc_flipped_line[longint unsigned];
+bit ecc_flipped_line [longint unsigned];
 bit ecc_flipped_group[longint unsigned];
 
 function automatic longint unsigned group_tag(ecc_line_t line);
@@ -2047,6 +2047,195 @@ task automatic test_ecc_flush();
   end
 endtask
 
+// fills pending on each cache entry, counted at the cache's ports
+int unsigned fill_pending[NUM_PC][CBC_ENTRIES];
+int unsigned fill_pending_max[NUM_PC];
+int unsigned fill_picks[NUM_PC];
+
+function automatic void fill_probe(int unsigned pc, col_issue_t pick, logic fill_valid,
+                                   logic [CBC_IDX_W-1:0] fill_idx);
+  int unsigned count[CBC_ENTRIES];
+  count = fill_pending[pc];
+  if (pick.op inside {COL_RD, COL_RDA} && pick.first && pick.check) begin
+    count[pick.cidx]++;
+    fill_picks[pc]++;
+  end
+  if (fill_valid) begin
+    if (count[fill_idx] == 0)
+      test_fail($sformatf("pc%0d: fill returned to entry %0d with none pending", pc, fill_idx));
+    else count[fill_idx]--;
+  end
+  for (int k = 0; k < CBC_ENTRIES; k++) begin
+    if (count[k] > fill_pending_max[pc]) fill_pending_max[pc] = count[k];
+    if (trace && count[k] != fill_pending[pc][k])
+      $display("%0d pc%0d entry %0d fills pending %0d", cycle, pc, k, count[k]);
+  end
+  fill_pending[pc] = count;
+endfunction
+
+`ifndef GATE_NETLIST
+always @(posedge clk) begin
+  if (!rst_n) begin
+    fill_pending <= '{default: '{default: 0}};
+  end else begin
+    fill_probe(0, u_dut.g_pc[0].u_pc.u_cbc.pick_i, u_dut.g_pc[0].u_pc.u_cbc.fill_valid_i,
+               u_dut.g_pc[0].u_pc.u_cbc.fill_idx_i);
+    fill_probe(1, u_dut.g_pc[1].u_pc.u_cbc.pick_i, u_dut.g_pc[1].u_pc.u_cbc.fill_valid_i,
+               u_dut.g_pc[1].u_pc.u_cbc.fill_idx_i);
+  end
+end
+`endif
+
+// whole words of a line, at least one word left out so that no read is forwarded from it
+function automatic logic [LINE_BYTES-1:0] some_words();
+  logic [7:0] words;
+  words = 8'($urandom_range(254, 1));
+  return word_strobes(words);
+endfunction
+
+// One check group, cached whole and clean, takes whole-word writes to its four lines and then
+// reads of them. The first line's read meets a transient double flip, and its retry fills the
+// byte that its write left out while the bytes of the second and third lines are still dirty.
+// Their reads, also flipped, are picked before that fill and return after the write-back,
+// which a second write to the fourth line holds back until its read has returned, so their
+// retries need bytes that the pending fill skips. Reads of other groups of the row space the
+// picks and keep the read direction meanwhile.
+task automatic fill_chain_round(int unsigned pc, int unsigned ahead, int unsigned hold,
+                                int unsigned behind, int unsigned error_read);
+  ecc_line_t group[4];
+  ecc_line_t others[$];
+  logic [LINE_W-1:0] data[4];
+  logic [LINE_W-1:0] other_data[$];
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_BYTES-1:0] strb;
+  ecc_line_t base;
+  int unsigned first_group;
+  base = fresh_line(pc, 0);
+  first_group = $urandom_range(DATA_SLOTS / 4 - 1);
+  for (int s = 0; s < 4; s++) begin
+    group[s] = base;
+    group[s].slot = 4 * first_group + s;
+    ecc_preload(group[s], data[s]);
+  end
+  for (int n = 0; n < int'(ahead + behind); n++) begin
+    ecc_line_t line;
+    logic [LINE_W-1:0] line_data;
+    line = base;
+    line.slot = (4 * (first_group + 1 + n / 4) + n % 4) % DATA_SLOTS;
+    ecc_preload(line, line_data);
+    others.push_back(line);
+    other_data.push_back(line_data);
+  end
+
+  // every group cached and clean
+  ecc_read_expect(group[0], data[0], 1'b0, "fill chain prefill");
+  for (int n = 0; n < others.size(); n += 4)
+    ecc_read_expect(others[n], other_data[n], 1'b0, "fill chain prefill");
+  ecc_drain();
+
+  // writes in one drain, the group's last, so that every read waits for its write
+  foreach (others[n]) begin
+    new_data = random_data();
+    strb = some_words();
+    ecc_write(others[n], new_data, strb);
+    other_data[n] = merge_line(other_data[n], new_data, strb);
+  end
+  for (int s = 0; s < 4; s++) begin
+    if (s < 3) flip_data(pc, base.bank, base.row, group[s].slot, $urandom_range(7), 5, 40, 1'b0);
+    new_data = random_data();
+    strb = some_words();
+    ecc_write(group[s], new_data, strb);
+    data[s] = merge_line(data[s], new_data, strb);
+  end
+  while (u_axi.pending() != 0) @(posedge clk);
+  if (error_read != 0) dev_inject_on(pc, "RD", error_read, 1'b0, "report");
+
+  // reads in the order they are to be picked, then the write that holds the write-back
+  read_line(ecc_id(), addr_of(group[0]));
+  for (int n = 0; n < int'(ahead); n++) begin
+    if (n == int'(hold)) read_line(ecc_id(), addr_of(group[3]));
+    read_line(ecc_id(), addr_of(others[n]));
+  end
+  if (hold >= ahead) read_line(ecc_id(), addr_of(group[3]));
+  for (int s = 1; s < 3; s++) read_line(ecc_id(), addr_of(group[s]));
+  for (int n = ahead; n < others.size(); n++) read_line(ecc_id(), addr_of(others[n]));
+  while (u_axi.pending() != 0) @(posedge clk);
+  new_data = random_data();
+  strb = some_words();
+  ecc_write(group[3], new_data, strb);
+  data[3] = merge_line(data[3], new_data, strb);
+  wait_idle();
+  for (int s = 0; s < 4; s++) ecc_read_expect(group[s], data[s], 1'b0, "fill chain read back");
+  foreach (others[n]) ecc_read_expect(others[n], other_data[n], 1'b0, "fill chain read back");
+endtask
+
+// read latency for a phase of the fill chain, with write latency and tRTW to match
+task automatic fill_chain_timing(int unsigned rl, int unsigned wl);
+  cfg_timing_t timing;
+  timing = TIMING_DEFAULT;
+  timing.rl = 8'(rl);
+  timing.wl = 8'(wl);
+  timing.trtw = 8'(rl - wl + 2);
+  timing.txp = 8'(rl + 2);
+  program_timing(timing);
+  commit_timing(timing, $sformatf("read latency %0d", rl));
+endtask
+
+// The chain rounds space the picks at a long read latency, and the replay rounds report a
+// parity error on one of the first reads at a short one, so that reads and the fill are
+// replayed. The most fills pending on one cache entry is measured at the cache's ports.
+task automatic test_ecc_fill_chain();
+  int unsigned rounds;
+  int unsigned ahead;
+  int unsigned hold;
+  int unsigned behind;
+  int unsigned applied;
+  parity_counts_t baseline;
+  int unsigned most;
+  force phy_init_done = 1'b0;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
+  if (!$value$plusargs("AHEAD=%d", ahead)) ahead = 6;
+  if (!$value$plusargs("HOLD=%d", hold)) hold = 1;
+  if (!$value$plusargs("BEHIND=%d", behind)) behind = 1;
+  replay_setup(PAR_LAT_MAX);
+
+  // a drain starts at four writes and runs to none, and a direction may turn after every pick
+  reg_write(REG_SCHED_WM, 32'h0001_0004);
+  fill_chain_timing(24, 22);
+  ecc_start();
+  applied = transient_flips_applied();
+  for (int round = 0; round < int'(rounds); round++) begin
+    fill_chain_round(round % NUM_PC, ahead + round / 2 % 4, hold, behind, 0);
+  end
+  $display("ecc_fill_chain: chain rounds, most fills pending on one entry %0d and %0d",
+           fill_pending_max[0], fill_pending_max[1]);
+
+  fill_chain_timing(4, 3);
+  for (int round = 0; round < int'(rounds); round++) begin
+    int unsigned pc;
+    pc = round % NUM_PC;
+    read_parity_counts(baseline);
+    fill_chain_round(pc, 2 + round % 3, round % 2, 1, 1 + round % 6);
+    wait_cycles(200);
+    check_parity_counts($sformatf("ecc_fill_chain replay round %0d", round), baseline, pc, 1, 1, 1);
+  end
+  reg_write(REG_IRQ_STATUS, 32'hffff_ffff);
+
+  wait_cycles(LOG_SETTLE);
+  expect_counts(0, 0, "fill chain reads, each clean on its retry");
+  if (transient_flips_pending() != 0 || transient_flips_applied() != applied + 6 * rounds) begin
+    test_fail($sformatf(
+              "ecc_fill_chain: %0d of %0d transient flips met a read",
+              transient_flips_applied() - applied,
+              6 * rounds
+              ));
+  end
+  most = fill_pending_max[0] > fill_pending_max[1] ? fill_pending_max[0] : fill_pending_max[1];
+  $display("ecc_fill_chain: %0d and %0d fills, most pending on one entry %0d and %0d",
+           fill_picks[0], fill_picks[1], fill_pending_max[0], fill_pending_max[1]);
+  figure("cbc_fills_pending_max", real'(most), "fills", "7 for FillCountFull");
+endtask
+
 task automatic run_ecc_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -2072,6 +2261,7 @@ task automatic run_ecc_test(string name, output bit found);
     "ecc_writeback": fork begin test_random_start(); test_ecc_writeback(); end join
     "ecc_random": fork begin test_random_start(); test_ecc_random(); end join
     "ecc_flush": fork begin test_random_start(); test_ecc_flush(); end join
+    "ecc_fill_chain": fork begin test_random_start(); test_ecc_fill_chain(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase
