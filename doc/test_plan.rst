@@ -352,6 +352,10 @@ Top-level tests
        ahead of a later write, a read of a line whose group entry was
        allocated by a write without a fill, and a fill issued before a
        write-back
+   * - ``top_ecc_fill_chain_s1``
+     - fills chained on one check-burst cache entry, at RL 24 and at RL 4 with
+       a parity report on one of the first reads, and the most fills pending
+       on one entry counted at the cache's ports (Cover points)
    * - ``perf_*``
      - the performance figures of the README
 
@@ -881,8 +885,41 @@ the other two lines. Every lookup is checked against the model, and the step
 fails unless exactly two fills are chosen on the entry and the most pending at
 once is two. No run
 of the four ``unit_cbc_*`` rows, in either simulator, showed more than two
-fills pending on one entry. At the top level a replay deposits again the
-check bytes of unacknowledged writes while reads are in flight, which this
-argument does not cover, and no top-level run measures the count. The
-hold-back of an eighth fill is therefore checked only by the unit's model
-and the assertion ``FillHeldBack``.
+fills pending on one entry.
+
+At the top level a replay deposits again the check bytes of unacknowledged
+writes while reads are in flight, but the count stays below seven there too.
+Let F be the oldest fill pending on an entry when a later fill is chosen on
+it. The later read needs a byte that F skips, so the byte was dirty while F
+was in flight, and it has since been cleaned by a write-back and has lost its
+valid bit to the retry of an uncorrectable read of its line. That read
+returned while F was pending, so it was chosen before F. A queue entry waits
+until the one before it on its line has retired, so that line had no other
+read in flight, and the read that chose F belongs to another line. Each fill
+pending together with F therefore needs a line of its own among the three
+other lines of the group, and at most four fills can be pending on one entry.
+
+The timing rules allow fewer still. The write-back is a WR chosen after F and
+the later fill a RD chosen after the write-back, so on the pins they follow F
+by at least tRTW + WL + 1 + tWTR + 2 cycles, which is RL + 5 + tWTR when tRTW
+is RL - WL + 2. A pick reaches the pins three cycles after it is made, and F's
+check burst reaches the cache RL cycles after F's own record, so the later
+fill is chosen after F has returned. Only a parity error on F, or on an
+earlier unacknowledged cycle, keeps F pending longer, and then the later fill
+must be chosen before that error is reported, at most ``PAR_LAT`` cycles after
+F, which a read latency of a few cycles at most allows.
+
+``top_ecc_fill_chain_s1`` builds the chain through the ports. Each round
+caches a group clean, writes whole words of its four lines, and reads them
+with a transient double flip in three of them. The first line's retry fills
+the byte its write left out while the other lines' bytes are dirty, reads of
+other groups of the row space the picks, and a second write to the fourth
+line holds the write-back until after that fill. Eight rounds run at RL 24
+and eight at RL 4 with a bare parity report on one of the first reads, so
+reads and fills are replayed. A testbench probe counts the fills pending on
+each entry at the cache's ports. Every read must return the written data,
+no error may be logged, every flip must be read and every report must start
+one replay. In its last run at most one fill was pending on any entry, and
+``FillCountFull`` was not hit in its Verilator run. The hold-back of an
+eighth fill is therefore checked only by the unit's model and the assertion
+``FillHeldBack``.
