@@ -2169,13 +2169,70 @@ task automatic fill_chain_round(int unsigned pc, int unsigned ahead, int unsigne
   foreach (others[n]) ecc_read_expect(others[n], other_data[n], 1'b0, "fill chain read back");
 endtask
 
-// read latency for a phase of the fill chain, with write latency and tRTW to match
-task automatic fill_chain_timing(int unsigned rl, int unsigned wl);
+// Two fills pending on one entry: a line written whole by two writes, its read with a transient
+// double flip, then a read of a line never written, whose fill draws a parity report, so that
+// the write-back and the retry's fill are chosen before the report and the first fill stays
+// pending until the replay. Reads of another cached group go first, so that the written
+// line's check bytes are in the cache when its read is chosen.
+task automatic fill_pair_round(int unsigned pc, int unsigned spacers, int unsigned error_read);
+  ecc_line_t line;
+  ecc_line_t other;
+  ecc_line_t spacer[$];
+  logic [LINE_W-1:0] data;
+  logic [LINE_W-1:0] other_data;
+  logic [LINE_W-1:0] spacer_data[$];
+  logic [LINE_W-1:0] new_data;
+  logic [LINE_BYTES-1:0] strb;
+  int unsigned first_group;
+  first_group = $urandom_range(DATA_SLOTS / 4 - 1);
+  line = fresh_line(pc, 4 * first_group + 1);
+  other = line;
+  other.slot = line.slot - 1;
+  ecc_preload(line, data);
+  ecc_preload(other, other_data);
+  for (int n = 0; n < int'(spacers); n++) begin
+    ecc_line_t spare;
+    logic [LINE_W-1:0] spare_data;
+    spare = line;
+    spare.slot = (4 * (first_group + 1) + n) % DATA_SLOTS;
+    ecc_preload(spare, spare_data);
+    spacer.push_back(spare);
+    spacer_data.push_back(spare_data);
+  end
+  if (spacers != 0) ecc_read_expect(spacer[0], spacer_data[0], 1'b0, "fill pair prefill");
+  ecc_drain();
+  flip_data(pc, line.bank, line.row, line.slot, $urandom_range(7), 5, 40, 1'b0);
+  new_data = random_data();
+  strb = word_strobes(8'h80);
+  ecc_write(line, new_data, strb);
+  data = merge_line(data, new_data, strb);
+  new_data = random_data();
+  strb = word_strobes(8'h01);
+  ecc_write(other, new_data, strb);
+  other_data = merge_line(other_data, new_data, strb);
+  new_data = random_data();
+  strb = word_strobes(8'h7f);
+  ecc_write(line, new_data, strb);
+  data = merge_line(data, new_data, strb);
+  while (u_axi.pending() != 0) @(posedge clk);
+  if (error_read != 0) dev_inject_on(pc, "RD", error_read, 1'b0, "report");
+  foreach (spacer[n]) read_line(ecc_id(), addr_of(spacer[n]));
+  read_line(ecc_id(), addr_of(line));
+  read_line(ecc_id(), addr_of(other));
+  wait_idle();
+  ecc_read_expect(line, data, 1'b0, "fill pair read back");
+  ecc_read_expect(other, other_data, 1'b0, "fill pair read back");
+  foreach (spacer[n]) ecc_read_expect(spacer[n], spacer_data[n], 1'b0, "fill pair read back");
+endtask
+
+// read latency for a phase of the fill chain, with tRTW to match
+task automatic fill_chain_timing(int unsigned rl, int unsigned wl, int unsigned wtr);
   cfg_timing_t timing;
   timing = TIMING_DEFAULT;
   timing.rl = 8'(rl);
   timing.wl = 8'(wl);
   timing.trtw = 8'(rl - wl + 2);
+  timing.twtr = 8'(wtr);
   timing.txp = 8'(rl + 2);
   program_timing(timing);
   commit_timing(timing, $sformatf("read latency %0d", rl));
@@ -2183,25 +2240,29 @@ endtask
 
 // The chain rounds space the picks at a long read latency, and the replay rounds report a
 // parity error on one of the first reads at a short one, so that reads and the fill are
-// replayed. The most fills pending on one cache entry is measured at the cache's ports.
+// replayed. The pair rounds then place the report on a fill at a read latency of 2, and must
+// leave two fills pending on one entry. The most fills pending on one cache entry is measured
+// at the cache's ports.
 task automatic test_ecc_fill_chain();
   int unsigned rounds;
   int unsigned ahead;
   int unsigned hold;
   int unsigned behind;
+  int unsigned spacers;
   int unsigned applied;
-  parity_counts_t baseline;
   int unsigned most;
+  parity_counts_t baseline;
   force phy_init_done = 1'b0;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
   if (!$value$plusargs("AHEAD=%d", ahead)) ahead = 6;
   if (!$value$plusargs("HOLD=%d", hold)) hold = 1;
   if (!$value$plusargs("BEHIND=%d", behind)) behind = 1;
+  if (!$value$plusargs("SPACERS=%d", spacers)) spacers = 3;
   replay_setup(PAR_LAT_MAX);
 
   // a drain starts at four writes and runs to none, and a direction may turn after every pick
   reg_write(REG_SCHED_WM, 32'h0001_0004);
-  fill_chain_timing(24, 22);
+  fill_chain_timing(24, 22, TIMING_DEFAULT.twtr);
   ecc_start();
   applied = transient_flips_applied();
   for (int round = 0; round < int'(rounds); round++) begin
@@ -2210,7 +2271,7 @@ task automatic test_ecc_fill_chain();
   $display("ecc_fill_chain: chain rounds, most fills pending on one entry %0d and %0d",
            fill_pending_max[0], fill_pending_max[1]);
 
-  fill_chain_timing(4, 3);
+  fill_chain_timing(4, 3, TIMING_DEFAULT.twtr);
   for (int round = 0; round < int'(rounds); round++) begin
     int unsigned pc;
     pc = round % NUM_PC;
@@ -2219,20 +2280,46 @@ task automatic test_ecc_fill_chain();
     wait_cycles(200);
     check_parity_counts($sformatf("ecc_fill_chain replay round %0d", round), baseline, pc, 1, 1, 1);
   end
+  most = fill_pending_max[0] > fill_pending_max[1] ? fill_pending_max[0] : fill_pending_max[1];
+  $display("ecc_fill_chain: replay rounds, most fills pending on one entry %0d", most);
+
+  // The second fill is chosen after a write-back that follows the first, so it comes at least
+  // RL + 5 + tWTR cycles after it and only a parity error keeps the first one pending. With
+  // the report at most PAR_LAT cycles after the first fill, that needs RL 2 and tWTR 1.
+  // Two writes make the drain, so that the reads wait for both.
+  reg_write(REG_SCHED_WM, 32'h0001_0002);
+  fill_chain_timing(2, 1, 1);
+  fill_pending_max = '{default: 0};
+  for (int round = 0; round < int'(rounds); round++) begin
+    int unsigned pc;
+    pc = round % NUM_PC;
+    read_parity_counts(baseline);
+    fill_pair_round(pc, spacers, 2 * spacers + 3);
+    wait_cycles(200);
+    check_parity_counts($sformatf("ecc_fill_chain pair round %0d", round), baseline, pc, 1, 1, 1);
+  end
+  if (fill_pending_max[0] < 2 || fill_pending_max[1] < 2) begin
+    test_fail($sformatf(
+              "ecc_fill_chain: pair rounds left at most %0d and %0d fills pending on one entry",
+              fill_pending_max[0],
+              fill_pending_max[1]
+              ));
+  end
+  if (fill_pending_max[0] > most) most = fill_pending_max[0];
+  if (fill_pending_max[1] > most) most = fill_pending_max[1];
   reg_write(REG_IRQ_STATUS, 32'hffff_ffff);
 
   wait_cycles(LOG_SETTLE);
   expect_counts(0, 0, "fill chain reads, each clean on its retry");
-  if (transient_flips_pending() != 0 || transient_flips_applied() != applied + 6 * rounds) begin
+  if (transient_flips_pending() != 0 || transient_flips_applied() != applied + 7 * rounds) begin
     test_fail($sformatf(
               "ecc_fill_chain: %0d of %0d transient flips met a read",
               transient_flips_applied() - applied,
-              6 * rounds
+              7 * rounds
               ));
   end
-  most = fill_pending_max[0] > fill_pending_max[1] ? fill_pending_max[0] : fill_pending_max[1];
-  $display("ecc_fill_chain: %0d and %0d fills, most pending on one entry %0d and %0d",
-           fill_picks[0], fill_picks[1], fill_pending_max[0], fill_pending_max[1]);
+  $display("ecc_fill_chain: %0d and %0d fills, most pending on one entry %0d", fill_picks[0],
+           fill_picks[1], most);
   figure("cbc_fills_pending_max", real'(most), "fills", "7 for FillCountFull");
 endtask
 
