@@ -353,9 +353,10 @@ Top-level tests
        allocated by a write without a fill, and a fill issued before a
        write-back
    * - ``top_ecc_fill_chain_s1``
-     - fills chained on one check-burst cache entry, at RL 24 and at RL 4 with
-       a parity report on one of the first reads, and the most fills pending
-       on one entry counted at the cache's ports (Cover points)
+     - fills chained on one check-burst cache entry at RL 24, with a parity
+       report on one of the first reads at RL 4, and two fills left pending on
+       one entry by a report on a fill at RL 2, counted at the cache's ports
+       (Cover points)
    * - ``perf_*``
      - the performance figures of the README
 
@@ -907,19 +908,27 @@ check burst reaches the cache RL cycles after F's own record, so the later
 fill is chosen after F has returned. Only a parity error on F, or on an
 earlier unacknowledged cycle, keeps F pending longer, and then the later fill
 must be chosen before that error is reported, at most ``PAR_LAT`` cycles after
-F, which a read latency of a few cycles at most allows.
+F. With ``PAR_LAT`` at 8 this leaves room only at a read latency of a few
+cycles. A third fill would need a second write-back after the second fill and
+a replay of the third line's write between them, which the test does not
+arrange.
 
-``top_ecc_fill_chain_s1`` builds the chain through the ports. Each round
-caches a group clean, writes whole words of its four lines, and reads them
-with a transient double flip in three of them. The first line's retry fills
-the byte its write left out while the other lines' bytes are dirty, reads of
-other groups of the row space the picks, and a second write to the fourth
-line holds the write-back until after that fill. Eight rounds run at RL 24
-and eight at RL 4 with a bare parity report on one of the first reads, so
-reads and fills are replayed. A testbench probe counts the fills pending on
-each entry at the cache's ports. Every read must return the written data,
-no error may be logged, every flip must be read and every report must start
-one replay. In its last run at most one fill was pending on any entry, and
-``FillCountFull`` was not hit in its Verilator run. The hold-back of an
+``top_ecc_fill_chain_s1`` builds these cases through the ports, and a
+testbench probe counts the fills pending on each entry at the cache's ports.
+Eight chain rounds at RL 24 cache a group clean, write whole words of its four
+lines, and read them with a transient double flip in three. The first line's
+retry fills the byte its write left out while the other lines' bytes are
+dirty, reads of other groups of the row space the picks, and a second write to
+the fourth line holds the write-back until after that fill. Eight rounds at RL
+4 add a bare parity report on one of the first reads, so reads and fills are
+replayed. Eight pair rounds at RL 2 and tWTR 1 write one line whole with two
+writes, read it with a flip behind reads of another group, and then read a
+line of the group that was never filled. The parity report falls on that
+line's fill, and the retry's fill is chosen before the report, so two fills
+are pending on one entry until the replay. Every read must return the written
+data, no error may be logged, every flip must be read, every report must start
+one replay, and the pair rounds must leave two fills pending on one entry. In
+its last run at most two fills were pending on any entry in either simulator,
+and ``FillCountFull`` was not hit in its Verilator run. The hold-back of an
 eighth fill is therefore checked only by the unit's model and the assertion
 ``FillHeldBack``.
