@@ -2285,7 +2285,7 @@ task automatic test_ecc_fill_chain();
 
   // The second fill is chosen after a write-back that follows the first, so it comes at least
   // RL + 5 + tWTR cycles after it and only a parity error keeps the first one pending. With
-  // the report at most PAR_LAT cycles after the first fill, that needs RL 2 and tWTR 1.
+  // the report at most PAR_LAT cycles after the first fill, RL 2 and tWTR 1 leave room for it.
   // Two writes make the drain, so that the reads wait for both.
   reg_write(REG_SCHED_WM, 32'h0001_0002);
   fill_chain_timing(2, 1, 1);
