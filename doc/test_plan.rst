@@ -915,13 +915,13 @@ arrange.
 
 ``top_ecc_fill_chain_s1`` builds these cases through the ports, and a
 testbench probe counts the fills pending on each entry at the cache's ports.
-Eight chain rounds at RL 24 cache a group clean, write whole words of its four
+Six chain rounds at RL 24 cache a group clean, write whole words of its four
 lines, and read them with a transient double flip in three. The first line's
 retry fills the byte its write left out while the other lines' bytes are
 dirty, reads of other groups of the row space the picks, and a second write to
-the fourth line holds the write-back until after that fill. Eight rounds at RL
+the fourth line holds the write-back until after that fill. Six rounds at RL
 4 add a bare parity report on one of the first reads, so reads and fills are
-replayed. Eight pair rounds at RL 2 and tWTR 1 write one line whole with two
+replayed. Six pair rounds at RL 2 and tWTR 1 write one line whole with two
 writes, read it with a flip behind reads of another group, and then read a
 line of the group that was never filled. The parity report falls on that
 line's fill, and the retry's fill is chosen before the report, so two fills
