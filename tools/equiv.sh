@@ -37,7 +37,7 @@ hints: ['in/stages']
 report_json: report.json
 log_file: equiv.log
 budget_wall_s: 3600
-threads: 3
+threads: ${EQUIV_THREADS:-3}
 JOB
 
 eqcheck --config job.yaml

@@ -51,7 +51,7 @@ layout_ref_run = $(SYN_TOOL) ref --top $(1) -I include -D SYNTHESIS=1 $(foreach 
 layout_flow_vars = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
 
 # $(call equiv_run,WORK_DIR,TOP) proves WORK_DIR/in/net.v against WORK_DIR/in/ref.v
-equiv_run = bash $(CURDIR)/tools/equiv.sh $(1) $(2) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
+equiv_run = EQUIV_THREADS=$(PNR_CORES) bash $(CURDIR)/tools/equiv.sh $(1) $(2) $(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)
 
 # $(call gate_sim_run,FILES,TOP,SEED,EXTRA) runs a netlist from unknown values, without specify paths
 gate_sim_run = $(SIM_TOOL) sim -I include --timescale 1ns/1ps -nospecify -D GATE_NETLIST $(1) --top $(2) --seed $(3) $(4)
