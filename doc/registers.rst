@@ -20,11 +20,14 @@ rises at the first clock edge after reset is released, so a transfer whose
 setup phase falls in the first cycle after reset completes normally.
 
 The block decodes the address, checks the write and captures the read data
-in the setup phase, and it writes the register at the end of the access
-phase. A status register therefore returns the value that its source had in
-the setup phase. A table read drives ``wrt_en_o`` with ``wrt_we_o`` low in its
-setup phase and takes the entry from ``wrt_rdata_i`` in the wait cycle. A
-table write drives ``wrt_en_o`` and ``wrt_we_o`` in its access phase.
+in the setup phase, so a status register returns the value that its source
+had in the setup phase. It also keeps the address and the merged write data
+of the setup phase, and at the end of the access phase it writes the register
+that the kept address names. The address must therefore stay stable from the
+setup phase to the end of the transfer, as APB4 requires. A table read
+drives ``wrt_en_o`` with ``wrt_we_o`` low in its setup phase and takes the
+entry from ``wrt_rdata_i`` in the wait cycle. A table write drives
+``wrt_en_o`` and ``wrt_we_o`` in its access phase.
 
 ``apb_pstrb_i`` selects the byte lanes of a write. Bits of a writable field in
 a lane whose strobe is low keep their value. ``apb_pprot_i`` is ignored.

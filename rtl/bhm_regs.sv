@@ -211,6 +211,7 @@ module bhm_regs
 
   logic ready_q;
   logic setup_q;
+  addr_t write_addr_q;
   logic error_q;
   word_t rdata_q;
   word_t wdata_q;
@@ -423,6 +424,7 @@ module bhm_regs
       rdata_q <= '0;
       table_write_q <= 1'b0;
       wdata_q <= '0;
+      write_addr_q <= '0;
     end else begin
       ready_q <= !table_read;
       read_wait_q <= table_read;
@@ -431,8 +433,10 @@ module bhm_regs
       if (read_wait_q) rdata_q <= wrt_rdata_i[DATA_W-1:0];
       else rdata_q <= (setup && !read_error && !apb_pwrite_i && !table_read) ? read_word : '0;
       table_write_q <= table_write;
-      // the merged write word is held from the setup phase, so the access phase only decodes
+      // The merged write word and the address are held from the setup phase, so the access
+      // phase decodes from flops and the address input only reaches the read and check paths.
       if (setup && apb_pwrite_i) wdata_q <= write_word;
+      if (setup) write_addr_q <= reg_addr;
     end
   end
 
@@ -469,14 +473,15 @@ module bhm_regs
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
   ) u_map (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .addr_i   (reg_addr),
-      .write_i  (write_en),
-      .wdata_i  (wdata_q),
-      .hit_o    (map_hit),
-      .rdata_o  (map_rdata),
-      .cfg_map_o(cfg_map_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .addr_i      (reg_addr),
+      .write_addr_i(write_addr_q),
+      .write_i     (write_en),
+      .wdata_i     (wdata_q),
+      .hit_o       (map_hit),
+      .rdata_o     (map_rdata),
+      .cfg_map_o   (cfg_map_o)
   );
 
   // error log and scrub registers
@@ -484,6 +489,7 @@ module bhm_regs
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .addr_i       (reg_addr),
+      .write_addr_i (write_addr_q),
       .write_i      (write_en),
       .wdata_i      (wdata_q),
       .clear_bit_i  (apb_pwdata_i[0] && apb_pstrb_i[0]),
@@ -525,10 +531,10 @@ module bhm_regs
     auto_inc_d = auto_inc_q;
     data0_d = data0_q;
     data1_d = data1_q;
-    step = reg_addr[WordShift+:StepIdxW];
+    step = write_addr_q[WordShift+:StepIdxW];
 
     if (write_en) begin
-      unique case (reg_addr)
+      unique case (write_addr_q)
         RegIrqStatus: irq_clear = apb_pwdata_i[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
         RegIrqEnable: irq_enable_d = wdata_q[IRQ_W-1:0];
         RegIrqSet: irq_set = apb_pwdata_i[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
@@ -590,7 +596,7 @@ module bhm_regs
         RegUpdInterval: power_d.upd_interval = wdata_q;
 
         default: begin
-          if (in_block(reg_addr, RegInitStepBase, StepBlockBytes)) begin
+          if (in_block(write_addr_q, RegInitStepBase, StepBlockBytes)) begin
             init_d.steps[step].wait_cycles = wdata_q[15:0];
             init_d.steps[step].value = wdata_q[23:16];
             init_d.steps[step].mr = wdata_q[27:24];
@@ -601,7 +607,7 @@ module bhm_regs
     end
 
     // window side effects, a table read loads both halves of the entry
-    if (access_en && (reg_addr == RegWrData1) && auto_inc_q) index_d = index_q + 1'b1;
+    if (access_en && (write_addr_q == RegWrData1) && auto_inc_q) index_d = index_q + 1'b1;
     if (read_wait_q) {data1_d, data0_d} = wrt_rdata_i;
   end
 

@@ -8,6 +8,7 @@ module bhm_regs_ecc
 
     // decoded access from the register block
     input  logic [APB_ADDR_W-1:0] addr_i,
+    input  logic [APB_ADDR_W-1:0] write_addr_i,
     input  logic                  write_i,
     input  logic [          31:0] wdata_i,
     input  logic                  clear_bit_i,
@@ -143,7 +144,7 @@ module bhm_regs_ecc
     flush_d = 1'b0;
     stats_clear_d = 1'b0;
     if (write_i) begin
-      unique case (addr_i)
+      unique case (write_addr_i)
         RegErrBucket: errlog_d.threshold = wdata_i[ThresholdW-1:0];
         RegErrLeak: errlog_d.leak = wdata_i;
         RegErrClear: clear_d = clear_bit_i;

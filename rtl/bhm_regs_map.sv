@@ -11,6 +11,7 @@ module bhm_regs_map
 
     // decoded access from the register block
     input  logic     [APB_ADDR_W-1:0] addr_i,
+    input  logic     [APB_ADDR_W-1:0] write_addr_i,
     input  logic                      write_i,
     input  logic     [          31:0] wdata_i,
     output logic                      hit_o,
@@ -61,8 +62,10 @@ module bhm_regs_map
   cfg_map_t map_q;
   cfg_map_t map_d;
   logic [RowGroupW-1:0] row_group;
+  logic [RowGroupW-1:0] write_row_group;
 
   assign row_group = addr_i[WordShift+:RowGroupW];
+  assign write_row_group = write_addr_i[WordShift+:RowGroupW];
 
   // read mux
   always_comb begin
@@ -94,7 +97,7 @@ module bhm_regs_map
   always_comb begin
     map_d = map_q;
     if (write_i) begin
-      unique case (addr_i)
+      unique case (write_addr_i)
         RegMapPc: map_d.pc_sel = wdata_i[MAP_SEL_W-1:0];
         RegMapBank0: begin
           for (int unsigned i = 0; i < SelsPerWord; i++)
@@ -103,7 +106,7 @@ module bhm_regs_map
         RegMapBank1: map_d.bank_sel[4] = wdata_i[MAP_SEL_W-1:0];
         RegMapRow0, RegMapRow1, RegMapRow2, RegMapRow3: begin
           for (int unsigned i = 0; i < SelsPerWord; i++) begin
-            map_d.row_sel[{row_group, 2'(i)}] = wdata_i[8*i+:MAP_SEL_W];
+            map_d.row_sel[{write_row_group, 2'(i)}] = wdata_i[8*i+:MAP_SEL_W];
           end
         end
         RegMapSlot0: begin
