@@ -48,12 +48,10 @@ module bhm_rob
   logic [ROB_DEPTH-1:0] poison_q;
   logic [ROB_DEPTH-1:0][ROB_IDX_W-1:0] next_q;
 
-  // successor of the last pick
-  logic succ_valid_q;
+  // successor of the last pick, one-hot to keep its decode off the pick
   logic succ_valid_d;
-  logic [ROB_IDX_W-1:0] succ_idx_q;
   logic [ROB_IDX_W-1:0] succ_idx_d;
-  logic [ROB_DEPTH-1:0] succ_onehot;
+  logic [ROB_DEPTH-1:0] succ_onehot_q;
 
   // free entry chosen a cycle ahead
   logic free_valid_q;
@@ -100,7 +98,6 @@ module bhm_rob
   logic bypass;
   logic pick_fire;
   logic [ROB_DEPTH-1:0] pick;
-  logic [ROB_IDX_W-1:0] pick_idx;
   logic [ROB_IDX_W-1:0] pick_next;
   logic pick_linked;
   logic [AXI_ID_W-1:0] pick_id;
@@ -113,8 +110,8 @@ module bhm_rob
   // output stage
   logic o_valid_q;
   logic o_valid_d;
-  logic [ROB_IDX_W-1:0] o_idx_q;
-  logic [ROB_IDX_W-1:0] o_idx_d;
+  logic [ROB_DEPTH-1:0] o_entry_q;
+  logic [ROB_DEPTH-1:0] o_entry_d;
   logic [AXI_ID_W-1:0] o_id_q;
   logic [AXI_ID_W-1:0] o_id_d;
   logic [BEATS_W-1:0] o_beats_q;
@@ -214,7 +211,7 @@ module bhm_rob
     end
     wr_onehot = '0;
     for (int unsigned s = 0; s <= NUM_PC; s++) begin
-      source_head[s] = head_q[source_idx[s]] || (succ_valid_q && succ_idx_q == source_idx[s]);
+      source_head[s] = head_q[source_idx[s]] || succ_onehot_q[source_idx[s]];
       source_tail[s] = tail_match[source_idx[s]];
       wr_onehot = wr_onehot | (decode(source_idx[s]) & {ROB_DEPTH{wr_source[s]}});
     end
@@ -223,8 +220,7 @@ module bhm_rob
   assign wr_is_head = |(wr_source & source_head);
 
   // pick among chain heads with data
-  assign succ_onehot = decode(succ_idx_q) & {ROB_DEPTH{succ_valid_q}};
-  assign candidate = (head_q | succ_onehot) & present_q;
+  assign candidate = (head_q | succ_onehot_q) & present_q;
   assign advance = !o_valid_q || (s_axi_rready_i && o_final_q);
 
   bhm_rr_arb #(
@@ -271,7 +267,6 @@ module bhm_rob
   assign bypass = advance && !gnt_valid && wr_is_head;
   assign pick_fire = take_gnt || bypass;
   assign pick = (gnt & {ROB_DEPTH{take_gnt}}) | (wr_onehot & {ROB_DEPTH{bypass}});
-  assign pick_idx = gnt_valid ? gnt_idx_tree : wr_line.rob_idx;
   assign pick_next = gnt_valid ? gnt_next : next_q[wr_line.rob_idx];
   assign pick_linked = gnt_valid ? gnt_linked : linked_q[wr_line.rob_idx];
   assign pick_id = gnt_valid ? gnt_id : id_q[wr_line.rob_idx];
@@ -288,12 +283,12 @@ module bhm_rob
   // entry state
   assign beat_fire = o_valid_q && s_axi_rready_i;
   assign free_fire = beat_fire && o_final_q;
-  assign free_onehot = decode(o_idx_q) & {ROB_DEPTH{free_fire}};
+  assign free_onehot = o_entry_q & {ROB_DEPTH{free_fire}};
 
   always_comb begin
     for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
       valid_d[k] = (valid_q[k] && !free_onehot[k]) || alloc_onehot[k];
-      head_d[k] = ((head_q[k] || succ_onehot[k]) && !pick[k]) || (alloc_onehot[k] && alloc_head);
+      head_d[k] = ((head_q[k] || succ_onehot_q[k]) && !pick[k]) || (alloc_onehot[k] && alloc_head);
       tail_d[k] = (tail_q[k] && !pick[k] && !link[k]) || alloc_onehot[k];
       linked_d[k] = (linked_q[k] || link[k]) && !pick[k] && !alloc_onehot[k];
       present_d[k] = ((present_q[k] || wr_onehot[k]) && !free_onehot[k] && !alloc_onehot[k]) ||
@@ -303,25 +298,23 @@ module bhm_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      head_q       <= '0;
-      tail_q       <= '0;
-      linked_q     <= '0;
-      present_q    <= '0;
-      succ_valid_q <= 1'b0;
-      succ_idx_q   <= '0;
-      free_valid_q <= 1'b1;
-      free_idx_q   <= '0;
+      valid_q       <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      linked_q      <= '0;
+      present_q     <= '0;
+      succ_onehot_q <= '0;
+      free_valid_q  <= 1'b1;
+      free_idx_q    <= '0;
     end else begin
-      valid_q      <= valid_d;
-      head_q       <= head_d;
-      tail_q       <= tail_d;
-      linked_q     <= linked_d;
-      present_q    <= present_d;
-      succ_valid_q <= succ_valid_d;
-      succ_idx_q   <= succ_idx_d;
-      free_valid_q <= free_valid_d;
-      free_idx_q   <= free_idx_d;
+      valid_q       <= valid_d;
+      head_q        <= head_d;
+      tail_q        <= tail_d;
+      linked_q      <= linked_d;
+      present_q     <= present_d;
+      succ_onehot_q <= decode(succ_idx_d) & {ROB_DEPTH{succ_valid_d}};
+      free_valid_q  <= free_valid_d;
+      free_idx_q    <= free_idx_d;
     end
   end
 
@@ -359,10 +352,11 @@ module bhm_rob
       .rd_data_o(ram_rd_data)
   );
 
-  // output stage
+  // The output entry is kept one-hot, which takes the grant's index encode and the decode of
+  // the free off the path from the arbiter.
   always_comb begin
     o_valid_d  = o_valid_q;
-    o_idx_d    = o_idx_q;
+    o_entry_d  = o_entry_q;
     o_id_d     = o_id_q;
     o_beats_d  = o_beats_q;
     o_final_d  = o_final_q;
@@ -373,7 +367,7 @@ module bhm_rob
     o_bypass_d = o_bypass_q;
     if (pick_fire) begin
       o_valid_d  = 1'b1;
-      o_idx_d    = pick_idx;
+      o_entry_d  = pick;
       o_id_d     = pick_id;
       o_beats_d  = pick_beats;
       o_final_d  = pick_single;
@@ -399,7 +393,7 @@ module bhm_rob
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       o_valid_q  <= 1'b0;
-      o_idx_q    <= '0;
+      o_entry_q  <= '0;
       o_id_q     <= '0;
       o_beats_q  <= '0;
       o_final_q  <= 1'b0;
@@ -410,7 +404,7 @@ module bhm_rob
       o_bypass_q <= 1'b0;
     end else begin
       o_valid_q  <= o_valid_d;
-      o_idx_q    <= o_idx_d;
+      o_entry_q  <= o_entry_d;
       o_id_q     <= o_id_d;
       o_beats_q  <= o_beats_d;
       o_final_q  <= o_final_d;
@@ -468,9 +462,12 @@ module bhm_rob
   // chain invariants
   `BHM_ASSERT(HeadIsLive, (head_q & ~valid_q) == '0)
   `BHM_ASSERT(TailIsLive, (tail_q & ~valid_q) == '0)
-  `BHM_ASSERT(SuccessorIsLive, succ_valid_q |-> valid_q[succ_idx_q] && !head_q[succ_idx_q])
+  `BHM_ASSERT(SuccessorOneHot, $onehot0(succ_onehot_q))
+  `BHM_ASSERT(SuccessorIsLive, (succ_onehot_q & ~valid_q) == '0 && (succ_onehot_q & head_q) == '0)
   `BHM_ASSERT(PickIsOneHot, $onehot0(pick))
-  `BHM_ASSERT(OutputEntryLive, o_valid_q |-> valid_q[o_idx_q] && !head_q[o_idx_q])
+  `BHM_ASSERT(OutputEntryOneHot, o_valid_q |-> $onehot(o_entry_q))
+  `BHM_ASSERT(OutputEntryLive,
+              o_valid_q |-> (o_entry_q & ~valid_q) == '0 && (o_entry_q & head_q) == '0)
 
 `ifndef SYNTHESIS
   // per-ID order
@@ -481,12 +478,12 @@ module bhm_rob
       if (valid_q[m] && linked_q[m]) has_waiting_pred[next_q[m]] = 1'b1;
     end
   end
-  `BHM_ASSERT(HeadHasNoPredecessor, (has_waiting_pred & (head_q | succ_onehot)) == '0)
+  `BHM_ASSERT(HeadHasNoPredecessor, (has_waiting_pred & (head_q | succ_onehot_q)) == '0)
   `BHM_ASSERT(PickHasNoPredecessor, (has_waiting_pred & pick) == '0)
 `endif
 
   `BHM_COVER(BypassTaken, bypass)
-  `BHM_COVER(SuccessorPicked, |(pick & succ_onehot))
+  `BHM_COVER(SuccessorPicked, |(pick & succ_onehot_q))
   `BHM_COVER(BufferFull, !free_valid_q)
   `BHM_COVER(RStalled, s_axi_rvalid_o && !s_axi_rready_i)
 
