@@ -127,23 +127,32 @@ module bhm_refresh
 
   // bank intervals: NUM_BANKS << shift per cycle against tREFI, with the remainder kept
   logic [PHASE_W-1:0] trefi;
+  logic [  PHASE_W:0] trefi_twice;
   logic [PHASE_W-1:0] phase_sum;
-  logic [PHASE_W-1:0] phase_rest;
   logic [PHASE_W-1:0] phase_lead;
-  logic [  PHASE_W:0] trefi_next;
+  logic [  PHASE_W:0] past_one;
+  logic [  PHASE_W:0] past_two;
+  logic               lead_one;
+  logic               lead_two;
   logic               close_d;
   logic [PHASE_W-2:0] phase_q;
   logic [PHASE_W-2:0] phase_d;
   logic               tick;
   logic               close_q;
 
-  assign trefi      = PHASE_W'(active_q.trefi);
-  assign phase_sum  = PHASE_W'(phase_q) + PHASE_W'(step_q);
-  assign tick       = running && phase_sum >= trefi;
-  assign phase_rest = tick ? phase_sum - trefi : phase_sum;
-  assign phase_lead = phase_sum + (PHASE_W'(step_q) << URGENT_LEAD_SHIFT);
-  assign trefi_next = tick ? {trefi, 1'b0} : {1'b0, trefi};
-  assign close_d    = {1'b0, phase_lead} >= trefi_next;
+  assign trefi       = PHASE_W'(active_q.trefi);
+  assign trefi_twice = {trefi, 1'b0};
+  assign phase_sum   = PHASE_W'(phase_q) + PHASE_W'(step_q);
+  assign phase_lead  = phase_sum + (PHASE_W'(step_q) << URGENT_LEAD_SHIFT);
+
+  // The sums are compared with one and with two intervals side by side, so the remainder and
+  // the lead check do not wait for the tick. The top bit of each difference is its sign.
+  assign past_one    = {1'b0, phase_sum} - {1'b0, trefi};
+  assign past_two    = {1'b0, phase_sum} - trefi_twice;
+  assign tick        = running && !past_one[PHASE_W];
+  assign lead_one    = {1'b0, phase_lead} >= {1'b0, trefi};
+  assign lead_two    = {1'b0, phase_lead} >= trefi_twice;
+  assign close_d     = tick ? lead_two : lead_one;
 
   // a tREFI shorter than the step cannot give more than one interval a cycle
   always_comb begin
@@ -151,7 +160,9 @@ module bhm_refresh
     if (!enable_i) begin
       phase_d = '0;
     end else if (running) begin
-      phase_d = (phase_rest >= trefi) ? (PHASE_W - 1)'(trefi - 1'b1) : (PHASE_W - 1)'(phase_rest);
+      if (!past_two[PHASE_W]) phase_d = (PHASE_W - 1)'(trefi - 1'b1);
+      else if (!past_one[PHASE_W]) phase_d = (PHASE_W - 1)'(past_one);
+      else phase_d = (PHASE_W - 1)'(phase_sum);
     end
   end
 
