@@ -42,6 +42,12 @@ module bhm_init
   logic       [WAIT_W-1:0] wait_q;
   logic       [WAIT_W-1:0] wait_d;
 
+  // The outputs are decoded from the next state into their own flops, because the done flag
+  // selects every maintenance command of both pseudo channels.
+  logic                    issue_q;
+  logic                    clear_q;
+  logic                    done_q;
+
   // step limit and exit wait
   logic       [STEP_W-1:0] step_limit;
   logic       [WAIT_W-1:0] exit_wait;
@@ -81,14 +87,14 @@ module bhm_init
   endfunction
 
   // handshakes
-  assign cmd_valid_o = (state_q == ST_ISSUE) ? ~taken_q : '0;
+  assign cmd_valid_o = issue_q ? ~taken_q : '0;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_cmd
     assign cmd_o[pc] = cmd_q;
   end
 
-  assign par_clear_o = (state_q == ST_PAR_CLEAR);
-  assign init_done_o = (state_q == ST_DONE);
+  assign par_clear_o = clear_q;
+  assign init_done_o = done_q;
 
   // sequence
   always_comb begin
@@ -164,16 +170,26 @@ module bhm_init
       taken_q <= '0;
       step_q  <= '0;
       wait_q  <= '0;
+      issue_q <= 1'b0;
+      clear_q <= 1'b0;
+      done_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       cmd_q   <= cmd_d;
       taken_q <= taken_d;
       step_q  <= step_d;
       wait_q  <= wait_d;
+      issue_q <= state_d == ST_ISSUE;
+      clear_q <= state_d == ST_PAR_CLEAR;
+      done_q  <= state_d == ST_DONE;
     end
   end
 
   `BHM_ASSERT_INIT(StepsFitCount, INIT_STEPS < (1 << STEP_W))
+
+  `BHM_ASSERT(IssueFollowsState, issue_q == (state_q == ST_ISSUE))
+  `BHM_ASSERT(ClearFollowsState, clear_q == (state_q == ST_PAR_CLEAR))
+  `BHM_ASSERT(DoneFollowsState, done_q == (state_q == ST_DONE))
 
   `BHM_ASSERT_KNOWN(ValidKnown, cmd_valid_o)
   `BHM_ASSERT_KNOWN(DoneKnown, init_done_o)
