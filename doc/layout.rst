@@ -177,12 +177,12 @@ three threads and within an hour. Only a proof passes.
 Results
 =======
 
-The table gives the last run of each unit with the settings in ``pnr/``.
-The refresh engine, the deadline queue, the transaction queue, the reorder
-buffer, the host port and the scheduler were run on the final RTL. The other
-units were run on RTL that has not changed since.
-Every figure in a row was measured by ``make pnr-NAME`` of that unit, with
-``PNR_CORES`` at 3 on a shared machine of 8 cores. Where that target stopped
+The table gives the last run of each unit with the settings in ``pnr/``, on
+RTL that has not changed since. Every figure in a row was measured by
+``make pnr-NAME`` of that unit on a shared machine of 8 cores, with
+``PNR_CORES`` at 1 for the initialization sequencer, the refresh engine, the
+register block and the reorder buffer, at 2 for the retention unit, and at 3
+for the others. Where that target stopped
 at a failed check, the proof was run by ``make pnr-equiv-NAME``. Cells are the
 placed standard cells without fill, including tap cells, buffers and hold
 buffers. Slacks are in picoseconds, and the total negative slack was 0
@@ -214,15 +214,15 @@ the load of the machine.
      - proved
      - 0:52
    * - ``bhm_init``
-     - 559 / 1,369
-     - 257
-     - +439.6
-     - +98.7
-     - +705.7
-     - +22.0
+     - 559 / 1,380
+     - 259
+     - +516.7
+     - +92.5
+     - +739.4
+     - +20.9
      - 0, 0
      - proved
-     - 0:58
+     - 1:28
    * - ``bhm_scrub``
      - 805 / 1,581
      - 356
@@ -254,15 +254,15 @@ the load of the machine.
      - proved
      - 3:05
    * - ``bhm_refresh``
-     - 2,995 / 5,428
-     - 1,055
-     - +52.8
-     - +24.3
-     - +257.6
-     - +16.1
+     - 2,946 / 5,427
+     - 1,047
+     - +51.6
+     - +26.5
+     - +258.5
+     - +16.3
      - 0, 0
      - proved
-     - 1:31
+     - 1:58
    * - ``bhm_errlog``
      - 5,464 / 8,866
      - 1,993
@@ -274,15 +274,15 @@ the load of the machine.
      - proved
      - 1:11
    * - ``bhm_regs``
-     - 6,423 / 15,065
-     - 2,408
-     - +53.4
-     - +30.1
-     - +251.3
-     - +15.4
+     - 6,442 / 14,983
+     - 2,424
+     - +51.6
+     - +29.6
+     - +250.1
+     - +16.9
      - 0, 0
      - proved
-     - 2:13
+     - 3:54
    * - ``bhm_timing``
      - 13,286 / 17,452
      - 4,263
@@ -344,15 +344,15 @@ the load of the machine.
      - proved
      - 3:45
    * - ``bhm_rob``
-     - 36,296 / 70,648 and 8 macros
-     - 25,543
-     - +93.7
-     - +52.9
-     - +549.3
-     - +18.0
+     - 36,681 / 78,266 and 8 macros
+     - 25,991
+     - +31.7
+     - +90.8
+     - +520.9
+     - +19.3
      - 0, 0
      - proved
-     - 7:16
+     - 10:57
    * - ``bhm_cbc``
      - 45,227 / 66,263
      - 14,300
@@ -367,8 +367,7 @@ the load of the machine.
 ``make pnr-bhm_sched`` stops at the failed check, so its run time leaves
 out the proof. ``make pnr-equiv-bhm_sched`` proved its netlist in 14 s.
 Fifteen of the sixteen layouts pass every check. The scheduler is described
-below, with every attempt that was run. The retention unit was run with
-``PNR_CORES`` at 2.
+below, with every attempt that was run.
 
 ``bhm_sched`` misses setup at WC by 178.2 ps on the final RTL, and by
 162.5 ps on 233 endpoints before the last change to the round-robin arbiter
