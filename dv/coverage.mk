@@ -1,10 +1,13 @@
 # line and branch coverage of the design in Verilator
 
-# registers start from the row's seed when a row asks for a random start, and from zero otherwise
 COVERAGE_CCACHE := $(shell command -v ccache)
+
+# Registers start from the row's seed when a row asks for a random start, and from zero
+# otherwise. The merge of duplicate logic is off, because it took most of the verilation time of
+# the testbenches with many inlined tasks and left their C++ unchanged.
 COVERAGE_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --timescale 1ns/1ps -Iinclude --unroll-count 4 -j 2 \
+  --timescale 1ns/1ps -Iinclude --unroll-count 4 -fno-dedup -j 2 \
   --MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(if $(COVERAGE_CCACHE),OBJCACHE=$(COVERAGE_CCACHE))'
 
 # Testbenches are compiled without C++ optimization, which builds them in less than half the
