@@ -617,7 +617,7 @@ module tb_regs;
   endtask
 
   // record registers: WORD 2:0, SLOT 7:3, ROW 23:8, BANK 28:24, PC 29, VALID 31
-  function automatic logic [31:0] record_value(string name);
+  function automatic logic [31:0] record_value(string name, err_status_t err_status);
     err_record_t record;
     logic [31:0] value;
     case (name.substr(
@@ -649,6 +649,33 @@ module tb_regs;
 
   // value a register should read, from the model and the tb's own inputs
   function automatic logic [31:0] live_value(string name);
+    return decode_live(
+        name,
+        init_done,
+        temp_shift,
+        ref_status,
+        pc_stats,
+        ret_status,
+        dlq_status,
+        pwr_state,
+        err_status,
+        scrub_count,
+        scrub_fixed,
+        exp_cbc_flush,
+        cbc_busy,
+        cbc_stats
+    );
+  endfunction
+
+  // The inputs are arguments of the same names, so that Verilator can leave the function out of
+  // line. Inlined at every register access, it made a third of the testbench's C++.
+  function automatic logic [31:0] decode_live(
+      string name, logic init_done, logic [1:0] temp_shift, ref_status_t [NUM_PC-1:0] ref_status,
+      pc_stats_t [NUM_PC-1:0] pc_stats, ret_status_t ret_status,
+      dlq_status_t [NUM_PC-1:0] dlq_status, pwr_state_e pwr_state, err_status_t err_status,
+      logic [31:0] scrub_count, logic [31:0] scrub_fixed, logic exp_cbc_flush,
+      logic [NUM_PC-1:0] cbc_busy, cbc_stats_t [NUM_PC-1:0] cbc_stats);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     int pc;
     value = '0;
@@ -697,7 +724,7 @@ module tb_regs;
     end else if (name == "ERR_COUNT") begin
       value = {err_status.ue_count, err_status.ce_count};
     end else if (name.substr(0, 2) == "ERR") begin
-      value = record_value(name);
+      value = record_value(name, err_status);
     end else if (name == "SCRUB_COUNT") begin
       value = scrub_count;
     end else if (name == "SCRUB_FIXED") begin
