@@ -2,6 +2,10 @@
 
 COVERAGE_CCACHE := $(shell command -v ccache)
 
+# every build compiles Verilator's runtime library again, so later builds take those objects
+# from a cache in the build folder
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 # Registers start from the row's seed when a row asks for a random start, and from zero
 # otherwise. The merge of duplicate logic is off, because it took most of the verilation time of
 # the testbenches with many inlined tasks and left their C++ unchanged.
