@@ -34,6 +34,9 @@ coverage: $(REGS_OFFSETS)
 coverage-top: $(REGS_OFFSETS)
 	python3 scripts/coverage.py $(RUN_ARGS) $(COVERAGE_FLAGS) --rows dv/coverage_rows.txt
 
+# tb_top is optimized for this target alone, where its many runs repay the longer build
+coverage-top: COVERAGE_OPTIMIZED_TOPS += tb_top
+
 # summary and annotation again from the merged data, after the exclusions change
 coverage-summary:
 	python3 scripts/coverage.py $(COVERAGE_FLAGS) --summary-only
