@@ -180,14 +180,13 @@ module bhm_sched
   logic                         cont_valid_d;
   logic                         cont_more_q;
   logic                         cont_more_d;
-  logic       [  NUM_BANKS-1:0] cont_bank;
+  logic       [  NUM_BANKS-1:0] cont_bank_q;
+  logic       [  NUM_BANKS-1:0] cont_bank_d;
   logic                         cont_ready;
   logic       [NUM_ENTRIES-1:0] prev_pick_q;
   logic       [NUM_ENTRIES-1:0] cont_pick_q;
 
   always_comb begin
-    cont_bank = '0;
-    if (cont_valid_q) cont_bank[cont_q.bank[BANK_W-1:0]] = 1'b1;
     unique case (cont_q.op)
       COL_RD, COL_RDA: cont_ready = rd_ok_i[cont_q.bank[BANK_W-1:0]] && rd_credit_ok_i;
       COL_WR, COL_WRA: cont_ready = wr_ok_i[cont_q.bank[BANK_W-1:0]];
@@ -211,11 +210,11 @@ module bhm_sched
     ref_pre_bank = '0;
     if (ref_req_valid_i && ref_req_cmd_i.op == ROW_PRE) ref_pre_bank[ref_bank] = 1'b1;
     unique case (ref_req_cmd_i.op)
-      ROW_PRE:   ref_ready = pre_ok_i[ref_bank] && ref_pre_bank_q[ref_bank] && !cont_bank[ref_bank];
-      ROW_PREA:  ref_ready = prea_ok_i && ref_prea_q && !cont_valid_q;
-      ROW_REF:   ref_ready = ref_ok_i;
+      ROW_PRE: ref_ready = pre_ok_i[ref_bank] && ref_pre_bank_q[ref_bank] && !cont_bank_q[ref_bank];
+      ROW_PREA: ref_ready = prea_ok_i && ref_prea_q && !cont_valid_q;
+      ROW_REF: ref_ready = ref_ok_i;
       ROW_REFPB: ref_ready = refpb_ok_i[ref_bank];
-      default:   ref_ready = 1'b0;
+      default: ref_ready = 1'b0;
     endcase
     ref_ready = ref_ready && ref_req_valid_i && run;
   end
@@ -238,17 +237,11 @@ module bhm_sched
 
   // an urgent refresh owns the banks it holds, and host activations wait, so that tRTP,
   // tWR and the four-activation window cannot keep it past the postponement limit
-  logic                 ref_urgent_q;
-  logic [NUM_BANKS-1:0] ref_urgent_hold_q;
+  logic ref_urgent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_urgent_q      <= 1'b0;
-      ref_urgent_hold_q <= '0;
-    end else begin
-      ref_urgent_q      <= ref_req_urgent_i;
-      ref_urgent_hold_q <= ref_req_urgent_i ? ref_hold_i : '0;
-    end
+    if (!rst_ni) ref_urgent_q <= 1'b0;
+    else ref_urgent_q <= ref_req_urgent_i;
   end
 
   // weak-row requests; a weak PRE closes a bank with queued hits only when urgent, and one
@@ -263,21 +256,25 @@ module bhm_sched
   logic wk_high_ready;
   logic wk_idle_ready;
 
-  // an urgent weak-row entry owns its bank, and host activations of that bank wait
-  logic [NUM_BANKS-1:0] wk_hold_q;
+  // an urgent weak-row entry owns its bank, and host activations of that bank
+  // wait; an urgent refresh stops them all, and both share one register
+  logic [NUM_BANKS-1:0] act_block_q;
+  logic [NUM_BANKS-1:0] wk_hold;
 
   assign wk_bank = wk_req_cmd_i.bank[BANK_W-1:0];
   assign wk_act = wk_req_cmd_i.op == ROW_ACT;
   assign wk_pre_allowed = wk_req_urgent_i || (wk_req_high_i && !bank_hits_q[wk_bank]);
 
   always_comb begin
+    wk_hold = '0;
+    if (wk_req_valid_i && wk_req_urgent_i) wk_hold[wk_bank] = 1'b1;
     wk_pre_bank = '0;
     if (wk_req_valid_i && wk_req_cmd_i.op == ROW_PRE && wk_pre_allowed) wk_pre_bank[wk_bank] = 1'b1;
     unique case (wk_req_cmd_i.op)
       ROW_ACT: wk_ready = act_ok_i[wk_bank] && !ref_hold_i[wk_bank] && !ref_urgent_q;
       ROW_PRE:
       wk_ready = pre_ok_i[wk_bank] && wk_pre_bank[wk_bank] && wk_pre_bank_q[wk_bank] &&
-          !cont_bank[wk_bank];
+          !cont_bank_q[wk_bank];
       default: wk_ready = 1'b0;
     endcase
     wk_ready        = wk_ready && wk_req_valid_i && run;
@@ -291,17 +288,19 @@ module bhm_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wk_pre_bank_q <= '0;
-      wk_hold_q     <= '0;
+      act_block_q   <= '0;
     end else begin
       wk_pre_bank_q <= wk_pre_bank;
-      wk_hold_q     <= '0;
-      if (wk_req_valid_i && wk_req_urgent_i) wk_hold_q[wk_bank] <= 1'b1;
+      act_block_q   <= wk_hold | {NUM_BANKS{ref_req_urgent_i}};
     end
   end
 
+  // the sources other than stage 1 share one register, so that a blocked bank
+  // reaches the column pick one gate from a flop
+  logic [NUM_BANKS-1:0] row_owner_q;
+
   always_comb begin
-    col_block = pre_want_q | close_want_q | ref_pre_bank_q | {NUM_BANKS{ref_prea_q}} |
-        ref_urgent_hold_q | wk_pre_bank_q;
+    col_block     = pre_want_q | row_owner_q;
     bank_rd_ready = rd_ok_i & ~col_block;
     bank_wr_ready = wr_ok_i & ~col_block;
   end
@@ -325,17 +324,19 @@ module bhm_sched
   logic [NUM_ENTRIES-1:0] col_pick;
   logic                   col_enable;
 
+  // both directions are formed ahead of the direction select, which keeps that
+  // register off the bank lookup
+  logic [NUM_ENTRIES-1:0] col_req_rd;
+  logic [NUM_ENTRIES-1:0] col_req_wr;
+
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      if (dir_write_q) begin
-        col_req[i] = wr_cand_q[i] && (bank_onehot_q[i] & bank_wr_ready) != '0;
-      end else if (entries_i[i].fwd) begin
-        col_req[i] = rd_cand_q[i] && fwd_credit_ok_i;
-      end else begin
-        col_req[i] = rd_cand_q[i] && (bank_onehot_q[i] & bank_rd_ready) != '0;
-      end
+      col_req_wr[i] = wr_cand_q[i] && (bank_onehot_q[i] & bank_wr_ready) != '0;
+      col_req_rd[i] = rd_cand_q[i] &&
+          (entries_i[i].fwd ? fwd_credit_ok_i : (bank_onehot_q[i] & bank_rd_ready) != '0);
       // a read may attach to a write after stage 1 picked it, so ready is checked again
-      col_req[i] = col_req[i] && entries_i[i].ready && !prev_pick_q[i] && !blocked[i];
+      col_req[i] = (dir_write_q ? col_req_wr[i] : col_req_rd[i]) && entries_i[i].ready &&
+          !prev_pick_q[i] && !blocked[i];
     end
   end
 
@@ -441,8 +442,22 @@ module bhm_sched
   // the pick. The lead burst is zero without a pick, apart from its first flag, which keeps
   // that OR off the path of the other fields.
   logic pick_any;
+  logic col_pick_more;
 
   assign pick_any = lead_op != '0;
+  assign col_pick_more = (col_pick & ~single_q) != '0;
+
+  // bank of the waiting bursts, one-hot
+  logic [NUM_BANKS-1:0] pick_bank_onehot;
+
+  always_comb begin
+    pick_bank_onehot = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      if (col_pick[i]) pick_bank_onehot[entries_i[i].bank[BANK_W-1:0]] = 1'b1;
+    end
+    cont_bank_d = '0;
+    if (cont_valid_d) cont_bank_d = cont_valid_q ? cont_bank_q : pick_bank_onehot;
+  end
 
   always_comb begin
     col_issue_o  = '0;
@@ -458,14 +473,13 @@ module bhm_sched
         cont_more_d  = 1'b0;
       end
     end else begin
+      // without a pick the continuation takes the empty bursts, which nothing reads
       col_issue_o       = lead_burst;
       col_issue_o.first = pick_any;
-      if (pick_any) begin
-        cont_d       = next_burst;
-        cont_next_d  = last_burst;
-        cont_valid_d = !pick_single;
-        cont_more_d  = pick_fill;
-      end
+      cont_d            = next_burst;
+      cont_next_d       = last_burst;
+      cont_valid_d      = col_pick_more;
+      cont_more_d       = pick_fill;
     end
   end
 
@@ -475,6 +489,7 @@ module bhm_sched
       cont_next_q  <= '0;
       cont_valid_q <= 1'b0;
       cont_more_q  <= 1'b0;
+      cont_bank_q  <= '0;
       prev_pick_q  <= '0;
       cont_pick_q  <= '0;
     end else begin
@@ -482,6 +497,7 @@ module bhm_sched
       cont_next_q  <= cont_next_d;
       cont_valid_q <= cont_valid_d;
       cont_more_q  <= cont_more_d;
+      cont_bank_q  <= cont_bank_d;
       prev_pick_q  <= cont_valid_q ? '0 : col_pick;
       if (!cont_valid_q) cont_pick_q <= col_pick;
     end
@@ -503,12 +519,16 @@ module bhm_sched
   // as for the column pick, the terms shared by every request gate the pick
   assign row_enable = run && !host_block_i;
 
+  logic [NUM_BANKS-1:0] act_bank_ready;
+  logic [NUM_BANKS-1:0] pre_bank_ready;
+
   always_comb begin
+    act_bank_ready = act_ok_i & ~ref_hold_i & ~act_block_q;
+    pre_bank_ready = pre_ok_i & ~cont_bank_q;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      act_ready[i] = act_cand_q[i] && !ref_urgent_q &&
-          (bank_onehot_q[i] & act_ok_i & ~ref_hold_i & ~wk_hold_q) != '0;
-      pre_ready[i] = pre_cand_q[i] && (bank_onehot_q[i] & pre_ok_i & ~cont_bank) != '0;
-      row_req[i] = act_ready[i] || pre_ready[i];
+      act_ready[i] = act_cand_q[i] && (bank_onehot_q[i] & act_bank_ready) != '0;
+      pre_ready[i] = pre_cand_q[i] && (bank_onehot_q[i] & pre_bank_ready) != '0;
+      row_req[i]   = act_ready[i] || pre_ready[i];
     end
     starving_ready = row_enable && (row_req & row_starving_q) != '0;
   end
@@ -533,7 +553,7 @@ module bhm_sched
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       row_pick_bank = row_pick_bank | ({MAX_BANK_W{row_pick[i]}} & entries_i[i].bank);
       row_pick_row  = row_pick_row | ({MAX_ROW_W{row_pick[i]}} & entries_i[i].row);
-      row_pick_act  = row_pick_act | (row_pick[i] && act_ready[i]);
+      row_pick_act  = row_pick_act | (row_pick[i] && act_cand_q[i]);
     end
     entry_row_cmd = '{
         op: row_pick_act ? ROW_ACT : ROW_PRE,
@@ -550,7 +570,7 @@ module bhm_sched
   logic                 close_valid;
   logic                 close_taken;
 
-  assign close_req = close_want_q & pre_ok_i & ~cont_bank & {NUM_BANKS{run}};
+  assign close_req = close_want_q & pre_ok_i & ~cont_bank_q & {NUM_BANKS{run}};
 
   bhm_rr_arb #(
       .N(NUM_BANKS)
@@ -582,10 +602,10 @@ module bhm_sched
 
   assign init_cmd_ready_o = init_cmd_valid_i && init_ok && !enable_i && !hold_i;
 
-  // row slot priority
+  // row slot priority; the row pick is not empty when any entry requests
   logic entry_row_valid;
 
-  assign entry_row_valid = row_pick != '0;
+  assign entry_row_valid = row_enable && row_req != '0;
 
   row_cmd_t wk_row_cmd;
 
@@ -627,7 +647,13 @@ module bhm_sched
     row_cmd_o.par = 1'b0;
   end
 
-  // read and write batches
+  // read and write batches; a pick is certain once any column request passes,
+  // so the count does not wait for the pick
+  logic col_issued;
+
+  assign col_issued = cont_valid_q ? cont_ready && cont_run && cont_q.op != COL_NOP :
+      col_enable && col_req != '0;
+
   logic [BATCH_W-1:0] batch_q;
   logic [BATCH_W-1:0] batch_d;
   logic               dir_write_d;
@@ -689,7 +715,7 @@ module bhm_sched
     dir_write_d = dir_write_q;
     drain_d     = drain_q;
     batch_d     = batch_q;
-    if (col_issue_o.op != COL_NOP && batch_q != '1) batch_d = batch_q + 1'b1;
+    if (col_issued && batch_q != '1) batch_d = batch_q + 1'b1;
     if (want_switch && may_switch && !dir_new_q && !cont_valid_d && run) begin
       dir_write_d = !dir_write_q;
       drain_d     = !dir_write_q && (wr_high_reached || wr_head_starving_q);
@@ -820,6 +846,13 @@ module bhm_sched
       reopen_q       <= reopen_d;
       conflict_q     <= conflict_d;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) row_owner_q <= '0;
+    else
+      row_owner_q <= close_want_d | ref_pre_bank | {NUM_BANKS{ref_prea}} |
+        (ref_req_urgent_i ? ref_hold_i : '0) | wk_pre_bank;
   end
 
   logic unused_inputs;

@@ -58,16 +58,22 @@ module bhm_sched_stage1
   logic [NUM_ENTRIES-1:0] dir_hit_live;
   logic [NUM_ENTRIES-1:0][NUM_BANKS-1:0] bank_onehot;
 
+  logic [NUM_ENTRIES-1:0] waiting;
+
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       // an entry blocked by the cache takes no part, so that its hits cannot keep a
       // write-back that frees the cache from opening its row
-      fresh[i] = valid_i[i] && entries_i[i].phase == BURST_DATA0 && entries_i[i].ready &&
-          !blocked_i[i];
-      rd_req[i] = fresh[i] && !entries_i[i].write && (entries_i[i].fwd || entries_i[i].row_hit);
-      wr_req[i] = fresh[i] && entries_i[i].write && entries_i[i].row_hit;
-      miss_req[i] = fresh[i] && !entries_i[i].fwd && !entries_i[i].row_hit;
-      miss_cur[i] = miss_req[i] && entries_i[i].write == dir_write_i;
+      waiting[i] = valid_i[i] && entries_i[i].phase == BURST_DATA0 && entries_i[i].ready;
+      fresh[i] = waiting[i] && !blocked_i[i];
+
+      // each set is written out in full, so that the late block flag enters last
+      rd_req[i] = waiting[i] && !entries_i[i].write &&
+          (entries_i[i].fwd || (entries_i[i].row_hit && !blocked_i[i]));
+      wr_req[i] = waiting[i] && entries_i[i].write && entries_i[i].row_hit && !blocked_i[i];
+      miss_req[i] = waiting[i] && !entries_i[i].fwd && !entries_i[i].row_hit && !blocked_i[i];
+      miss_cur[i] = waiting[i] && !entries_i[i].fwd && !entries_i[i].row_hit &&
+          entries_i[i].write == dir_write_i && !blocked_i[i];
       hit_live[i] = valid_i[i] && entries_i[i].phase != BURST_DONE && entries_i[i].row_hit &&
           !entries_i[i].fwd;
       hit_open[i] = hit_live[i] && !blocked_i[i];
