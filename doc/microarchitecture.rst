@@ -279,6 +279,15 @@ ready flag is checked again because a read can attach to a write after stage 1
 has chosen that write. An entry whose check-burst cache lookup is blocked is
 not picked, unless it is a forwarded read.
 
+The picks are built so that each register reaches the age compare through as
+few gates as possible. Every source of the bank mask except stage 1 is
+registered together in one vector, and so are an urgent refresh and the banks
+held by urgent weak-row entries for the ACT readiness. The bank of a waiting
+burst is held one-hot. The column requests of both directions are formed
+before the direction register selects one of them. The batch count and the
+row slot take a pick as certain once any request passes, because the age
+compare always finds an oldest request.
+
 The cache lookup (hit, fill, block and entry index of every queue entry)
 arrives from ``bhm_cbc`` registered, in step with the stage 1 flags. From these
 registers alone, each entry's first burst, its next burst and its burst count
