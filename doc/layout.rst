@@ -314,15 +314,15 @@ the load of the machine.
      - proved
      - 4:29
    * - ``bhm_sched``
-     - 23,925 / 33,384
-     - 7,082
-     - -178.2 (total -19,274.8)
-     - +30.0
-     - +338.5
-     - +17.9
+     - 23,319 / 33,293
+     - 7,050
+     - -114.9 (total -8,824.0)
+     - +37.6
+     - +362.0
+     - +20.3
      - 0, 0
      - proved
-     - 2:58
+     - 20:19
    * - ``bhm_host_port``
      - 26,589 / 57,902 and 18 macros
      - 29,410
@@ -365,21 +365,33 @@ the load of the machine.
      - 7:15
 
 ``make pnr-bhm_sched`` stops at the failed check, so its run time leaves
-out the proof. ``make pnr-equiv-bhm_sched`` proved its netlist in 14 s.
+out the proof. ``make pnr-equiv-bhm_sched`` proved its netlist in 50 s.
 Fifteen of the sixteen layouts pass every check. The scheduler is described
 below, with every attempt that was run.
 
-``bhm_sched`` misses setup at WC by 178.2 ps on the final RTL, and by
-162.5 ps on 233 endpoints before the last change to the round-robin arbiter
-that it instantiates. Its pick
-reaches the column and row command outputs (``col_issue_o``, ``row_cmd_o``,
-``issue_entry_o``) 1,113 ps after the clock edge at WC, clock tree included,
-where the output budget allows 950 ps. The paths from inputs such as
-``enable_i`` to its registers miss by up to 136 ps. Synthesized at the default
-effort, the same unit missed by 239.7 ps. The miss lies in the depth of the
-pick logic, about twenty gates, and not in the placement, so it needs a
-change to the RTL or a budget of its own for the pick ports, which the units
-that take the pick would then have to meet.
+``bhm_sched`` misses setup at WC by 114.9 ps on the final RTL. Its latest
+path runs from stage 1's registered precharge wants through the column bank
+mask, the age compare and the command mux to ``col_issue_o``, and arrives
+1,065 ps after the edge where 950 ps are allowed. The row pick reaches
+``row_cmd_o`` 109 ps late, and the queue state reaches stage 1 67 ps late.
+Registering the other sources of the bank mask, the bank of the waiting
+bursts and the activation hold, and forming both column directions ahead of
+the direction select, took the miss from 178.2 ps to 114.9 ps with no change
+of behaviour. A first step with the mask, the bank of the waiting bursts and
+the row slot alone gave -161.0 ps. Gating the command by the shared enable
+behind the mux gave -121.3 ps and was not kept. Synthesized at the default
+effort, the unit before these changes missed by 239.7 ps. The column path
+still runs through about fifteen gate levels with a high fan-out. Ordering
+the picks per bank would remove some of them, at a cost in gates that grows
+with the banks times the square of the entries (some 15,000 at the reduced
+sizes and over 80,000 per scheduler at the default sizes), which was not
+tried. A budget of its own for the pick outputs
+would need a maximum output delay of 1,350 ps (54 %), so the receiving units
+would take these inputs at 1,650 ps, 150 ps later than now. The tracker, the
+cache and the deadline queue have that much slack, while the queue (+100.4),
+the PHY port (+90.7) and the refresh engine (+52.8) would have to be laid out
+again to show it, and the paths from the queue state into stage 1 (-67 ps)
+and from ``wr_ok_i`` (-38 ps) would still miss. No such budget is applied.
 
 ``bhm_retention`` missed setup at WC by 8.9 ps on the path from the write
 tracker's pointer through the table-length compare into ``dlq_push_valid_o``.
