@@ -178,7 +178,8 @@ Results
 =======
 
 The table gives the last run of each unit with the settings in ``pnr/``, on
-RTL that has not changed since. Every figure in a row was measured by
+RTL that has not changed since, except that the deadline queue's lowest-bit
+search has since moved into a package function of the same logic. Every figure in a row was measured by
 ``make pnr-NAME`` of that unit on a shared machine of 8 cores, with
 ``PNR_CORES`` at 1 for the initialization sequencer, the refresh engine, the
 register block and the reorder buffer, at 2 for the retention unit, and at 3
