@@ -289,4 +289,9 @@ module bhm_sched_stage1
   `BHM_ASSERT(HeadOneHot, $onehot0(head_i))
   `BHM_ASSERT(WriteBackNeverRead, (single_o & rd_cand_o) == '0)
 
+  // the read set leaves the block flag off forwarded reads, which the scheduler never blocks
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry_checks
+    `BHM_ASSERT(ForwardNeverBlocked, !(blocked_i[i] && entries_i[i].fwd))
+  end
+
 endmodule
