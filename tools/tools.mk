@@ -3,9 +3,10 @@
 SIM_TOOL  := poppy
 SYN_TOOL  := gatesyn
 
-# one build thread per run, because the parallel runs of make test already fill the
-# cores, and further threads nearly doubled the CPU time of a run
-SIM_THREADS := --build-threads 1
+# Each run builds and simulates on its own thread, because the parallel runs of make test
+# already fill the cores. With one build thread beside it, a top-level run took a quarter
+# more CPU time alone and about as much with every core busy.
+SIM_THREADS := --build-threads 0
 
 # $(call sim_run,FILE_LISTS,TOP,SEED,EXTRA) compiles and runs one test, exit 1 on $error
 sim_run = $(SIM_TOOL) sim $(SIM_THREADS) -I include --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
