@@ -141,6 +141,18 @@ class Verilator:
         self.digest = source_digest(args.verilator)
         self.built = {}
 
+    def warm(self):
+        # every build compiles the same runtime library, so one small build fills the compiler
+        # cache before the parallel builds would each miss it
+        folder = os.path.join(self.args.build, "verilator", "warm")
+        os.makedirs(folder, exist_ok=True)
+        source = os.path.join(folder, "warm.sv")
+        with open(source, "w") as handle:
+            handle.write("module warm;\n  initial begin\n    #1 $finish;\n  end\nendmodule\n")
+        command = self.command + ["--top-module", "warm", "--Mdir", folder, source]
+        code, _ = start(command, self.args.build_timeout, folder + ".log")
+        return code == 0
+
     def build(self, test):
         key = build_key(test)
         folder = os.path.join(self.args.build, "verilator", key)
@@ -233,12 +245,20 @@ def run_rows(tests, args, simulator=None):
         else:
             ready.append((2 if test["top"] == "tb_top" else 3, "event", test))
     ready.sort(key=lambda task: task[0])
+    if waiting:
+        begin = time.time()
+        warmed = verilator.warm()
+        print(f"{'WARM' if warmed else 'MISS':<5} {'runtime library':<32} {'verilator':<9} "
+              f"{time.time() - begin:6.1f} s {CPU.seconds:7.1f} s CPU", flush=True)
+        usage_warm = [("build", CPU.seconds)]
+    else:
+        usage_warm = []
     if args.first:
         ready.sort(key=lambda task: task[2]["name"] != args.first)
     condition = threading.Condition()
     busy = [0]
     results = []
-    usage = []
+    usage = list(usage_warm)
 
     def work():
         while True:
