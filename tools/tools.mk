@@ -8,8 +8,11 @@ SYN_TOOL  := gatesyn
 # more CPU time alone and about as much with every core busy.
 SIM_THREADS := --build-threads 0
 
+# with SIM_FIRST_ERROR set, a run ends at its first error, which is all a mutant run needs
+SIM_STOP = $(if $(SIM_FIRST_ERROR),--stop-after-errors 1)
+
 # $(call sim_run,FILE_LISTS,TOP,SEED,EXTRA) compiles and runs one test, exit 1 on $error
-sim_run = $(SIM_TOOL) sim $(SIM_THREADS) -I include --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
+sim_run = $(SIM_TOOL) sim $(SIM_THREADS) $(SIM_STOP) -I include --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
 
 # $(call sim_compile,FILE_LISTS,TOP,EXTRA) compiles one test without running it
 sim_compile = $(SIM_TOOL) elab -I include --timescale 1ns/1ps $(1) --top $(2) $(filter -G%,$(3))
