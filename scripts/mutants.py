@@ -230,13 +230,15 @@ def run_one(row, build):
     if build_log.returncode != 0:
         return row, "nobuild", build_log.stdout[-400:] + build_log.stderr[-400:]
 
-    # one row at a time in the event-driven simulator, the row that killed it last time first
+    # one row at a time in the event-driven simulator, the row that killed it last time first,
+    # each run ending at its first error
     flags = "--fail-fast --simulator event"
     if row.get("first"):
         flags += f" --first {row['first']}"
     try:
         result = subprocess.run(
-            ["make", "-s", "-C", root, row["test"], f"RUN_FLAGS={flags}", "JOBS=1"],
+            ["make", "-s", "-C", root, row["test"], f"RUN_FLAGS={flags}", "JOBS=1",
+             "SIM_FIRST_ERROR=1"],
             capture_output=True, text=True, timeout=2400)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
