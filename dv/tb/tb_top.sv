@@ -1108,6 +1108,17 @@ module tb_top
     // that took the compiler most of an hour. The fork starts from this block's random state, so
     // a test draws the same stimulus as when it ran here.
     test_randstate = process::self().get_randstate();
+`ifdef TB_TOP_VERILATOR_ROWS
+    // only the tests of the rows that CI runs in Verilator, which leaves out every test
+    // never called, so that this build compiles in less than half the time
+    case (test_name)
+      // verilog_format: off
+      "smoke": fork begin test_random_start(); test_smoke(); end join
+      "upd_deadline": fork begin test_random_start(); test_upd_deadline(); end join
+      // verilog_format: on
+      default: test_fail($sformatf("test %s is not in this build", test_name));
+    endcase
+`else
     begin
       bit found;
       run_retention_test(test_name, found);
@@ -1116,6 +1127,7 @@ module tb_top
       if (!found) run_coverage_test(test_name, found);
       if (!found) run_test(test_name);
     end
+`endif
     finish_test();
   end
 

@@ -1,0 +1,1 @@
++define+TB_TOP_VERILATOR_ROWS
