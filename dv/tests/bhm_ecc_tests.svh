@@ -313,6 +313,8 @@ task automatic test_ecc_code();
   ecc_line_t line;
   logic [LINE_W-1:0] written;
   int unsigned weight_five;
+  int unsigned lines;
+  if (!$value$plusargs("LINES=%d", lines)) lines = 16;
   if (hsiao_column(
           0
       ) !== 8'h07 || hsiao_column(
@@ -383,7 +385,7 @@ task automatic test_ecc_code();
 
   // the controller writes the same check bytes
   ecc_start();
-  for (int n = 0; n < 16; n++) begin
+  for (int n = 0; n < int'(lines); n++) begin
     line = fresh_line(n % 2);
     written = random_data();
     ecc_write(line, written, '1);
@@ -405,9 +407,13 @@ task automatic test_ecc_strobes();
   int unsigned writes_before;
   int unsigned reads_seen;
   int unsigned writes_seen;
+  int unsigned rounds;
+  int unsigned groups;
   string names[4] = '{"whole words", "partial words", "no strobes", "mixed"};
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 48;
+  if (!$value$plusargs("GROUPS=%d", groups)) groups = 8;
   ecc_start();
-  for (int round = 0; round < 48; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     int unsigned kind;
     kind = round % 4;
     line = fresh_line(round / 4 % 2);
@@ -456,7 +462,7 @@ task automatic test_ecc_strobes();
   end
 
   // all classes back to back on lines of one group, read while the writes are queued
-  for (int round = 0; round < 8; round++) begin
+  for (int round = 0; round < int'(groups); round++) begin
     ecc_line_t group[4];
     logic [LINE_W-1:0] expect_group[4];
     group[0] = fresh_line(round % 2, 4 * $urandom_range(6));
@@ -585,9 +591,11 @@ task automatic test_ecc_uncorrectable();
   logic [7:0] synd;
   logic [7:0] first_synd;
   int unsigned events;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 16;
   ecc_start();
   events = 0;
-  for (int round = 0; round < 16; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     bit on_check;
     line = fresh_line(round % 2);
     ecc_preload(line, data);
@@ -639,9 +647,10 @@ task automatic test_ecc_uncorrectable();
     expect_device_line(line, data, "after a full write of the word");
     expect_counts(0, events, "clean after the write");
   end
-  if (u_sb.poison_predicted < 16) begin
-    test_fail($sformatf(
-              "scoreboard saw %0d poisoned lines, expected at least 16", u_sb.poison_predicted));
+  if (u_sb.poison_predicted < rounds) begin
+    test_fail(
+        $sformatf(
+        "scoreboard saw %0d poisoned lines, expected at least %0d", u_sb.poison_predicted, rounds));
   end
 endtask
 
@@ -655,8 +664,12 @@ task automatic test_ecc_retry();
   int unsigned check_before;
   int unsigned ce;
   int unsigned ue;
+  int unsigned rounds;
+  int unsigned rmw_rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 16;
+  if (!$value$plusargs("RMW_ROUNDS=%d", rmw_rounds)) rmw_rounds = 8;
   ecc_start();
-  for (int round = 0; round < 16; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     line = fresh_line(round % 2);
     ecc_preload(line, data);
     word = $urandom_range(7);
@@ -719,7 +732,7 @@ task automatic test_ecc_retry();
   end
 
   // a read-modify-write whose first read meets a transient double flip writes the clean line
-  for (int round = 0; round < 8; round++) begin
+  for (int round = 0; round < int'(rmw_rounds); round++) begin
     logic [LINE_W-1:0] new_data;
     logic [LINE_BYTES-1:0] strb;
     line = fresh_line(round % 2);
@@ -755,10 +768,14 @@ task automatic test_ecc_dr7();
   int unsigned word;
   int unsigned other;
   int unsigned events;
+  int unsigned rounds;
+  int unsigned retry_rounds;
   logic [7:0] synd;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 12;
+  if (!$value$plusargs("RETRY_ROUNDS=%d", retry_rounds)) retry_rounds = 16;
   ecc_start();
   events = 0;
-  for (int round = 0; round < 12; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     line = fresh_line(round % 2);
     ecc_preload(line, data);
     word = $urandom_range(7);
@@ -834,7 +851,7 @@ task automatic test_ecc_dr7();
   end
 
   // a retried read executes before a write to its line inserted after it
-  for (int round = 0; round < 16; round++) begin
+  for (int round = 0; round < int'(retry_rounds); round++) begin
     logic [  AXI_ID_W-1:0] id;
     logic [AXI_DATA_W-1:0] seen[$];
     line = fresh_line(round % 2);
@@ -925,9 +942,11 @@ task automatic test_ecc_dr4();
   logic [7:0] words;
   int unsigned flipped;
   int unsigned events;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 32;
   ecc_start();
   events = 0;
-  for (int round = 0; round < 32; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     line = fresh_line(round % 2);
     mate = group_mate(line);
     ecc_preload(line, data);
@@ -981,6 +1000,36 @@ task automatic test_ecc_dr4();
   end
 endtask
 
+// data reads picked while their entry's write-back is queued or in flight (DR-5), and
+// write-backs picked while a fill of their entry is still out (MC-2)
+int unsigned wb_reads[NUM_PC];
+int unsigned wb_picks_over_fill[NUM_PC];
+
+function automatic void write_back_probe(int unsigned pc, col_issue_t pick,
+                                         logic [CBC_ENTRIES-1:0] written_back, logic fill_out);
+  if (pick.op inside {COL_RD, COL_RDA} && pick.first && !pick.check && written_back[pick.cidx]) begin
+    wb_reads[pc]++;
+  end
+  if (pick.op inside {COL_WR, COL_WRA} && pick.first && pick.check && fill_out) begin
+    wb_picks_over_fill[pc]++;
+  end
+endfunction
+
+`ifndef GATE_NETLIST
+always @(posedge clk) begin
+  if (rst_n) begin
+    write_back_probe(
+        0, u_dut.g_pc[0].u_pc.u_cbc.pick_i,
+        u_dut.g_pc[0].u_pc.u_cbc.queued_q | u_dut.g_pc[0].u_pc.u_cbc.in_flight_q,
+        u_dut.g_pc[0].u_pc.u_cbc.fill_pend_q[u_dut.g_pc[0].u_pc.u_cbc.pick_i.cidx] != '0);
+    write_back_probe(
+        1, u_dut.g_pc[1].u_pc.u_cbc.pick_i,
+        u_dut.g_pc[1].u_pc.u_cbc.queued_q | u_dut.g_pc[1].u_pc.u_cbc.in_flight_q,
+        u_dut.g_pc[1].u_pc.u_cbc.fill_pend_q[u_dut.g_pc[1].u_pc.u_cbc.pick_i.cidx] != '0);
+  end
+end
+`endif
+
 // DR-5: a line whose dirty check burst is being written back is read while other groups press
 // on the cache
 task automatic test_ecc_dr5();
@@ -988,8 +1037,11 @@ task automatic test_ecc_dr5();
   ecc_line_t others[$];
   logic [LINE_W-1:0] data;
   logic [LINE_W-1:0] scratch;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 12;
   ecc_start();
-  for (int round = 0; round < 12; round++) begin
+  wb_reads = '{default: 0};
+  for (int round = 0; round < int'(rounds); round++) begin
     line = fresh_line(round % 2);
     ecc_preload(line, data);
     others.delete();
@@ -1020,6 +1072,11 @@ task automatic test_ecc_dr5();
   end
   wait_cycles(LOG_SETTLE);
   expect_counts(0, 0, "no stale check bytes");
+  $display("ecc_dr5: %0d and %0d reads picked while their check burst was being written back",
+           wb_reads[0], wb_reads[1]);
+  if (wb_reads[0] == 0 || wb_reads[1] == 0) begin
+    test_fail("ecc_dr5: a pseudo channel read no line while its check burst was written back");
+  end
 endtask
 
 // MC-1: a write allocates an entry without a fill, and a read of another line of the group needs
@@ -1070,8 +1127,11 @@ task automatic test_ecc_mc2();
   ecc_line_t mate;
   logic [LINE_W-1:0] data;
   logic [LINE_W-1:0] mate_data;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 64;
   ecc_start();
-  for (int round = 0; round < 64; round++) begin
+  wb_picks_over_fill = '{default: 0};
+  for (int round = 0; round < int'(rounds); round++) begin
     line = fresh_line(round % 2);
     mate = group_mate(line);
     ecc_preload(line, data);
@@ -1097,6 +1157,11 @@ task automatic test_ecc_mc2();
   end
   wait_cycles(LOG_SETTLE);
   expect_counts(0, 0, "no fill overwrote a newer check byte");
+  $display("ecc_mc2: %0d and %0d write-backs picked with a fill of their entry out",
+           wb_picks_over_fill[0], wb_picks_over_fill[1]);
+  if (wb_picks_over_fill[0] == 0 || wb_picks_over_fill[1] == 0) begin
+    test_fail("ecc_mc2: a pseudo channel picked no write-back while a fill of its entry was out");
+  end
 endtask
 
 // patrol scrub: sticky flips are corrected and written back while the host works on the lines
@@ -1421,9 +1486,11 @@ task automatic test_ecc_writeback();
   logic [LINE_W-1:0] new_data;
   logic [LINE_BYTES-1:0] strb;
   int unsigned word;
+  int unsigned rounds;
   longint writes;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 16;
   ecc_start();
-  for (int round = 0; round < 16; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     line = fresh_line(round % 2);
     mate = group_mate(line);
     ecc_preload(line, data);
@@ -1654,6 +1721,8 @@ task automatic test_ecc_random();
   logic [AXI_ADDR_W-1:0] hot[$];
   int unsigned ce;
   int unsigned ue;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   if ($urandom_range(1) == 0) begin
     g_dev[0].u_dev.set_unwritten_zero(1'b0);
     g_dev[1].u_dev.set_unwritten_zero(1'b0);
@@ -1663,7 +1732,7 @@ task automatic test_ecc_random();
   // the first page is where the scrub walk starts
   hot.push_back('0);
   for (int i = 0; i < 4; i++) hot.push_back(random_page());
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     u_axi.set_gaps(10, 10, 10, 20 + 20 * round, 20 + 20 * round);
     ecc_random_phase(500, hot);
     ecc_drain();
@@ -1736,11 +1805,13 @@ task automatic test_ecc_empty_lines();
   int unsigned empty;
   int unsigned empty_total;
   int unsigned size;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 16;
   ecc_start();
   empty_total = 0;
 
   // mixed bursts, one beat or two per line
-  for (int round = 0; round < 16; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     int unsigned before_line;
     int unsigned after_line;
     empty_line_group(lines, base);

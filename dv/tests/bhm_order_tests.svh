@@ -87,10 +87,12 @@ task automatic test_order_forward_race();
   int unsigned delay;
   int unsigned writes_before;
   int unsigned writes_after;
+  int unsigned count;
   bit hold;
+  if (!$value$plusargs("COUNT=%d", count)) count = 120;
   u_axi.set_gaps(0, 0, 0, 0, 0);
   wait_init();
-  for (int i = 0; i < 120; i++) begin
+  for (int i = 0; i < int'(count); i++) begin
     addr = random_line();
     delay = $urandom_range(12, 3);
     hold = $urandom_range(3) != 0;
@@ -200,14 +202,16 @@ endtask
 task automatic test_order_forward_mix();
   bit first_running;
   bit second_running;
+  int unsigned count;
+  if (!$value$plusargs("COUNT=%d", count)) count = 200;
   for (int round = 0; round < 3; round++) begin
     u_axi.set_gaps(0, 0, 0, 15 * round, 15 * round);
     wait_init();
     first_running  = 1'b1;
     second_running = 1'b1;
     fork
-      forward_after_b(16'h1000, 200, first_running);
-      forward_after_b(16'h2000, 200, second_running);
+      forward_after_b(16'h1000, count, first_running);
+      forward_after_b(16'h2000, count, second_running);
       while (first_running || second_running) begin
         if (u_axi.reads_open() < 12 && u_axi.pending() < 4) begin
           u_axi.push_ar(make_cmd(AXI_ID_W'($urandom_range(3)), random_page(), 63, 6, AXI_BURST_INCR
@@ -227,9 +231,11 @@ task automatic test_order_narrow_whole_line();
   logic [AXI_DATA_W-1:0] seen[$];
   axi_cmd_t cmd;
   int unsigned beats;
+  int unsigned count;
+  if (!$value$plusargs("COUNT=%d", count)) count = 150;
   u_axi.set_gaps(0, 0, 0, 20, 0);
   wait_init();
-  for (int i = 0; i < 150; i++) begin
+  for (int i = 0; i < int'(count); i++) begin
     // two neighbouring lines
     addr = random_line() & ~AXI_ADDR_W'(LINE_BYTES);
     foreach (lines[n]) begin
@@ -301,13 +307,15 @@ task automatic test_order_line_storm();
   logic [AXI_ADDR_W-1:0] addr;
   axi_cmd_t cmd;
   int unsigned size;
+  int unsigned count;
+  if (!$value$plusargs("COUNT=%d", count)) count = 400;
   wait_init();
   for (int round = 0; round < 6; round++) begin
     lines.delete();
     addr = random_line();
     for (int i = 0; i < 4; i++) lines.push_back(addr ^ AXI_ADDR_W'(i << LINE_OFFSET_W));
     u_axi.set_gaps(0, 0, 0, 10 * round, 10 * round);
-    for (int n = 0; n < 400; n++) begin
+    for (int n = 0; n < int'(count); n++) begin
       throttle(16);
       addr = lines[$urandom_range(3)] + AXI_ADDR_W'($urandom_range(63));
       size = $urandom_range(6);
@@ -333,9 +341,11 @@ task automatic test_order_wrap_fixed();
   logic [AXI_ADDR_W-1:0] page;
   int unsigned beats;
   int unsigned size;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 20;
   u_axi.set_gaps(10, 10, 10, 20, 20);
   wait_init();
-  for (int round = 0; round < 20; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     page = random_page();
     for (int i = 0; i < 8; i++) begin
       // wrap container started mid-line
@@ -405,10 +415,12 @@ task automatic test_order_full_buffers();
   logic [AXI_ADDR_W-1:0] lines[$];
   int unsigned read_lines;
   int unsigned len;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
   for (int i = 0; i < 40; i++) lines.push_back(random_line());
   u_axi.set_gaps(0, 0, 0, 0, 0);
   wait_init();
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     u_axi.hold_r = 1'b1;
     u_axi.set_gaps(0, 0, 0, 0, (round % 2 == 0) ? 95 : 30);
     read_lines = 0;
@@ -444,11 +456,13 @@ endtask
 task automatic test_order_one_id();
   axi_cmd_t cmd;
   logic [AXI_ADDR_W-1:0] hot[4];
+  int unsigned count;
+  if (!$value$plusargs("COUNT=%d", count)) count = 300;
   foreach (hot[i]) hot[i] = random_page();
   wait_init();
   for (int round = 0; round < 4; round++) begin
     u_axi.set_gaps(0, 0, 0, 25 * round, 25 * round);
-    for (int n = 0; n < 300; n++) begin
+    for (int n = 0; n < int'(count); n++) begin
       throttle(40);
       cmd = random_cmd(16'h5a5a, hot[$urandom_range(3)], 4);
       if ($urandom_range(9) == 0) cmd.id = 16'h1;
@@ -561,7 +575,9 @@ task automatic test_order_map_xor();
   int unsigned rows[$];
   int unsigned slots[$];
   int unsigned locations;
+  int unsigned count;
   longint wr_start;
+  if (!$value$plusargs("COUNT=%d", count)) count = 600;
   wait_init();
   map = random_map();
   program_map(map);
@@ -636,7 +652,7 @@ task automatic test_order_map_xor();
 
   // random traffic across holes
   u_axi.set_gaps(5, 5, 5, 20, 20);
-  random_traffic(600, 16, 4, 64, 50);
+  random_traffic(count, 16, 4, 64, 50);
   wait_idle();
   if (u_sb.decerr_lines == 0) test_fail("map: no burst touched a hole");
 endtask

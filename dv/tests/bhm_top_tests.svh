@@ -173,10 +173,12 @@ endtask
 task automatic test_narrow();
   axi_cmd_t cmds[$];
   logic [AXI_ADDR_W-1:0] page;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
   u_axi.set_gaps(20, 20, 20, 30, 30);
 
   // unaligned starts at every size, partial strobes, overlapping reads of other shapes
-  for (int round = 0; round < 8; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     page = random_page();
     for (int size = 0; size <= 6; size++) begin
       cmds.push_back(make_cmd(
@@ -271,17 +273,21 @@ task automatic random_traffic(int unsigned count, int unsigned ids, int unsigned
 endtask
 
 task automatic test_random();
+  int unsigned count;
+  if (!$value$plusargs("COUNT=%d", count)) count = 1500;
   u_axi.set_gaps(10, 10, 10, 20, 20);
-  random_traffic(1500, 32, 4, 8, 50);
+  random_traffic(count, 32, 4, 8, 50);
   wait_idle();
 endtask
 
 task automatic test_backpressure();
+  int unsigned count;
+  if (!$value$plusargs("COUNT=%d", count)) count = 600;
   u_axi.set_gaps(50, 60, 50, 70, 70);
-  random_traffic(600, 16, 3, 4, 50);
+  random_traffic(count, 16, 3, 4, 50);
   wait_idle();
   u_axi.set_gaps(0, 0, 0, 90, 90);
-  random_traffic(300, 16, 3, 4, 50);
+  random_traffic(count / 2, 16, 3, 4, 50);
   wait_idle();
 endtask
 
@@ -320,9 +326,11 @@ endtask
 // many single-line writes ahead of their B, with reads competing
 task automatic test_wdb_full();
   logic [AXI_ADDR_W-1:0] lines[$];
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   u_axi.set_gaps(0, 0, 0, 0, 80);
   for (int i = 0; i < 160; i++) lines.push_back(random_line());
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     foreach (lines[i]) begin
       write_line(random_id(64), lines[i]);
       if (i % 2 == 0) read_line(random_id(64), lines[$urandom_range(lines.size()-1)]);
