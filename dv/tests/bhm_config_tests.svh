@@ -257,6 +257,8 @@ endtask
 
 // shadow set committed under traffic, slower first and then back to the reset set
 task automatic test_timing_commit(bit all_bank);
+  int unsigned span;
+  if (!$value$plusargs("SPAN=%d", span)) span = 4;
   if (all_bank) set_all_bank_refresh();
   wait_init();
   u_axi.set_gaps(10, 10, 10, 20, 20);
@@ -264,13 +266,14 @@ task automatic test_timing_commit(bit all_bank);
   fork
     background_traffic(50, 12);
     begin
-      wait_cycles($urandom_range(6000, 1500));
+      // traffic periods scale with +SPAN, 4 giving their full length
+      wait_cycles($urandom_range(1500 * span, 375 * span));
       program_timing(TIMING_SLOW);
       commit_timing(TIMING_SLOW, "slow");
-      wait_cycles($urandom_range(12000, 4000));
+      wait_cycles($urandom_range(3000 * span, 1000 * span));
       program_timing(TIMING_DEFAULT);
       commit_timing(TIMING_DEFAULT, "default");
-      wait_cycles($urandom_range(6000, 2000));
+      wait_cycles($urandom_range(1500 * span, 500 * span));
       config_traffic_on = 1'b0;
     end
   join
@@ -284,6 +287,8 @@ task automatic test_init_sequence(cfg_timing_t timing);
   logic [31:0] data;
   longint start;
   bit slverr;
+  int unsigned count;
+  if (!$value$plusargs("COUNT=%d", count)) count = 800;
   force phy_init_done = 1'b0;
   wait_cycles(2);
   reg_expect(REG_STATUS, 32'h0, "STATUS before training");
@@ -349,7 +354,7 @@ task automatic test_init_sequence(cfg_timing_t timing);
 
   // traffic under the loaded set
   u_axi.set_gaps(10, 10, 10, 20, 20);
-  random_traffic(800, 32, 4, 8, 50);
+  random_traffic(count, 32, 4, 8, 50);
   wait_idle();
 endtask
 
@@ -421,6 +426,8 @@ task automatic test_refresh_switch();
   int shift;
   int unsigned scale;
   longint cycles;
+  int unsigned steps[3];
+  steps = '{default: 0};
   if (!$value$plusargs("SCALE=%d", scale)) scale = 256;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 240000;
   set_device_scale(scale);
@@ -440,6 +447,7 @@ task automatic test_refresh_switch();
             3
         ))
           0: begin
+            steps[0]++;
             ref_ctrl[0] = ~ref_ctrl[0];
             reg_write(REG_REF_CTRL, ref_ctrl);
             reg_expect(REG_REF_CTRL, ref_ctrl, "REF_CTRL");
@@ -448,6 +456,7 @@ task automatic test_refresh_switch();
           1: begin
             // a code that flips back before it is stable must never be used
             logic [1:0] old_code;
+            steps[1]++;
             old_code = temp_rate;
             #($urandom_range(2499) * 1ps);
             temp_rate = 2'($urandom_range(3));
@@ -462,6 +471,7 @@ task automatic test_refresh_switch();
           end
           default: begin
             logic [1:0] code;
+            steps[2]++;
             code = 2'($urandom_range(3));
             #($urandom_range(2499) * 1ps);
             temp_rate = code;
@@ -490,6 +500,11 @@ task automatic test_refresh_switch();
       config_traffic_on = 1'b0;
     end
   join
+  $display("refresh_switch: %0d mode switches, %0d code glitches, %0d code changes", steps[0],
+           steps[1], steps[2]);
+  foreach (steps[i]) begin
+    if (steps[i] == 0) test_fail("refresh_switch: a kind of switch was never made");
+  end
   temp_rate = 2'd0;
   set_device_rate(temp_rate);
   wait_idle();
@@ -497,6 +512,7 @@ endtask
 
 // postponement and pull-in limits at their extremes, with an independent count of refreshes due
 int unsigned config_allowance = 8;
+int unsigned config_pulled_most;
 
 // at scale 256 a sweep leaves only 16 cycles of retention margin at 1X, less than a REF takes to
 // close its banks, so a limit of 0 is checked against an allowance of one interval
@@ -522,6 +538,8 @@ task automatic run_limit_phase(logic per_bank, int unsigned postpone_max, int un
   int unsigned owed;
   int unsigned pulled;
   int unsigned owed_limit;
+  int unsigned owed_most = 0;
+  int unsigned pulled_most = 0;
   bit first;
 
   // rows refreshed under the old limit keep its allowance for one sweep at 1X
@@ -559,6 +577,8 @@ task automatic run_limit_phase(logic per_bank, int unsigned postpone_max, int un
       pulled = data[12:8];
       late_cycle = cycle;
       late_count = config_refresh_count[pc];
+      if (owed > owed_most) owed_most = owed;
+      if (pulled > pulled_most) pulled_most = pulled;
       if (owed > owed_limit) begin
         test_fail($sformatf(
                   "pc%0d owes %0d refreshes at cycle %0d, POSTPONE_MAX %0d",
@@ -601,6 +621,8 @@ task automatic run_limit_phase(logic per_bank, int unsigned postpone_max, int un
     first = 1'b0;
     wait_cycles($urandom_range(3));
   end
+  $display("limits: most owed %0d, most pulled in %0d by cycle %0d", owed_most, pulled_most, cycle);
+  config_pulled_most = pulled_most;
 endtask
 
 task automatic limits_setup();
@@ -653,6 +675,13 @@ task automatic test_refresh_limit_phase();
       config_traffic_on = 1'b0;
     end
   join
+  if (config_pulled_most < pullin_max) begin
+    test_fail($sformatf(
+              "limits: at most %0d refreshes pulled in, PULLIN_MAX %0d never reached",
+              config_pulled_most,
+              pullin_max
+              ));
+  end
   temp_rate = 2'd0;
   set_device_rate(temp_rate);
   wait_idle();
@@ -1115,6 +1144,8 @@ endtask
 // scheduler knobs at their extremes, changed between and during traffic
 task automatic test_sched_extremes(bit batch_floor);
   logic [31:0] settings[$][3];
+  int unsigned count;
+  if (!$value$plusargs("COUNT=%d", count)) count = 300;
   settings.push_back('{32'h0000_0000, 32'h0000_0000, 32'h0000_0000});
   settings.push_back('{32'h003f_7f7f, 32'h0000_0fff, 32'h83ff_03ff});
   settings.push_back('{32'h0001_7f01, 32'h0000_0001, 32'h8000_0000});
@@ -1140,7 +1171,7 @@ task automatic test_sched_extremes(bit batch_floor);
     reg_expect(REG_SCHED_WM, settings[i][0] & SCHED_WM_MASK, "SCHED_WM");
     reg_expect(REG_SCHED_AGE, settings[i][1] & SCHED_AGE_MASK, "SCHED_AGE");
     reg_expect(REG_SCHED_PAGE, settings[i][2] & SCHED_PAGE_MASK, "SCHED_PAGE");
-    random_traffic(300, 32, 3, 6, $urandom_range(90, 10));
+    random_traffic(count, 32, 3, 6, $urandom_range(90, 10));
     wait_idle();
   end
 

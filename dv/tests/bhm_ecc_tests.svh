@@ -1853,7 +1853,9 @@ task automatic test_sr_scrub();
   logic [31:0] scrubs_exit;
   logic [31:0] scrubs_later;
   bit entered;
+  int unsigned rounds;
   if (!$value$plusargs("SCRUB_INTERVAL=%d", interval)) interval = $urandom_range(120, 30);
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   sr_idle = $urandom_range(2000, 1000);
   pd_idle = $urandom_range(60, 16);
   $display("sr_scrub: SCRUB_INTERVAL %0d, PWR_PD_IDLE %0d, PWR_SR_IDLE %0d", interval, pd_idle,
@@ -1865,7 +1867,7 @@ task automatic test_sr_scrub();
   reg_write(REG_SCRUB_CTRL, 32'h1);
   wait_init();
   u_axi.set_gaps(10, 10, 10, 10, 10);
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     replay_traffic(150, 4, 50);
     wait_idle();
     reg_read(REG_SCRUB_COUNT, scrubs_idle);

@@ -106,7 +106,9 @@ task automatic test_power_down();
   logic [31:0] state;
   bit entered;
   bit asleep[NUM_PC];
+  int unsigned rounds;
   if (!$value$plusargs("PD_IDLE=%d", idle)) idle = $urandom_range(300, 20);
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
   $display("power_down: PWR_PD_IDLE %0d", idle);
 
   // a scaled retention, so refreshes missed in power-down show up as lost rows
@@ -115,7 +117,7 @@ task automatic test_power_down();
   power_setup(1'b1, 1'b0, idle, 32'd400000);
   wait_init();
   u_axi.set_gaps(10, 10, 10, 10, 10);
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     replay_traffic(150, 4, 50);
     wait_idle();
     wait_power_entry(1'b0, longint'(idle) + 2 * longint'(TIMING_DEFAULT.trefi) + 2000, entered);
@@ -175,7 +177,9 @@ task automatic test_self_refresh();
   longint sr_commands;
   longint start;
   bit entered;
+  int unsigned rounds;
   if (!$value$plusargs("SR_IDLE=%d", sr_idle)) sr_idle = $urandom_range(1200, 300);
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   pd_idle = $urandom_range(100, 16);
   $display("self_refresh: PWR_PD_IDLE %0d, PWR_SR_IDLE %0d", pd_idle, sr_idle);
   set_device_scale(256);
@@ -183,7 +187,7 @@ task automatic test_self_refresh();
   power_setup(1'b1, 1'b1, pd_idle, sr_idle);
   wait_init();
   u_axi.set_gaps(10, 10, 10, 10, 10);
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     replay_traffic(150, 4, 50);
     wait_idle();
     wait_power_entry(1'b1, longint'(sr_idle) + 4 * longint'(TIMING_DEFAULT.trefi) + 2000, entered);
@@ -239,12 +243,14 @@ task automatic test_power_reset();
   bit self_refresh;
   bit entered;
   int unsigned flag;
+  int unsigned rounds;
   if (!$value$plusargs("SR=%d", flag)) flag = 1;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   self_refresh = flag[0];
   set_all_bank_refresh();
   power_setup(1'b1, self_refresh, 32, 400);
   wait_init();
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     u_axi.set_gaps(10, 10, 10, 10, 10);
     replay_traffic(100, 4, 50);
     wait_idle();

@@ -240,14 +240,16 @@ task automatic test_replay_kind();
   int unsigned pc;
   int unsigned count;
   int unsigned lat;
+  int unsigned max_count;
   parity_counts_t baseline;
   bit hit;
   bit done;
   force phy_init_done = 1'b0;
   if (!$value$plusargs("KIND=%s", kind)) kind = "ACT";
   if (!$value$plusargs("PAR_LAT=%d", lat)) lat = $urandom_range(PAR_LAT_MAX, 1);
+  if (!$value$plusargs("MAX_COUNT=%d", max_count)) max_count = 12;
   pc = $urandom_range(NUM_PC - 1);
-  count = $urandom_range(12, 1);
+  count = $urandom_range(max_count, 1);
   $display("replay: error on %s number %0d of pc%0d, PAR_LAT %0d", kind, count, pc, lat);
   if (kind == "REF") set_all_bank_refresh();
   if (kind == "PRE") reg_write(REG_SCHED_PAGE, 32'h0100_0008);
@@ -283,7 +285,9 @@ task automatic test_replay_init();
   init_step_t steps[6];
   parity_counts_t baseline;
   bit hit;
+  int unsigned count;
   if (!$value$plusargs("KIND=%s", kind)) kind = "MRS";
+  if (!$value$plusargs("COUNT=%d", count)) count = 300;
   pc = $urandom_range(NUM_PC - 1);
   force phy_init_done = 1'b0;
   foreach (expected[i]) expected[i] = 8'h00;
@@ -323,7 +327,7 @@ task automatic test_replay_init();
     end
   end
   u_axi.set_gaps(10, 10, 10, 10, 10);
-  replay_traffic(300, 6, 50);
+  replay_traffic(count, 6, 50);
   read_back_pages();
   check_parity_counts("replay_init", baseline, pc, 32'(hit), 32'(hit), 32'(hit));
 endtask
@@ -629,9 +633,11 @@ task automatic test_replay_reset();
   longint reports;
   longint clears;
   bit hit;
+  int unsigned rounds;
   force phy_init_done = 1'b0;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
   replay_setup($urandom_range(PAR_LAT_MAX, 1));
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < int'(rounds); round++) begin
     pc = $urandom_range(NUM_PC - 1);
     reports = par_report_count[pc];
     target = dev_injected(pc) + 1;

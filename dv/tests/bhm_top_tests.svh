@@ -503,7 +503,9 @@ task automatic reset_and_first_access(int unsigned hold);
 endtask
 
 task automatic test_reset_traffic();
-  for (int round = 0; round < 4; round++) begin
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
+  for (int round = 0; round < int'(rounds); round++) begin
     fork
       begin
         u_axi.set_gaps(10, 10, 10, 30, 30);
@@ -568,12 +570,19 @@ task automatic test_reset_low_power(bit self_refresh);
   wait_idle();
 endtask
 
+int unsigned refresh_rate_changes = 0;
+logic [3:0] refresh_codes_used = 4'b0001;
+
 task automatic change_rate_until(longint stop);
+  logic [1:0] code;
   while (cycle < stop) begin
     wait_cycles($urandom_range(20000, 500));
     #($urandom_range(2499) * 1ps);
-    temp_rate = 2'($urandom());
+    code = 2'($urandom());
+    if (code != temp_rate) refresh_rate_changes++;
+    temp_rate = code;
     set_device_rate(temp_rate);
+    refresh_codes_used[code] = 1'b1;
   end
 endtask
 
@@ -582,12 +591,14 @@ task automatic test_refresh();
   int unsigned scale;
   longint cycles;
   longint stop;
+  int unsigned idle_changes;
   if (!$value$plusargs("SCALE=%d", scale)) scale = 256;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 200000;
   g_dev[0].u_dev.set_retention_scale(scale);
   g_dev[1].u_dev.set_retention_scale(scale);
   change_rate_until(cycle + cycles / 2);
-  $display("refresh: idle phase done at cycle %0d", cycle);
+  idle_changes = refresh_rate_changes;
+  $display("refresh: idle phase done at cycle %0d, %0d rate changes", cycle, idle_changes);
   stop = cycle + cycles / 2;
   fork
     change_rate_until(stop);
@@ -598,6 +609,11 @@ task automatic test_refresh();
       wait_cycles($urandom_range(40));
     end
   join
+  $display("refresh: %0d rate changes under traffic, codes used %b",
+           refresh_rate_changes - idle_changes, refresh_codes_used);
+  if (idle_changes == 0 || refresh_rate_changes == idle_changes) begin
+    test_fail("refresh: a phase ran with no change of the rate code");
+  end
   temp_rate = 2'd0;
   set_device_rate(temp_rate);
   wait_idle();
