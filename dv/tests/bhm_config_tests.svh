@@ -1022,7 +1022,9 @@ task automatic test_busy(bit all_bank);
   int unsigned base;
   int unsigned expected_max[NUM_PC];
   int unsigned pc;
+  int unsigned rounds;
   if (!$value$plusargs("BUSY_LIMIT=%d", limit)) limit = $urandom_range(80, 40);
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 12;
   $display("busy: BUSY_LIMIT %0d, per-bank %0b", limit, !all_bank);
   reg_write(REG_REF_LIMIT, {16'(limit), 16'd400});
   g_dev[0].u_dev.set_busy_limit(limit);
@@ -1044,7 +1046,7 @@ task automatic test_busy(bit all_bank);
           busy_round(pc_index, base + limit - short_by, base, limit, expected_max[pc_index]);
         end
       end
-      for (int round = 0; round < 12; round++) begin
+      for (int round = 0; round < rounds; round++) begin
         pc = $urandom_range(1);
         busy_round(pc, base + $urandom_range(limit - 2, 1), base, limit, expected_max[pc]);
       end

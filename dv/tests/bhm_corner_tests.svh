@@ -174,7 +174,8 @@ task automatic test_dr6_weak();
   ret_permille = 10;
 
   // every entry is urgent from its push, so its ACT follows the frame closely
-  ret_configure(128, 2000, 2000, 11, 2);
+  ret_configure(ret_run_scale(), 2000 * 128 / ret_run_scale(), 2000 * 128 / ret_run_scale(),
+                11 * 128 / ret_run_scale(), 2);
   ret_change(RET_MSG, 1'b1);
   read_parity_counts(baseline);
   injected_before = dev_injected(pc);
@@ -394,7 +395,9 @@ task automatic test_upd_busy();
   bit running;
   bit slverr;
   int unsigned checked;
+  int unsigned count;
   if (!$value$plusargs("PERMILLE=%d", ret_permille)) ret_permille = 100;
+  if (!$value$plusargs("COUNT=%d", count)) count = 1500;
   ret_init_method(RET_BUSY);
   ret_scale = 128;
   set_device_scale(ret_scale);
@@ -405,7 +408,7 @@ task automatic test_upd_busy();
   checked = 0;
   fork
     begin
-      replay_traffic(1500, 8, 50);
+      replay_traffic(count, 8, 50);
       wait_idle();
       running = 1'b0;
     end
@@ -641,7 +644,9 @@ task automatic test_reset_apb();
   bit slverr;
   bit aborted;
   longint stop;
-  for (int round = 0; round < 4; round++) begin
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
+  for (int round = 0; round < rounds; round++) begin
     wait_init();
     u_axi.set_gaps(10, 10, 10, 30, 30);
     fork

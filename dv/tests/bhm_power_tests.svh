@@ -411,6 +411,7 @@ endtask
 // a PHY update held past UPD_WINDOW.MAX: the window closes, is counted, interrupts, and traffic runs
 task automatic test_upd_overrun();
   int unsigned max;
+  int unsigned rounds;
   logic [31:0] count_before;
   logic [31:0] count_after;
   logic [31:0] status;
@@ -418,6 +419,7 @@ task automatic test_upd_overrun();
   longint waited;
   longint window;
   longint overruns;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   max = $urandom_range(300, 60);
   $display("upd_overrun: UPD_WINDOW.MAX %0d", max);
   reg_write(REG_UPD_WINDOW, 32'(max));
@@ -426,7 +428,7 @@ task automatic test_upd_overrun();
   reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_UPD_OVERRUN);
   wait_init();
   u_axi.set_gaps(10, 10, 10, 10, 10);
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     replay_traffic(60, 4, 50);
     reg_read(REG_UPD_OVERRUN, count_before);
     overruns = upd_ack_overruns;
@@ -576,13 +578,15 @@ task automatic test_upd_traffic();
   bit running;
   longint waited;
   longint window;
+  int unsigned count;
+  if (!$value$plusargs("COUNT=%d", count)) count = 1500;
   reg_write(REG_UPD_INTERVAL, 32'($urandom_range(5000, 2000)));
   wait_init();
   u_axi.set_gaps(10, 10, 10, 20, 20);
   running = 1'b1;
   fork
     begin
-      replay_traffic(1500, 8, 50);
+      replay_traffic(count, 8, 50);
       wait_idle();
       running = 1'b0;
     end
@@ -594,6 +598,8 @@ task automatic test_upd_traffic();
   join
   $display("upd_traffic: %0d PHY windows, longest wait %0d cycles, %0d controller windows",
            upd_ack_windows, upd_ack_wait_max, ctl_req_windows);
+  if (upd_ack_windows == 0 || ctl_req_windows == 0)
+    test_fail("upd_traffic: no PHY or no controller window");
   read_back_pages();
 endtask
 
@@ -926,6 +932,7 @@ task automatic test_upd_refresh();
   int unsigned owed;
   int unsigned owed_max;
   int unsigned limit_intervals;
+  int unsigned rounds;
   real bank_interval;
   real mode_interval;
   real upper;
@@ -943,6 +950,7 @@ task automatic test_upd_refresh();
   if (!$value$plusargs("PER_BANK=%d", per_bank)) per_bank = 1;
   if (!$value$plusargs("CODE=%d", code)) code = 2;
   if (!$value$plusargs("FALLBACK=%d", fallback)) fallback = 0;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   rate = (1 << shift_of(2'(code))) * ((fallback != 0) ? 4 : 1);
 
   // per-bank refresh is used only while a REFpb can be forced within a bank interval
@@ -1000,7 +1008,7 @@ task automatic test_upd_refresh();
   end
   u_axi.set_gaps(10, 10, 10, 10, 10);
 
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     replay_traffic(60, 4, 50);
     wait_idle();
     reg_read(REG_UPD_OVERRUN, count_before);

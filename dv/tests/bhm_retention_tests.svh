@@ -32,6 +32,7 @@ int unsigned ret_intervals = SWEEP_REFRESHES;
 int unsigned ret_window = 25000;
 int unsigned ret_slot_period = 1562;
 int unsigned ret_permille = 0;
+bit ret_sweep_short = 1'b0;
 ret_entry_t ret_rows[$];
 ret_entry_t ret_table[$];
 
@@ -151,6 +152,7 @@ endtask
 
 task automatic dev_add_weak_row(int unsigned pc, int unsigned bank, int unsigned row,
                                 longint phase);
+  if (ret_sweep_short) test_fail("a weak row placed with the sweep shortened by RET_SWEEP");
   if (pc == 0) g_dev[0].u_dev.add_weak_row(bank, row, phase);
   else g_dev[1].u_dev.add_weak_row(bank, row, phase);
 endtask
@@ -333,6 +335,7 @@ endtask
 task automatic ret_add_population(int unsigned permille);
   weak_row_t  rows  [$];
   ret_entry_t entry;
+  if (ret_sweep_short) test_fail("weak rows placed with the sweep shortened by RET_SWEEP");
   for (int pc = 0; pc < NUM_PC; pc++) begin
     rows.delete();
     if (pc == 0) g_dev[0].u_dev.add_weak_population(permille, ret_scale, rows);
@@ -569,13 +572,32 @@ task automatic ret_expect_dlq_peak(bit used, string where);
 endtask
 
 // settings at a scale of 128: weak retention 25,000 cycles, a 4X sweep 24,960, a revolution
-// 22,528 and a window of 2,000
+// 22,528 and a window of 2,000; RET_SCALE=256 halves each of them for shorter runs
+function automatic int unsigned ret_run_scale();
+  int unsigned scale;
+  if (!$value$plusargs("RET_SCALE=%d", scale)) scale = 128;
+  return scale;
+endfunction
+
+// RET_SWEEP shortens only the sweep, which is safe in runs that place no weak row
 task automatic ret_setup_scaled(int unsigned exit_sweeps = 2);
-  ret_configure(128, 2000, 500, 11, exit_sweeps);
+  int unsigned scale;
+  int unsigned intervals;
+  scale = ret_run_scale();
+  ret_configure(scale, 2000 * 128 / scale, 500 * 128 / scale, 11 * 128 / scale, exit_sweeps);
+  if ($value$plusargs("RET_SWEEP=%d", intervals)) begin
+    ret_sweep_short = 1'b1;
+    ret_intervals   = intervals;
+    reg_write(REG_RET_SWEEP, intervals);
+    reg_expect(REG_RET_SWEEP, intervals, "RET_SWEEP");
+    $display("retention: sweep shortened to %0d intervals", intervals);
+  end
 endtask
 
 // modes
 task automatic test_ret_mode_none();
+  int unsigned sweeps;
+  if (!$value$plusargs("SWEEPS=%d", sweeps)) sweeps = 4;
   wait_init();
   reg_expect(REG_RET_CTRL, 32'h0, "RET_CTRL");
   reg_expect(REG_RET_WINDOW, 32'd25000, "RET_WINDOW");
@@ -590,7 +612,7 @@ task automatic test_ret_mode_none();
   // a write of the mode in effect starts no change
   reg_write(REG_RET_CTRL, 32'(RET_NONE));
   ret_expect_status(1'b0, CAUSE_NONE, RET_NONE, "none rewritten");
-  ret_run(4 * sweep4_cycles());
+  ret_run(sweeps * sweep4_cycles());
   if (ret_mrs_count[0] + ret_mrs_count[1] != 0) test_fail("mode none: MR15 written");
   ret_expect_rate(0, "mode none");
   ret_expect_mr15(RET_NONE, "mode none");
@@ -601,8 +623,10 @@ endtask
 task automatic test_ret_mode(ret_mode_e mode);
   int unsigned frames[NUM_PC];
   int unsigned appended[NUM_PC];
+  int unsigned retentions;
   logic [31:0] data;
   if (!$value$plusargs("PERMILLE=%d", ret_permille)) ret_permille = 10;
+  if (!$value$plusargs("RETENTIONS=%d", retentions)) retentions = 3;
   wait_init();
   ret_setup_scaled();
   if (mode == RET_TABLE) begin
@@ -621,7 +645,7 @@ task automatic test_ret_mode(ret_mode_e mode);
     frames[pc]   = dev_frames_sent(pc);
     appended[pc] = dev_rows_appended(pc);
   end
-  ret_run(3 * weak_cycles());
+  ret_run(retentions * weak_cycles());
   for (int pc = 0; pc < NUM_PC; pc++) begin
     $display("retention mode %0d: pc%0d %0d frames, %0d appended refreshes", mode, pc,
              dev_frames_sent(pc) - frames[pc], dev_rows_appended(pc) - appended[pc]);
@@ -1041,15 +1065,17 @@ endtask
 // 3 * p * NUM_BANKS * rows / 8192 frames per tREFI
 task automatic test_ret_message_rate();
   int unsigned frames[NUM_PC];
+  int unsigned intervals;
   real expected;
   real rate;
+  if (!$value$plusargs("INTERVALS=%d", intervals)) intervals = 20;
   ret_init_method(RET_MSG);
   ret_add_population(100);
   for (int pc = 0; pc < NUM_PC; pc++) frames[pc] = dev_frames_sent(pc);
-  wait_cycles(20 * TIMING_DEFAULT.trefi);
+  wait_cycles(intervals * TIMING_DEFAULT.trefi);
   expected = 3.0 * 0.1 * real'(NUM_BANKS) * real'(1 << ROW_BITS) / real'(SWEEP_REFRESHES);
   for (int pc = 0; pc < NUM_PC; pc++) begin
-    rate = real'(dev_frames_sent(pc) - frames[pc]) / 20.0;
+    rate = real'(dev_frames_sent(pc) - frames[pc]) / real'(intervals);
     figure($sformatf("ret_message_rate_pc%0d", pc), rate, "frames_per_tREFI", $sformatf(
            "%0.1f", expected));
     if (rate < 0.8 * expected || rate > 1.3 * expected) begin
@@ -1445,14 +1471,16 @@ endtask
 task automatic test_ret_dr2();
   longint done;
   longint acts;
+  int unsigned rounds;
   int unsigned bank;
   int unsigned row;
   wait_init();
   set_open_page();
-  ret_configure(128, 300, 250, 11, 2);
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+  ret_configure(ret_run_scale(), 300, 250, 11, 2);
   ret_change(RET_MSG);
   u_axi.set_gaps(0, 0, 0, 0, 0);
-  for (int round = 0; round < 40; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     bank = $urandom_range(NUM_BANKS - 1);
     row  = random_row();
     for (int slot = 0; slot < DATA_SLOTS; slot++) begin
@@ -1505,6 +1533,8 @@ task automatic test_ret_open_row();
   int unsigned bank;
   int unsigned row;
   int unsigned pc;
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 24;
   wait_init();
   set_open_page();
   ret_setup_scaled();
@@ -1515,7 +1545,7 @@ task automatic test_ret_open_row();
   reg_write(REG_RET_WINDOW, 32'd600);
   reg_write(REG_RET_URGENT, 32'd300);
   u_axi.set_gaps(0, 0, 0, 0, 0);
-  for (int round = 0; round < 24; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     pc   = round % 2;
     bank = $urandom_range(NUM_BANKS - 1);
     row  = random_row();
