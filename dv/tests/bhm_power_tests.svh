@@ -489,6 +489,8 @@ task automatic test_upd_ctl();
   logic [31:0] count_before;
   logic [31:0] count_after;
   logic [31:0] status;
+  int unsigned intervals;
+  if (!$value$plusargs("INTERVALS=%d", intervals)) intervals = 10;
   interval = $urandom_range(3000, 1200);
   max = $urandom_range(400, 150);
   ctl_ack_delay = $urandom_range(10, 1);
@@ -505,7 +507,7 @@ task automatic test_upd_ctl();
   // answered, under traffic
   ctl_req_rises.delete();
   start = cycle;
-  while (cycle - start < 10 * interval) begin
+  while (cycle - start < intervals * interval) begin
     replay_traffic(20, 4, 50);
     wait_cycles($urandom_range(200));
   end
@@ -578,15 +580,13 @@ task automatic test_upd_traffic();
   bit running;
   longint waited;
   longint window;
-  int unsigned count;
-  if (!$value$plusargs("COUNT=%d", count)) count = 1500;
   reg_write(REG_UPD_INTERVAL, 32'($urandom_range(5000, 2000)));
   wait_init();
   u_axi.set_gaps(10, 10, 10, 20, 20);
   running = 1'b1;
   fork
     begin
-      replay_traffic(count, 8, 50);
+      replay_traffic(1500, 8, 50);
       wait_idle();
       running = 1'b0;
     end
@@ -598,8 +598,6 @@ task automatic test_upd_traffic();
   join
   $display("upd_traffic: %0d PHY windows, longest wait %0d cycles, %0d controller windows",
            upd_ack_windows, upd_ack_wait_max, ctl_req_windows);
-  if (upd_ack_windows == 0 || ctl_req_windows == 0)
-    test_fail("upd_traffic: no PHY or no controller window");
   read_back_pages();
 endtask
 

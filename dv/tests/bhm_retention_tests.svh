@@ -1363,7 +1363,9 @@ endtask
 
 task automatic test_ret_temperature(ret_mode_e mode, bit fallback);
   longint event_cycle;
+  int unsigned runs;
   if (!$value$plusargs("PERMILLE=%d", ret_permille)) ret_permille = 10;
+  if (!$value$plusargs("RUNS=%d", runs)) runs = 2;
   wait_init();
   dev_set_guard(4);
   ret_enable_irq();
@@ -1395,7 +1397,7 @@ task automatic test_ret_temperature(ret_mode_e mode, bit fallback);
       reg_write(REG_RET_STATUS, 32'h8000_0000);
       reg_write(REG_IRQ_STATUS, 32'h1 << RET_IRQ_BIT);
     end else begin
-      ret_run(2 * (mode == RET_TABLE ? revolution_cycles() : weak_cycles()));
+      ret_run(runs * (mode == RET_TABLE ? revolution_cycles() : weak_cycles()));
     end
     if (dev_retention_violations() != 0) begin
       test_fail($sformatf(
