@@ -417,6 +417,7 @@ endtask
 // a PHY update held past UPD_WINDOW.MAX: the window closes, is counted, interrupts, and traffic runs
 task automatic test_upd_overrun();
   int unsigned max;
+  int unsigned rounds;
   logic [31:0] count_before;
   logic [31:0] count_after;
   logic [31:0] status;
@@ -424,6 +425,7 @@ task automatic test_upd_overrun();
   longint waited;
   longint window;
   longint overruns;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   max = $urandom_range(300, 60);
   $display("upd_overrun: UPD_WINDOW.MAX %0d", max);
   reg_write(REG_UPD_WINDOW, 32'(max));
@@ -432,7 +434,7 @@ task automatic test_upd_overrun();
   reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_UPD_OVERRUN);
   wait_init();
   u_axi.set_gaps(10, 10, 10, 10, 10);
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     replay_traffic(60, 4, 50);
     reg_read(REG_UPD_OVERRUN, count_before);
     overruns = upd_ack_overruns;
@@ -493,6 +495,8 @@ task automatic test_upd_ctl();
   logic [31:0] count_before;
   logic [31:0] count_after;
   logic [31:0] status;
+  int unsigned intervals;
+  if (!$value$plusargs("INTERVALS=%d", intervals)) intervals = 10;
   interval = $urandom_range(3000, 1200);
   max = $urandom_range(400, 150);
   ctl_ack_delay = $urandom_range(10, 1);
@@ -509,7 +513,7 @@ task automatic test_upd_ctl();
   // answered, under traffic
   ctl_req_rises.delete();
   start = cycle;
-  while (cycle - start < 10 * interval) begin
+  while (cycle - start < intervals * interval) begin
     replay_traffic(20, 4, 50);
     wait_cycles($urandom_range(200));
   end
@@ -932,6 +936,7 @@ task automatic test_upd_refresh();
   int unsigned owed;
   int unsigned owed_max;
   int unsigned limit_intervals;
+  int unsigned rounds;
   real bank_interval;
   real mode_interval;
   real upper;
@@ -949,6 +954,7 @@ task automatic test_upd_refresh();
   if (!$value$plusargs("PER_BANK=%d", per_bank)) per_bank = 1;
   if (!$value$plusargs("CODE=%d", code)) code = 2;
   if (!$value$plusargs("FALLBACK=%d", fallback)) fallback = 0;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   rate = (1 << shift_of(2'(code))) * ((fallback != 0) ? 4 : 1);
 
   // per-bank refresh is used only while a REFpb can be forced within a bank interval
@@ -1006,7 +1012,7 @@ task automatic test_upd_refresh();
   end
   u_axi.set_gaps(10, 10, 10, 10, 10);
 
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     replay_traffic(60, 4, 50);
     wait_idle();
     reg_read(REG_UPD_OVERRUN, count_before);
