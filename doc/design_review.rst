@@ -65,8 +65,10 @@ every case also names a test or a proof.
      - The entry stays in the cache until its write-back is acknowledged, and
        write-backs are not held by the watermark while a read waits.
      - ``make model`` (pipeline), ``unit_cbc_*`` (lookups of entries being
-       written back, step ``stall_dirty``), ``top_ecc_dr5_s1``,
-       ``top_ecc_dr5_small_s2``
+       written back, step ``stall_dirty``), ``top_ecc_dr5_s1`` (reads picked
+       while their entry is being written back, counted at the cache and
+       required on each pseudo channel), ``top_ecc_dr5_small_s2`` in
+       ``make soak``
    * - DR-6
      - Commands issued after a parity error are ignored by the device, but
        their clean reports would acknowledge them, so they are never replayed.
@@ -95,8 +97,10 @@ every case also names a test or a proof.
        sweep, switches, and stays at 4X for a period of the new method.
      - ``unit_retention_ctrl_*`` (every mode change and its 4X phases),
        ``top_ret_changes_a_s1`` to ``top_ret_changes_e_s5`` (every change
-       under the retention checker, weak rows at the worst phase; b to e run
-       in ``make soak``)
+       under the retention checker, weak rows at the worst phase). Change a
+       runs in ``make test`` at a retention scale of 256, and its full-length
+       run ``top_ret_changes_a_long_s1`` and changes b to e run in
+       ``make soak``
    * - DR-9
      - A PHY update window held for two tREFI with refreshes owed pushes rows
        past their retention.
@@ -115,13 +119,13 @@ every case also names a test or a proof.
        misses while the queue is more than half full, and a window bound and
        a limit of frames for one bank per window for each geometry in the
        specification.
-     - ``top_ret_dr10_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %, in
-       ``make soak``), with
-       the base die sending at the specification's rate in steady state and in
-       no bank order, and ``top_corner_bank_runs_l13_s8``, with the frames in
-       runs for one bank at the limit. Longer runs are measured in
-       ``make soak`` (``top_corner_bank_runs_l*``), where runs of 64 fail and
-       are listed as a known issue.
+     - ``top_corner_bank_runs_l13_s8`` in ``make test``, with the frames in
+       runs for one bank at the limit, and in ``make soak``
+       ``top_ret_dr10_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %), with the
+       base die sending at the specification's rate in steady state and in no
+       bank order. Longer runs are measured in ``make soak``
+       (``top_corner_bank_runs_l*``), where runs of 64 fail and are listed as
+       a known issue.
    * - DR-11
      - 10 % weak rows at the default geometry is six times the 8,192-entry
        table.
@@ -180,8 +184,8 @@ every case also names a test or a proof.
        longer exit time before the programmed steps.
      - ``unit_init_*``, ``top_reset_self_refresh_s1``,
        ``top_reset_power_down_s1`` (device placed in the state at the reset),
-       ``top_power_reset_sr_s1``, ``top_power_reset_pd_s2`` (state entered by
-       the controller)
+       ``top_power_reset_sr_s1`` (state entered by the controller;
+       ``top_power_reset_pd_s2`` in ``make soak``)
    * - RC-4
      - At 2X or 4X the wheel keeps its slot period and fallback adds nothing at
        4X, so weak rows decay with every deadline met.
@@ -191,8 +195,9 @@ every case also names a test or a proof.
        retention with temperature.
      - refresh engine rate shift in ``unit_refresh_engine_*``,
        ``unit_retention_ctrl_*`` (wheel at 1X, 2X and 4X),
-       ``top_ret_temp_table_s1``, ``top_ret_temp_message_s2``,
-       ``top_ret_temp_fallback_s1``
+       ``top_ret_temp_table_s1``, ``top_upd_refresh_fb16x_s3`` (fallback at
+       four times the temperature rate), and ``top_ret_temp_message_s2`` and
+       ``top_ret_temp_fallback_s1`` in ``make soak``
    * - RC-5
      - A second parity error during recovery loses the list of rows to reopen,
        and the replayed WR meets a closed bank.
@@ -200,8 +205,10 @@ every case also names a test or a proof.
      - The open-row table is updated only by acknowledged commands of the
        original stream and of replay, never by the recovery's own commands.
      - ``make model`` (replay), ``unit_phy_port_*`` (second errors),
-       ``top_replay_rc5_prea_s1``, ``top_replay_rc5_act_s2``,
-       ``top_replay_rc5_wr_s3``
+       ``top_replay_rc5_act_s2``, ``top_replay_states_s1`` (second errors on
+       the recovery's PREA and on a replayed WR), and
+       ``top_replay_rc5_prea_s1`` and ``top_replay_rc5_wr_s3`` in
+       ``make soak``
    * - MC-1
      - A write allocates a check-burst entry without a fill, and a later read
        of another line of the group hits it and decodes against bytes that
@@ -219,7 +226,12 @@ every case also names a test or a proof.
      - A fill also skips every byte that was dirty when the fill was issued.
      - ``make model`` (pipeline), ``unit_cbc_*`` (steps
        ``fill_after_write_back``, ``retry_skipped_fill`` and ``fill_chain``),
-       ``top_ecc_mc2_s1``
+       ``top_ecc_mc2_s1`` (write-backs picked while a fill of their entry is
+       out, counted at the cache and required on each pseudo channel). At the
+       default timing no fill is still out when a write-back is acknowledged,
+       so the top level meets the case only at the pick, where the dirty bytes
+       are cleared, and the acknowledged order is reached in ``unit_cbc_*``
+       alone
    * - SC-1
      - A starving write head turns the read/write direction to writes while
        only reads have row hits, and the hand-over to the direction with hits

@@ -2,7 +2,13 @@
 Test plan
 =========
 
-Every test is listed in ``dv/tests.txt`` and run by ``make test``. A unit test
+Every test is listed in ``dv/tests.txt`` and run by ``make test``, or by
+``make soak`` where its group is ``soak``. Many top-level tests take their
+length from a plusarg (``+ROUNDS``, ``+COUNT``, ``+CYCLES``, ``+INTERVALS``
+and the like) whose default is the full run. Their rows in ``make test`` set a
+shorter length that still reaches every event the test checks, which the test
+counts and fails without, and the full-length run is a soak row of the same
+name with ``_long`` before the seed. A unit test
 drives one unit against its own model. A top-level test drives ``bhm_top``
 through the AXI4 and APB4 models, with a device model behind each pseudo
 channel that checks every timing rule, parity, retention and the data path,
@@ -206,7 +212,8 @@ Top-level tests
        ``top_refresh_urgent_ab1x_s6``
      - all-bank refresh at 16X (4X and a fallback started by a busy timeout
        in busy mode), at 4X and at 1X, POSTPONE_MAX 8, no pull-in, and a
-       master that keeps both queues full for 40,000 cycles, so that owed
+       master that keeps both queues full for 40,000 cycles (6,000 in
+       ``top_refresh_urgent_fb16x_s3``), so that owed
        REFs wait until refresh is urgent. REF_STAT0.OWED, read on both lanes throughout, must
        reach 7 and stay within 8. Some read must complete in every
        2,000-cycle window with reads open, the REFs issued plus the change
@@ -257,7 +264,7 @@ Top-level tests
        error is counted once and every line written is read back
    * - ``top_replay_random_*``
      - random errors on both pseudo channels under random traffic at three
-       settings; STATS_PAR_ERR must count every error, and PAR_REPLAY at least
+       settings, one of them in ``make test``; STATS_PAR_ERR must count every error, and PAR_REPLAY at least
        one and at most one per error and per clear
    * - ``top_replay_counts_s1``
      - isolated errors on alternating pseudo channels, each counted once in
@@ -321,7 +328,8 @@ Top-level tests
        ``top_upd_refresh_fb16x_s3``
      - a PHY update request held for four refresh budgets and 2,000 cycles
        with UPD_WINDOW.MAX at 65,535, POSTPONE_MAX 8, no pull-in and the
-       retention scaled by 128, three times between bursts of traffic: at 4X
+       retention scaled by 128, three times between bursts of traffic (once
+       in ``make test``, three times in the ``_long`` rows): at 4X
        in per-bank and in all-bank refresh, and at 16X in a fallback started
        by a busy timeout in busy mode. The window must be shorter than 8
        refresh intervals of the mode in use (195.25 cycles per-bank at 4X,
@@ -382,7 +390,10 @@ the testbench decodes both sidebands by the frame rules.
 Long runs divide retention and ``RET_SWEEP.INTERVALS`` by 128 and scale the
 window, the threshold and the slot period with them: a weak row keeps 25,000
 cycles at 1X, a 4X sweep takes 24,960 cycles, a revolution 22,528 and the
-window is 2,000. Populations are divided by the same factor. A weak row's
+window is 2,000. Populations are divided by the same factor. Rows given
+``+RET_SCALE=256`` divide by 256, which halves each of these figures. Rows
+that place no weak row may shorten only the sweep with ``+RET_SWEEP=16``, and
+such a run fails if a weak row is placed. A weak row's
 phase is its age when it is placed: the time since its last sweep refresh,
 less whole periods of its retention minus the base die's lead counted from an
 offset of its own. Counter positions that have not been refreshed since the
