@@ -2149,7 +2149,7 @@ endfunction
 `ifndef GATE_NETLIST
 always @(posedge clk) begin
   if (!rst_n) begin
-    fill_pending <= '{default: '{default: 0}};
+    fill_pending = '{default: '{default: 0}};
   end else begin
     fill_probe(0, u_dut.g_pc[0].u_pc.u_cbc.pick_i, u_dut.g_pc[0].u_pc.u_cbc.fill_valid_i,
                u_dut.g_pc[0].u_pc.u_cbc.fill_idx_i);
