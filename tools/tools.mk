@@ -4,9 +4,10 @@ SIM_TOOL  := poppy
 SYN_TOOL  := gatesyn
 
 # Each run builds and simulates on its own thread, because the parallel runs of make test
-# already fill the cores. With one build thread beside it, a top-level run took a quarter
-# more CPU time alone and about as much with every core busy.
-SIM_THREADS := --build-threads 0
+# already fill the cores. With one build thread beside it, 23 top-level rows run eight at a
+# time took half as much CPU time again. The scheduler's testbench keeps the build thread,
+# which took 10 to 45 % off the CPU time of its runs.
+SIM_THREADS = $(if $(filter tb_sched,$(SIM_TOP)),--build-threads 1,--build-threads 0)
 
 # with SIM_FIRST_ERROR set, a run ends at its first error, which is all a mutant run needs
 SIM_STOP = $(if $(SIM_FIRST_ERROR),--stop-after-errors 1)
