@@ -101,8 +101,10 @@ sim-compile:
 	@mkdir -p $(dir $(SIM_LOG))
 	@$(call sim_compile,$(foreach l,$(SIM_LISTS),-f $(l)),$(SIM_TOP),$(SIM_ARGS)) > $(SIM_LOG) 2>&1
 
+# the perf rows of make test, and those of the soak group
 perf: $(REGS_OFFSETS)
 	$(RUN_TESTS) --group perf
+	$(RUN_TESTS) --group soak --prefix perf_
 
 # elaboration
 
