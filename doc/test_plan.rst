@@ -15,8 +15,9 @@ channel that checks every timing rule, parity, retention and the data path,
 and a scoreboard that checks every transaction against the memory model. Most
 top-level runs start from a random two-state state of the design. The two
 top-level rows marked ``top:verilator`` (``top_smoke_s1`` and
-``top_upd_deadline_s1``) run in Verilator and give ``make coverage`` the
-wrappers, and the others run in the event-driven simulator. ``make
+``top_upd_deadline_s1``) run in Verilator, in a build of ``tb_top`` that
+holds only their two tests, and give ``make coverage`` the wrappers, and the
+others run in the event-driven simulator. ``make
 coverage-top`` also runs the rows of ``dv/coverage_rows.txt`` in Verilator.
 
 The device model can fail the parity of a command cycle, as a flipped row or
