@@ -153,6 +153,7 @@ task automatic test_dr6_weak();
   int unsigned bank;
   int unsigned row;
   int unsigned lead;
+  int unsigned scale;
   int unsigned injected_before;
   longint clears;
   longint lag[$];
@@ -174,8 +175,8 @@ task automatic test_dr6_weak();
   ret_permille = 10;
 
   // every entry is urgent from its push, so its ACT follows the frame closely
-  ret_configure(ret_run_scale(), 2000 * 128 / ret_run_scale(), 2000 * 128 / ret_run_scale(),
-                11 * 128 / ret_run_scale(), 2);
+  scale = ret_run_scale();
+  ret_configure(scale, 2000 * 128 / scale, 2000 * 128 / scale, 11 * 128 / scale, 2);
   ret_change(RET_MSG, 1'b1);
   read_parity_counts(baseline);
   injected_before = dev_injected(pc);

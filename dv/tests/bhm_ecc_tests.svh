@@ -1015,21 +1015,6 @@ function automatic void write_back_probe(int unsigned pc, col_issue_t pick,
   end
 endfunction
 
-`ifndef GATE_NETLIST
-always @(posedge clk) begin
-  if (rst_n) begin
-    write_back_probe(
-        0, u_dut.g_pc[0].u_pc.u_cbc.pick_i,
-        u_dut.g_pc[0].u_pc.u_cbc.queued_q | u_dut.g_pc[0].u_pc.u_cbc.in_flight_q,
-        u_dut.g_pc[0].u_pc.u_cbc.fill_pend_q[u_dut.g_pc[0].u_pc.u_cbc.pick_i.cidx] != '0);
-    write_back_probe(
-        1, u_dut.g_pc[1].u_pc.u_cbc.pick_i,
-        u_dut.g_pc[1].u_pc.u_cbc.queued_q | u_dut.g_pc[1].u_pc.u_cbc.in_flight_q,
-        u_dut.g_pc[1].u_pc.u_cbc.fill_pend_q[u_dut.g_pc[1].u_pc.u_cbc.pick_i.cidx] != '0);
-  end
-end
-`endif
-
 // DR-5: a line whose dirty check burst is being written back is read while other groups press
 // on the cache
 task automatic test_ecc_dr5();
@@ -2155,6 +2140,14 @@ always @(posedge clk) begin
                u_dut.g_pc[0].u_pc.u_cbc.fill_idx_i);
     fill_probe(1, u_dut.g_pc[1].u_pc.u_cbc.pick_i, u_dut.g_pc[1].u_pc.u_cbc.fill_valid_i,
                u_dut.g_pc[1].u_pc.u_cbc.fill_idx_i);
+    write_back_probe(
+        0, u_dut.g_pc[0].u_pc.u_cbc.pick_i,
+        u_dut.g_pc[0].u_pc.u_cbc.queued_q | u_dut.g_pc[0].u_pc.u_cbc.in_flight_q,
+        u_dut.g_pc[0].u_pc.u_cbc.fill_pend_q[u_dut.g_pc[0].u_pc.u_cbc.pick_i.cidx] != '0);
+    write_back_probe(
+        1, u_dut.g_pc[1].u_pc.u_cbc.pick_i,
+        u_dut.g_pc[1].u_pc.u_cbc.queued_q | u_dut.g_pc[1].u_pc.u_cbc.in_flight_q,
+        u_dut.g_pc[1].u_pc.u_cbc.fill_pend_q[u_dut.g_pc[1].u_pc.u_cbc.pick_i.cidx] != '0);
   end
 end
 `endif
