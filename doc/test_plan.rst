@@ -366,6 +366,36 @@ Top-level tests
        report on one of the first reads at RL 4, and two fills left pending on
        one entry by a report on a fill at RL 2, counted at the cache's ports
        (Cover points)
+   * - ``top_hold_free_channel_s1``, ``perf_hold_free_channel``
+     - one pseudo channel held by an all-bank REF that the device keeps busy
+       for 4,100 cycles (8,600 in the perf row), while single-line reads and
+       writes go to both pseudo channels with separate IDs. The held
+       channel's open lines are capped at ``QUEUE_DEPTH`` + 1, and it gets
+       writes (at most 8 open) only while fewer than half of them are open,
+       so its queue fills and one more read waits behind it.
+       In a window of the hold the free channel must issue at least 75 % of
+       the column commands it issued in an equal window of the same traffic
+       without the hold, and the held lane must issue no command. The 25 %
+       allows for the buffers that the held lines occupy and for refreshes
+       and turnarounds that fall differently in the two windows. The perf
+       row reports the free channel's share of column slots in the hold.
+   * - ``top_hold_order_s*``
+     - three holds of 1,500 to 2,500 cycles on a random lane, with bursts of
+       up to 16 lines across both lanes from four IDs, whole pages of holes
+       or out-of-range lines, and writes without strobes. Every B must follow
+       AW order per ID with the response its burst needs, every R burst
+       must follow AR order per ID with RLAST on its last beat, each exactly
+       once, and every line of the pages is read back. At least 65 lines of
+       a held lane must be accepted in one hold.
+   * - ``top_hold_rob_full_s1``
+     - R held until read bursts fill the reorder buffer (at least 128 lines
+       accepted and more bursts waiting), then 24 write bursts of one to
+       eight lines to other pages. Every B must return within 2,000 cycles
+       while the reads still wait, in two rounds.
+   * - ``top_hold_busy_postpone1_s1``
+     - the free-channel test at POSTPONE_MAX 1 without pull-in, where the
+       busy REF lets the owed count pass the limit, as the specification
+       allows
    * - ``perf_*``
      - the performance figures of the README
 
