@@ -266,6 +266,7 @@ task automatic test_hold_free_channel(bit perf);
   if (!$value$plusargs("WINDOW=%d", window)) window = perf ? 8000 : 3500;
   hold = window + HOLD_SETTLE + HOLD_TAIL;
   held = $urandom_range(1);
+  if ($value$plusargs("HELD=%d", held)) held = held % NUM_PC;
   free = 1 - held;
   hold_setup(int'(hold) + 1000);
   wait_init();
