@@ -1008,6 +1008,7 @@ module tb_top
   `include "bhm_ecc_tests.svh"
   `include "bhm_corner_tests.svh"
   `include "bhm_coverage_tests.svh"
+  `include "bhm_pipe_tests.svh"
 
   // every word the model holds as clean is a code word on the device once the check bursts are
   // written back; rows flipped by a test and channels whose rows decayed are left out, and a design
@@ -1125,6 +1126,7 @@ module tb_top
       if (!found) run_ecc_test(test_name, found);
       if (!found) run_corner_test(test_name, found);
       if (!found) run_coverage_test(test_name, found);
+      if (!found) run_pipe_test(test_name, found);
       if (!found) run_test(test_name);
     end
 `endif
