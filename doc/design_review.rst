@@ -5,7 +5,11 @@ Design review
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review of the plan added the
-cases RC-1 to RC-5. The protocol models added the cases MC-1 and MC-2, and
+cases RC-1 to RC-5. A review of a plan to register the scheduler's chosen
+commands before any other unit sees them added DR-15 to DR-19, which every
+such design must survive. That change has not been made, so their fix is
+pending, and their tests pass on the present design, in which every unit sees
+a pick in its own cycle. The protocol models added the cases MC-1 and MC-2, and
 top-level runs the cases SC-1 and SC-2. Each row gives the failing case, its
 severity, the fix, and the tests and runs that cover it now. A test is named
 as its row in ``dv/tests.txt``, where the group tells whether ``make test`` or
@@ -160,6 +164,50 @@ every case also names a test or a proof.
        ``top_power_sr_supplemental_s1``, ``top_corner_sr_frames_s1`` (frames
        in self-refresh), ``unit_init_*`` (clear pulse first),
        ``top_replay_reset_s1`` (reset during a recovery)
+   * - DR-15
+     - A read hits a clean check-burst entry, and in the next cycle a read of
+       another group misses and allocates and refills the same entry, so the
+       first read decodes against the other group's check bytes.
+     - high
+     - Registered command issue with in-flight correction (pending).
+     - ``top_pipe_cbc_realloc_s1`` (a single-bit flip in the hit line, the
+       miss swept 0 to 24 cycles behind it with the cache full and the hit
+       entry the oldest, one hit and 17 misses per round counted by the cache)
+   * - DR-16
+     - A read of a line is inserted in one of the two cycles after the
+       full-line write to that line is picked, forwards from the write's
+       buffer slot, and the slot has already been given to another write.
+     - high
+     - Registered command issue with in-flight correction (pending).
+     - ``top_pipe_fwd_after_pick_s1`` (write buffer kept full, the AR swept
+       over 14 cycles from the ACT of the written row, across the write's
+       pick)
+   * - DR-17
+     - One pseudo channel takes PDE or SRE in the cycle an exit condition
+       arrives on the other, so one lane stays in the low-power state while
+       the other runs.
+     - high
+     - Registered command issue with in-flight correction (pending).
+     - ``top_pipe_power_take_s1`` (a read, or for self-refresh also a
+       sideband frame, swept around the entry on each lane)
+   * - DR-18
+     - A command is chosen in the cycle a parity error report arrives, or in
+       the cycle before the controller holds, and reaches the pins outside
+       the frozen unacknowledged set, so it is neither acknowledged nor
+       replayed.
+     - high
+     - Registered command issue with in-flight correction (pending).
+     - ``top_pipe_parity_hold_s1`` (32 reports swept across traffic, every
+       ignored cycle replayed in order with its records together, no executed
+       write sent again)
+   * - DR-19
+     - Readiness corrected for commands in flight is one cycle conservative,
+       or one cycle early, on a timing rule.
+     - high
+     - Registered command issue with in-flight correction (pending).
+     - ``top_pipe_exact_gaps_s1`` (the smallest gap on the pins equals the
+       programmed value for every rule that host traffic drives to its limit),
+       every top-level test under the device checker (no gap too small)
    * - RC-1
      - With RL 8, WL 3 and no read-to-write rule, a WR five cycles after a RD
        drives the data pins in the same cycle as the read burst.

@@ -366,6 +366,64 @@ Top-level tests
        report on one of the first reads at RL 4, and two fills left pending on
        one entry by a report on a fill at RL 2, counted at the cache's ports
        (Cover points)
+   * - ``top_pipe_cbc_realloc_s1`` (DR-15)
+     - on each lane, a read A whose check group was cached first and then
+       followed by 15 other groups, so the cache is full with A's entry the
+       oldest, and a read B of another group of A's row 0 to 24 cycles after
+       A's AR. A carries a transient single-bit flip. Both must return their
+       data with OKAY, ERR_COUNT must show exactly one correctable event per
+       round and no uncorrectable one, the cache counters one hit and 17
+       misses per round, and at least one round must put B's fill on the pins
+       one or two cycles after a data burst of A.
+   * - ``top_pipe_fwd_after_pick_s1`` (DR-16)
+     - 56 full-line writes W to closed rows, each behind 8 to 24 other writes
+       and in front of 70 more, with SCHED_WM at 1 and 0, so the write buffer
+       stays full and W's slot is taken again as soon as it is freed. A read
+       of W's line is sent 0 to 13 cycles after the ACT of W's row. It must
+       return W's data, or the old data only if its AR came no later than W's
+       B. W's first burst follows its ACT by tRCD unless a read inserted before
+       its pick holds it until the read has been answered from W's slot. The
+       sweep must cross that point: some round must hold W with its AR one
+       cycle before the first offset from ACT + tRCD at which W was not held,
+       and rounds must cover that offset and the two after it. In the seed-1
+       run 31 of the 56 writes were held, for up to 710 cycles after their
+       ACT, because a write drain that ends only at zero queued writes lets
+       the read run only when it starves.
+   * - ``top_pipe_power_take_s1`` (DR-17)
+     - message mode, PWR_PD_IDLE 8 and then PWR_SR_IDLE 60. A request with no
+       stimulus measures the entry point, and each later round sends a read to
+       one lane and then, around that point, a read (PDE: 11 offsets; SRE: 15
+       offsets, alternating with a sideband frame) to the other lane. A read
+       must complete within tXS + 400 cycles of its AR, a frame's row must be
+       activated within 2,000 cycles, no command other than a power command
+       may be issued on a lane while the other is in power-down or
+       self-refresh, and every PDE and SRE must have its exit once both
+       enables are cleared. Each kind of stimulus must arrive from 4 cycles
+       before to 1 cycle after an entry on the other lane at least once. The
+       retention is scaled by 256, so a refresh lost in the low-power states
+       shows in the retention checker.
+   * - ``top_pipe_parity_hold_s1`` (DR-18)
+     - 32 bare parity reports, alternating lanes, placed 2 to 8 cycles ahead
+       under random traffic with ACTs and reads. The commands from the failed
+       cycle to the clear pulse must all come back after the clear in order,
+       each cycle's row and column records together with the same data and
+       enables, and no write executed in the 32 cycles before the failed
+       cycle may be sent again in the recovery. The run counts the reports
+       with a command on the pins in every cycle from one before the report
+       to two after it and fails without one.
+   * - ``top_pipe_exact_gaps_s1`` (DR-19)
+     - the smallest gap on the pins of each rule must equal its programmed
+       value: tRRD_L, tRRD_S, tFAW, tRCD, tCCD_L and tCCD_S under random reads
+       across banks; tRP, tRAS, tRTP and tRCD under read misses on one bank
+       with AUTO_PRE off; tWR and tRP under write misses on one bank; tWTR and
+       tRTW under mixed reads and writes on four open rows with SCHED_WM at
+       1 and 0. tRC (24) is below tRAS + tRP (25) in the reset set, so no
+       traffic reaches it there, and it is checked at 30 in a committed set.
+       tRFCpb is checked under the random reads, and tRFC under random reads
+       in all-bank refresh with POSTPONE_MAX 1.
+       tWTR and tWR are counted from the end of write data (WL + 1 after the
+       WR), and an RDA or WRA closes its bank at the first cycle a PRE would
+       be legal.
    * - ``perf_*``
      - the performance figures of the README
 
