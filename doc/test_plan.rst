@@ -392,16 +392,18 @@ Top-level tests
    * - ``top_pipe_power_take_s1`` (DR-17)
      - message mode, PWR_PD_IDLE 8 and then PWR_SR_IDLE 60. A request with no
        stimulus measures the entry point, and each later round sends a read to
-       one lane and then, around that point, a read (PDE: 11 offsets; SRE: 15
-       offsets, alternating with a sideband frame) to the other lane. A read
+       one lane and then, around that point, a read to the other lane (PDE:
+       11 offsets; SRE: 15 offsets, each also with a sideband frame). A read
        must complete within tXS + 400 cycles of its AR, a frame's row must be
        activated within 2,000 cycles, no command other than a power command
        may be issued on a lane while the other is in power-down or
        self-refresh, and every PDE and SRE must have its exit once both
        enables are cleared. Each kind of stimulus must arrive from 4 cycles
-       before to 1 cycle after an entry on the other lane at least once. The
-       retention is scaled by 256, so a refresh lost in the low-power states
-       shows in the retention checker.
+       before to 1 cycle after an entry on the other lane at least once. A
+       read counts from its AR handshake and a frame from its first strobe.
+       REF_STAT0.OWED, read on both lanes after every round, must stay within
+       8, and the retention is scaled by 256, so a refresh lost in the
+       low-power states shows in the retention checker.
    * - ``top_pipe_parity_hold_s1`` (DR-18)
      - 32 bare parity reports, alternating lanes, placed 2 to 8 cycles ahead
        under random traffic with ACTs and reads. The commands from the failed

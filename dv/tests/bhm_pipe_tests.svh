@@ -745,6 +745,7 @@ endtask
 logic [7:0] pipe_sequence[NUM_PC] = '{default: 8'd0};
 longint pipe_power_offsets[string][int];
 longint pipe_low_power_commands = 0;
+int unsigned pipe_owed_max = 0;
 
 // a scheduled command on a lane while the other lane is still in power-down or self-refresh
 always @(negedge clk) begin
@@ -822,14 +823,16 @@ endtask
 
 task automatic pipe_power_sweep(bit self_refresh, longint lead, int first, int last);
   for (int offset = first; offset <= last; offset++) begin
-    for (int pc = 0; pc < NUM_PC; pc++) begin
+    for (int step = 0; step < (self_refresh ? 2 : 1) * NUM_PC; step++) begin
+      int unsigned pc;
       longint ar_at;
       longint target;
       longint seen_entry;
       longint baseline;
       bit frame;
       string kind;
-      frame = self_refresh && (offset % 2 != 0);
+      pc    = step % NUM_PC;
+      frame = step >= NUM_PC;
       kind  = {self_refresh ? "SRE" : "PDE", frame ? " frame" : " read"};
 
       // a request on pc, then the stimulus on the other lane around the expected entry
@@ -869,6 +872,11 @@ task automatic pipe_power_sweep(bit self_refresh, longint lead, int first, int l
       end else begin
         while (cycle < target - 1) @(posedge clk);
         pipe_power_read(1 - pc, longint'(PIPE_RESET_TIMING.txs) + 400, kind, ar_at);
+      end
+      for (int lane = 0; lane < NUM_PC; lane++) begin
+        logic [31:0] status;
+        reg_read(ref_stat(lane, 0), status);
+        if (int'(status[4:0]) > pipe_owed_max) pipe_owed_max = int'(status[4:0]);
       end
       seen_entry = self_refresh ? last_sre[pc] : last_pde[pc];
       if ((self_refresh ? sre_count[pc] : pde_count[pc]) != baseline) begin
@@ -936,6 +944,12 @@ task automatic test_pipe_power_take();
     end
     if (dev_power_down(pc) || dev_self_refresh(pc))
       test_fail($sformatf("power_take: pc%0d device still in a low-power state", pc));
+  end
+
+  // POSTPONE_MAX keeps its reset value of 8
+  $display("power_take: at most %0d refreshes owed after a round", pipe_owed_max);
+  if (pipe_owed_max > 8) begin
+    test_fail($sformatf("power_take: %0d refreshes owed, POSTPONE_MAX is 8", pipe_owed_max));
   end
 
   // each kind of entry met its stimulus close to the entry on the other lane
