@@ -383,7 +383,7 @@ Top-level tests
        return W's data, or the old data only if its AR came no later than W's
        B. W's first burst follows its ACT by tRCD unless a read inserted before
        its pick holds it until the read has been answered from W's slot. The
-       sweep must cross that point: some round must hold W with its AR one
+       sweep must cross that point, so some round must hold W with its AR one
        cycle before the first offset from ACT + tRCD at which W was not held,
        and rounds must cover that offset and the two after it. In the seed-1
        run 31 of the 56 writes were held, for up to 710 cycles after their
@@ -392,13 +392,13 @@ Top-level tests
    * - ``top_pipe_power_take_s1`` (DR-17)
      - message mode, PWR_PD_IDLE 8 and then PWR_SR_IDLE 60. A request with no
        stimulus measures the entry point, and each later round sends a read to
-       one lane and then, around that point, a read to the other lane (PDE:
-       11 offsets; SRE: 15 offsets, each also with a sideband frame). A read
-       must complete within tXS + 400 cycles of its AR, a frame's row must be
-       activated within 2,000 cycles, no command other than a power command
-       may be issued on a lane while the other is in power-down or
-       self-refresh, and every PDE and SRE must have its exit once both
-       enables are cleared. Each kind of stimulus must arrive from 4 cycles
+       one lane and then, around that point, a read to the other lane, at 11
+       offsets for PDE and 15 for SRE, where each SRE offset also gets a
+       sideband frame. A read must complete within tXS + 400 cycles of its AR,
+       a frame's row must be activated within 2,000 cycles, no ACT, PRE, REF,
+       REFpb or column command may be issued on a lane while the other is in
+       power-down or self-refresh, and every PDE and SRE must have its exit
+       once both enables are cleared. Each kind of stimulus must arrive from 4 cycles
        before to 1 cycle after an entry on the other lane at least once. A
        read counts from its AR handshake and a frame from its first strobe.
        REF_STAT0.OWED, read on both lanes after every round, must stay within
@@ -415,17 +415,16 @@ Top-level tests
        to two after it and fails without one.
    * - ``top_pipe_exact_gaps_s1`` (DR-19)
      - the smallest gap on the pins of each rule must equal its programmed
-       value: tRRD_L, tRRD_S, tFAW, tRCD, tCCD_L and tCCD_S under random reads
-       across banks; tRP, tRAS, tRTP and tRCD under read misses on one bank
-       with AUTO_PRE off; tWR and tRP under write misses on one bank; tWTR and
-       tRTW under mixed reads and writes on four open rows with SCHED_WM at
-       1 and 0. tRC (24) is below tRAS + tRP (25) in the reset set, so no
-       traffic reaches it there, and it is checked at 30 in a committed set.
-       tRFCpb is checked under the random reads, and tRFC under random reads
-       in all-bank refresh with POSTPONE_MAX 1.
-       tWTR and tWR are counted from the end of write data (WL + 1 after the
-       WR), and an RDA or WRA closes its bank at the first cycle a PRE would
-       be legal.
+       value. Random reads across banks drive tRRD_L, tRRD_S, tFAW, tRCD,
+       tCCD_L, tCCD_S and tRFCpb. Read misses on one bank with AUTO_PRE off
+       drive tRP, tRAS, tRTP and tRCD, and write misses on one bank drive tWR
+       and tRP. Mixed reads and writes on the lines of four 4 KB pages, with
+       SCHED_WM at 1 and 0, drive tWTR and tRTW, and random reads in all-bank
+       refresh with POSTPONE_MAX 1 drive tRFC. tRC (24) is below tRAS + tRP
+       (25) in the reset set, so no traffic reaches it there, and it is
+       checked at 30 in a committed set. tWTR and tWR are counted from the end
+       of write data (WL + 1 after the WR), and an RDA or WRA closes its bank
+       at the first cycle a PRE would be legal.
    * - ``perf_*``
      - the performance figures of the README
 

@@ -336,7 +336,7 @@ task automatic pipe_gaps_check(string phase, pipe_rule_e rules[$]);
   end
 endtask
 
-// lines of one bank in rows nobody used yet, visited one to three lines at a time
+// lines of one bank in random rows, visited one to three lines at a time
 task automatic pipe_row_misses(int unsigned bank, int unsigned visits, bit write);
   for (int visit = 0; visit < int'(visits); visit++) begin
     int unsigned lines;
