@@ -1009,6 +1009,7 @@ module tb_top
   `include "bhm_corner_tests.svh"
   `include "bhm_coverage_tests.svh"
   `include "bhm_hold_tests.svh"
+  `include "bhm_pipe_tests.svh"
 
   // every word the model holds as clean is a code word on the device once the check bursts are
   // written back; rows flipped by a test and channels whose rows decayed are left out, and a design
@@ -1127,6 +1128,7 @@ module tb_top
       if (!found) run_corner_test(test_name, found);
       if (!found) run_coverage_test(test_name, found);
       if (!found) run_hold_test(test_name, found);
+      if (!found) run_pipe_test(test_name, found);
       if (!found) run_test(test_name);
     end
 `endif
