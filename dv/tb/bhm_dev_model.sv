@@ -791,6 +791,34 @@ module bhm_dev_model
     end
   endtask
 
+  // counter positions not refreshed since the start, dated as a running sweep would have left them
+  task automatic settle_sweep();
+    u_store.settle_sweep(age);
+  endtask
+
+  // age at which the base die announces a weak row in message mode, with the frames queued now
+  function automatic longint announce_age();
+    return u_store.weak_limit - u_base_die.lead_age(temp_rate, u_timing.timing.trefi, 1'b1);
+  endfunction
+
+  // a row opened since the sweep last refreshed it
+  function automatic bit opened_since_sweep(input int unsigned bank, input int unsigned row);
+    return u_store.row_age(bank, row, age) < age - u_store.visit[u_store.group_index(bank, row)];
+  endfunction
+
+  // a random row of the bank's counter position that the sweep refreshed about since cycles of age
+  // ago, at one position per interval
+  function automatic int unsigned swept_row(input int unsigned bank, input longint since);
+    longint      back;
+    int unsigned position;
+    u_store.ensure_configured();
+    back = (since + longint'(u_store.refresh_interval / 2)) / longint'(u_store.refresh_interval);
+    if (back < 1) back = 1;
+    if (back > longint'(u_store.positions)) back = longint'(u_store.positions);
+    position = (u_store.refresh_pointer[bank] + u_store.positions - int'(back)) % u_store.positions;
+    return (position << u_store.group_shift) + $urandom_range(u_store.rows_per_group - 1);
+  endfunction
+
   // the rows turn normal, as on a stack without weak rows
   task automatic clear_weak_rows();
     u_store.clear_weak();

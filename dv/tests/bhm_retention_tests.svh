@@ -2,6 +2,7 @@ localparam int unsigned RET_IRQ_BIT = 4;
 localparam int unsigned SWEEP_REFRESHES = 8192;
 localparam int unsigned WEAK_RETENTION = 3_200_000;
 localparam longint RET_POLL = 100;
+localparam real RET_RATE_TOLERANCE = 0.1;
 
 typedef struct {
   logic       fallback;
@@ -167,6 +168,15 @@ endfunction
 
 function automatic int unsigned dev_rows_appended(int unsigned pc);
   return (pc == 0) ? g_dev[0].u_dev.rows_appended() : g_dev[1].u_dev.rows_appended();
+endfunction
+
+function automatic int unsigned dev_swept_row(int unsigned pc, int unsigned bank, longint since);
+  return (pc == 0) ? g_dev[0].u_dev.swept_row(bank, since) : g_dev[1].u_dev.swept_row(bank, since);
+endfunction
+
+function automatic bit dev_opened_since_sweep(int unsigned pc, int unsigned bank, int unsigned row);
+  return (pc == 0) ? g_dev[0].u_dev.opened_since_sweep(bank, row) :
+      g_dev[1].u_dev.opened_since_sweep(bank, row);
 endfunction
 
 function automatic longint dev_row_age(int unsigned pc, int unsigned bank, int unsigned row);
@@ -570,6 +580,60 @@ task automatic ret_expect_dlq_peak(bit used, string where);
     end
   end
 endtask
+
+// frame rate of each lane's base die over a window
+longint ret_rate_frames[NUM_PC];
+longint ret_rate_cycle;
+longint ret_rate_stop_frames[NUM_PC];
+longint ret_rate_stop_cycle;
+
+function automatic void ret_rate_start();
+  for (int pc = 0; pc < NUM_PC; pc++) ret_rate_frames[pc] = dev_frames_sent(pc);
+  ret_rate_cycle = cycle;
+endfunction
+
+function automatic void ret_rate_stop();
+  for (int pc = 0; pc < NUM_PC; pc++) ret_rate_stop_frames[pc] = dev_frames_sent(pc);
+  ret_rate_stop_cycle = cycle;
+endfunction
+
+// steady rate of a population on one pseudo channel, 3 * p * NUM_BANKS * rows / 8192 frames per
+// tREFI, because each weak row needs three refreshes beside the sweep in a nominal retention
+function automatic real ret_steady_rate(int unsigned permille);
+  return 3.0 * real'(permille) / 1000.0 * real'(NUM_BANKS) * real'(longint'(1) << ROW_BITS) /
+      real'(SWEEP_REFRESHES);
+endfunction
+
+// frames per tREFI of each lane in the window, reported and held to the steady rate, from below
+// only or from both sides
+function automatic void ret_expect_rate_window(string name, int unsigned permille, bit both_sides);
+  longint sent;
+  longint cycles;
+  real    expected;
+  real    rate;
+  string  target;
+  cycles = ret_rate_stop_cycle - ret_rate_cycle;
+  expected = ret_steady_rate(permille);
+  target = both_sides ? $sformatf("%0.1f+-%0.0f%%", expected, 100.0 * RET_RATE_TOLERANCE) :
+      $sformatf(">=%0.2f", (1.0 - RET_RATE_TOLERANCE) * expected);
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    sent = ret_rate_stop_frames[pc] - ret_rate_frames[pc];
+    rate = real'(sent) * real'(TIMING_DEFAULT.trefi) / real'(cycles);
+    $display("%s: pc%0d %0d frames in %0d cycles, %0.2f a tREFI against %0.2f", name, pc, sent,
+             cycles, rate, expected);
+    figure($sformatf("%s_rate_pc%0d", name, pc), rate, "frames_per_tREFI", target);
+    if (rate < (1.0 - RET_RATE_TOLERANCE) * expected ||
+        (both_sides && rate > (1.0 + RET_RATE_TOLERANCE) * expected)) begin
+      test_fail($sformatf(
+                "%s: pc%0d %0.2f frames per tREFI, the specification gives %0.2f",
+                name,
+                pc,
+                rate,
+                expected
+                ));
+    end
+  end
+endfunction
 
 // settings at a scale of 128: weak retention 25,000 cycles, a 4X sweep 24,960, a revolution
 // 22,528 and a window of 2,000; RET_SCALE=256 halves each of them for shorter runs
@@ -1246,31 +1310,68 @@ endtask
 
 // A population in the steady state of message mode: each row was refreshed by the sweep and
 // since then announced once per weak retention, three times at most before the sweep comes back
-// (Device rules; Retention, Deadlines). The sweep must have passed every counter position at the
-// temperature rate, so that the time since each row's sweep refresh is spread over a sweep.
+// (Device rules; Retention, Deadlines). The time since each row's sweep refresh is spread evenly
+// over the sweep rather than drawn, because a drawn population brings its frames in clusters,
+// and at 1 % a window of a few dozen intervals saw from 0.6 to 1.1 times the steady rate.
+// A quarter of the rows wait for the sweep. The others come due at even steps over one weak
+// retention less the base die's lead, taking the three retentions after a sweep refresh in turn,
+// so that no row is placed past the age at which its frame is sent. Positions that the sweep has
+// not reached since the start are dated as a sweep at the temperature rate leaves them.
 task automatic ret_add_steady_population(int unsigned permille);
-  longint     target;
-  longint     since;
-  longint     retention;
-  longint     served;
-  bit         taken     [longint];
-  ret_entry_t entry;
+  longint      target;
+  longint      due;
+  longint      since;
+  longint      retention;
+  longint      announce;
+  longint      served;
+  longint      phase;
+  int unsigned passed;
+  bit          taken     [longint];
+  ret_entry_t  entry;
   for (int pc = 0; pc < NUM_PC; pc++) begin
     target = longint'(NUM_BANKS) * longint'(1 << ROW_BITS) * longint'(permille) / 1000 /
         longint'(ret_scale);
-    retention = (pc == 0) ? g_dev[0].u_dev.weak_retention() : g_dev[1].u_dev.weak_retention();
+    due = target - target / 4;
+    if (pc == 0) begin
+      retention = g_dev[0].u_dev.weak_retention();
+      announce  = g_dev[0].u_dev.announce_age();
+      g_dev[0].u_dev.settle_sweep();
+    end else begin
+      retention = g_dev[1].u_dev.weak_retention();
+      announce  = g_dev[1].u_dev.announce_age();
+      g_dev[1].u_dev.settle_sweep();
+    end
     taken.delete();
+    passed = 0;
     for (longint added = 0; added < target;) begin
+      if (added < due) begin
+        since = (added % 3) * retention + (2 * added + 1) * announce / (2 * due);
+      end else begin
+        since = 3 * retention + (2 * (added - due) + 1) * retention / (2 * (target - due));
+      end
       entry.pc   = pc;
       entry.bank = $urandom_range(NUM_BANKS - 1);
-      entry.row  = random_row();
+      entry.row  = dev_swept_row(pc, entry.bank, since);
       entry.slot = $urandom_range(WHEEL_SLOTS - 1);
       if (taken.exists(longint'(entry.bank) * 65536 + longint'(entry.row))) continue;
+
+      // A row that host traffic opened since its sweep refresh is passed over, because it comes
+      // due later than its step. Streams open every row of some positions, so a step takes such
+      // a row after a few draws.
+      if (dev_opened_since_sweep(pc, entry.bank, entry.row) && passed < 4 * NUM_BANKS) begin
+        passed++;
+        continue;
+      end
+      passed = 0;
       taken[longint'(entry.bank)*65536+longint'(entry.row)] = 1'b1;
       since = dev_row_age(pc, entry.bank, entry.row);
       served = since / retention;
       if (served > 3) served = 3;
-      dev_add_weak_row(pc, entry.bank, entry.row, since - served * retention);
+      phase = since - served * retention;
+
+      // the sweep's whole intervals can carry a row just past the age of its announcement
+      if (served < 3 && phase >= announce) phase = announce - 1;
+      dev_add_weak_row(pc, entry.bank, entry.row, phase);
       ret_rows.push_back(entry);
       added++;
     end
@@ -1284,43 +1385,35 @@ endtask
 // (Retention, Deadlines), so the population is placed in the steady state after a whole sweep at
 // 1X. Right after a 4X sweep every weak row comes due within one weak retention and the rate is
 // a third higher for three weak retentions, above the bound's rate. The base die must send the
-// specification's rate, neither more nor less.
+// specification's rate, neither more nor less. The scale is 128 unless +RET_SCALE is given.
 task automatic test_ret_dr10();
-  int unsigned frames[NUM_PC];
-  int unsigned sent;
-  longint start;
-  longint cycles;
-  real expected;
-  real rate;
+  longint sweep;
   if (NUM_BANKS != 32 || ROW_BITS != 16) test_fail("dr10 runs at 32 banks of 65,536 rows");
   if (!$value$plusargs("PERMILLE=%d", ret_permille)) ret_permille = 100;
   wait_init();
   set_all_bank_refresh();
-  ret_configure(128, 1000, 300, 11, 2);
+  ret_configure(ret_run_scale(), 1000, 300, 11, 2);
   ret_change(RET_MSG);
 
   // a sweep at 1X, and the 16 intervals that the reset limits of pull-in and postponement add
-  wait_cycles(longint'(SWEEP_REFRESHES / ret_scale + 16) * longint'(TIMING_DEFAULT.trefi));
+  sweep = longint'(SWEEP_REFRESHES / ret_scale) * longint'(TIMING_DEFAULT.trefi);
+  wait_cycles(sweep + 16 * longint'(TIMING_DEFAULT.trefi));
   ret_add_steady_population(ret_permille);
-  for (int pc = 0; pc < NUM_PC; pc++) frames[pc] = dev_frames_sent(pc);
-  start = cycle;
-  ret_run(3 * weak_cycles());
-  cycles = cycle - start;
-  expected = 3.0 * real'(ret_permille) / 1000.0 * real'(NUM_BANKS) * real'(1 << ROW_BITS) /
-      real'(SWEEP_REFRESHES);
-  for (int pc = 0; pc < NUM_PC; pc++) begin
-    sent = dev_frames_sent(pc) - frames[pc];
-    rate = real'(sent) * real'(TIMING_DEFAULT.trefi) / real'(cycles);
-    $display("dr10: pc%0d %0d frames in %0d cycles, %0.4f a cycle, %0.1f a tREFI", pc, sent,
-             cycles, real'(sent) / real'(cycles), rate);
-    figure($sformatf("ret_dr10_rate_pc%0d", pc), rate, "frames_per_tREFI", $sformatf(
-           "%0.1f", expected));
-    if (rate < 0.9 * expected || rate > 1.1 * expected) begin
-      test_fail(
-          $sformatf(
-          "dr10: pc%0d %0.1f frames per tREFI, the specification gives %0.1f", pc, rate, expected));
+
+  // The rate is measured from one sweep after the rows are placed. The placed rows were restored
+  // as soon as their frames were sent, and the sweep falls behind while the refresh engine moves
+  // from the pull-in of the idle wait to postponement under load, so both delay the frames of
+  // the first sweep. At a scale of 256 they cut the rate by about a tenth.
+  fork
+    ret_run(sweep + 3 * weak_cycles());
+    begin
+      wait_cycles(sweep);
+      ret_rate_start();
+      wait_cycles(3 * weak_cycles());
+      ret_rate_stop();
+      ret_expect_rate_window("ret_dr10", ret_permille, 1'b1);
     end
-  end
+  join
   ret_expect_dlq_peak(1'b1, "dr10");
   ret_expect_clean(RET_MSG, "dr10");
 endtask
@@ -1639,6 +1732,7 @@ task automatic ret_perf_setup(output int unsigned permille);
   ret_intervals = SWEEP_REFRESHES;
 endtask
 
+// the window of each measurement also gives the frame rate
 task automatic ret_measure_random(logic [AXI_ADDR_W-1:0] lines[$], output real percent);
   longint start_lines;
   longint start_cycle;
@@ -1650,8 +1744,10 @@ task automatic ret_measure_random(logic [AXI_ADDR_W-1:0] lines[$], output real p
   while (r_beats - start_lines < lines.size() / 10) @(posedge clk);
   start_cycle  = cycle;
   window_lines = r_beats;
+  ret_rate_start();
   while (r_beats - start_lines < lines.size() * 9 / 10) @(posedge clk);
   percent = 100.0 * real'(r_beats - window_lines) / real'(cycle - start_cycle) / bound;
+  ret_rate_stop();
   wait_idle();
 endtask
 
@@ -1668,8 +1764,10 @@ task automatic ret_measure_stream(int unsigned bursts, int unsigned first, outpu
   while (r_beats - start_beats < total / 10) @(posedge clk);
   start_cycle = cycle;
   stop_beats  = r_beats;
+  ret_rate_start();
   while (r_beats - start_beats < total * 9 / 10) @(posedge clk);
   percent = 100.0 * real'(r_beats - stop_beats) / real'(cycle - start_cycle);
+  ret_rate_stop();
   wait_idle();
 endtask
 
@@ -1692,6 +1790,7 @@ task automatic ret_report_loss(string name, real base, real with_weak, int unsig
         "%s: %0.2f %% lost to %0d permille weak rows, target %0.0f %%", name, loss, permille, target
         ));
   end
+  ret_expect_rate_window($sformatf("%s_%0dpct", name, permille / 10), permille, 1'b0);
 endtask
 
 task automatic test_perf_ret_rand();
@@ -1702,7 +1801,7 @@ task automatic test_perf_ret_rand();
   ret_perf_setup(permille);
   for (int i = 0; i < 20000; i++) lines.push_back(random_line());
   ret_measure_random(lines, base);
-  ret_add_population(permille);
+  ret_add_steady_population(permille);
   ret_measure_random(lines, with_weak);
   ret_report_loss("ret_msg_random_read", base, with_weak, permille);
   ret_expect_clean(RET_MSG, "perf");
@@ -1714,7 +1813,7 @@ task automatic test_perf_ret_seq();
   real with_weak;
   ret_perf_setup(permille);
   ret_measure_stream(384, 0, base);
-  ret_add_population(permille);
+  ret_add_steady_population(permille);
   ret_measure_stream(384, 0, with_weak);
   ret_report_loss("ret_msg_seq_read", base, with_weak, permille);
   ret_expect_clean(RET_MSG, "perf");
