@@ -120,10 +120,12 @@ every case also names a test or a proof.
        a limit of frames for one bank per window for each geometry in the
        specification.
      - ``top_corner_bank_runs_l13_s8`` in ``make test``, with the frames in
-       runs for one bank at the limit, and in ``make soak``
-       ``top_ret_dr10_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %), with the
-       base die sending at the specification's rate in steady state and in no
-       bank order. Longer runs are measured in ``make soak``
+       runs for one bank at the limit, and ``top_ret_dr10_s1`` (10 %,
+       retention divided by 256) in ``make test`` and
+       ``top_ret_dr10_long_s1`` (10 %) and ``top_ret_dr10_half_s2`` (5 %) in
+       ``make soak``, with the base die sending within 10 % of the
+       specification's rate in steady state and in no bank order. Longer runs
+       are measured in ``make soak``
        (``top_corner_bank_runs_l*``), where runs of 64 fail and are listed as
        a known issue.
    * - DR-11

@@ -399,7 +399,13 @@ phase is its age when it is placed: the time since its last sweep refresh,
 less whole periods of its retention minus the base die's lead counted from an
 offset of its own. Counter positions that have not been refreshed since the
 scale was set are dated as a running sweep would have left them, so a
-population placed at 1X starts at the steady message rate. Every retention
+population placed at 1X starts at the steady message rate. The DR-10 and
+performance rows place a steady population instead, in which the time since
+each row's sweep refresh is spread evenly over the sweep. A quarter of its
+rows wait for the sweep, and the others come due at even steps over one weak
+retention less the base die's lead, so every interval brings the same number
+of frames. Rows that host traffic opened since their sweep refresh are passed
+over. Every retention
 test ends with the closing checks of every top-level test: scoreboard, timing
 rules and the retention checker.
 
@@ -443,10 +449,15 @@ rules and the retention checker.
        a change to none. One stray frame per lane is accepted for each change
        away from message mode, because a frame on the wires at the MR15 write
        can end after the switch.
-   * - ``top_ret_dr10_s1``, ``top_ret_dr10_half_s2``, ``top_ret_dr11_s1``
+   * - ``top_ret_dr10_*``, ``top_ret_dr10_half_s2``, ``top_ret_dr11_s1``
      - message mode at 32 banks of 65,536 rows with 10 % weak rows, and with
-       5 %, and a window of 1,000 under the bound of 1,301; table mode with 8,192
-       entries, retention divided by 32, and a table length of 8,193 refused
+       5 %, and a window of 1,000 under the bound of 1,301, with retention
+       divided by 256 in ``make test`` and by 128 in ``make soak``. The frames
+       of each pseudo channel are counted over three weak retentions from one
+       sweep after the population is placed, and their rate must be within
+       10 % of 3 · *p* · ``NUM_BANKS`` · rows / 8,192 per tREFI. Table mode
+       with 8,192 entries, retention divided by 32, and a table length of
+       8,193 refused
    * - ``top_ret_temp_*`` (RC-4)
      - 2X and 4X in table and message mode for two revolutions or retentions
        each, and in busy mode a busy timeout at each rate with the exit at
@@ -501,7 +512,9 @@ rules and the retention checker.
      - message mode at the default geometry, 1X and the reference timing
        table: random 64-byte reads and sequential 4 KB streams on both
        pseudo channels, measured on one address list without weak rows and
-       then with 1 % or 10 %; the loss must be at most 1 % and 4 %
+       then with 1 % or 10 %; the loss must be at most 1 % and 4 %, and the
+       frames that each pseudo channel's base die sent in the measured window
+       at least 90 % of the steady rate (0.96 and 9.6 per tREFI)
 
 Formal proofs
 =============
