@@ -405,7 +405,7 @@ each row's sweep refresh is spread evenly over the sweep. A quarter of its
 rows wait for the sweep, and the others come due at even steps over one weak
 retention less the base die's lead, so every interval brings the same number
 of frames. Rows that host traffic opened since their sweep refresh are passed
-over. Every retention
+over for up to four draws per bank at each step. Every retention
 test ends with the closing checks of every top-level test: scoreboard, timing
 rules and the retention checker.
 
