@@ -464,9 +464,10 @@ Retention tests
 Each pseudo channel's device model carries a base-die model. It takes its
 method from MR15 and holds a population of weak rows, each at a quarter of the
 nominal retention and with its own phase, that is the age it has when it is
-placed. In message mode it sends a frame at a REF or REFpb for every weak row
-of the refreshed banks that would otherwise pass its retention before the next
-refresh of those banks plus the window and the frames already queued. In busy
+placed. In message mode it looks at its rows once per bucket of age and
+sends a frame for every weak row that has come due, unless the sweep restores
+it in time or its last frame is still unserved, so each weak row is announced
+once per weak retention from the sweep refresh that restored it. In busy
 mode it refreshes such rows itself and holds ``dev_busy_i`` for one tRC per row
 from the cycle after the REF, within the busy limit, leaving the rest to the
 next refresh. It sends no frames in self-refresh, and in none and table mode
