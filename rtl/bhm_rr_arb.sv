@@ -1,6 +1,8 @@
 `include "bhm_assert.svh"
 
-module bhm_rr_arb #(
+module bhm_rr_arb
+  import bhm_pkg::*;
+#(
     parameter int unsigned N = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
@@ -13,30 +15,13 @@ module bhm_rr_arb #(
     output logic             valid_o
 );
 
-  // mask of requesters at or above the one after the last grant
+  // mask of requesters above the last grant
   logic [N-1:0] mask_q, mask_d;
   logic [N-1:0] masked_req;
-  logic [N-1:0] pick_masked, pick_all;
-
-  // Bits above the lowest set one, by an OR in log steps. The borrow chain of x - 1 is
-  // built as a ripple, which is too slow across the 128 entries of the reorder buffer.
-  function automatic logic [N-1:0] above_lowest(input logic [N-1:0] bits);
-    logic [N-1:0] above;
-    above = bits << 1;
-    for (int unsigned step = 1; step < N; step *= 2) begin
-      above = above | (above << step);
-    end
-    return above;
-  endfunction
 
   assign masked_req = req_i & mask_q;
-
-  always_comb begin
-    pick_masked = masked_req & ~above_lowest(masked_req);
-    pick_all    = req_i & ~above_lowest(req_i);
-    gnt_o       = (masked_req != '0) ? pick_masked : pick_all;
-    valid_o     = (req_i != '0);
-  end
+  assign gnt_o = N'(lowest_onehot(LOWEST_W'((masked_req != '0) ? masked_req : req_i)));
+  assign valid_o = req_i != '0;
 
   // the grant is one-hot, so an OR of the granted indices encodes it
   always_comb begin
@@ -46,11 +31,10 @@ module bhm_rr_arb #(
     end
   end
 
-  // next mask keeps only requesters above the granted one
   always_comb begin
     mask_d = mask_q;
     if (advance_i && valid_o) begin
-      mask_d = above_lowest(gnt_o);
+      for (int unsigned i = 0; i < N; i++) mask_d[i] = IDX_W'(i) > gnt_idx_o;
     end
   end
 
@@ -59,6 +43,7 @@ module bhm_rr_arb #(
     else mask_q <= mask_d;
   end
 
+  `BHM_ASSERT_INIT(WidthFits, N <= LOWEST_W)
   `BHM_ASSERT(GrantOneHot, $onehot0(gnt_o))
   `BHM_ASSERT(GrantOnlyRequested, (gnt_o & ~req_i) == '0)
   `BHM_ASSERT(GrantWhenRequested, (req_i != '0) == (gnt_o != '0))
