@@ -153,7 +153,6 @@ task automatic test_dr6_weak();
   int unsigned bank;
   int unsigned row;
   int unsigned lead;
-  int unsigned scale;
   int unsigned injected_before;
   longint clears;
   longint lag[$];
@@ -175,8 +174,7 @@ task automatic test_dr6_weak();
   ret_permille = 10;
 
   // every entry is urgent from its push, so its ACT follows the frame closely
-  scale = ret_run_scale();
-  ret_configure(scale, 2000 * 128 / scale, 2000 * 128 / scale, 11 * 128 / scale, 2);
+  ret_setup_scaled(2, 2000);
   ret_change(RET_MSG, 1'b1);
   read_parity_counts(baseline);
   injected_before = dev_injected(pc);

@@ -580,11 +580,11 @@ function automatic int unsigned ret_run_scale();
 endfunction
 
 // RET_SWEEP shortens only the sweep, which is safe in runs that place no weak row
-task automatic ret_setup_scaled(int unsigned exit_sweeps = 2);
+task automatic ret_setup_scaled(int unsigned exit_sweeps = 2, int unsigned urgent = 500);
   int unsigned scale;
   int unsigned intervals;
   scale = ret_run_scale();
-  ret_configure(scale, 2000 * 128 / scale, 500 * 128 / scale, 11 * 128 / scale, exit_sweeps);
+  ret_configure(scale, 2000 * 128 / scale, urgent * 128 / scale, 11 * 128 / scale, exit_sweeps);
   if ($value$plusargs("RET_SWEEP=%d", intervals)) begin
     ret_sweep_short = 1'b1;
     ret_intervals   = intervals;
