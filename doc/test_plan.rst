@@ -927,6 +927,8 @@ arrange.
 
 ``top_ecc_fill_chain_s1`` builds these cases through the ports, and a
 testbench probe counts the fills pending on each entry at the cache's ports.
+The probe and the write-back probe of ``top_ecc_dr5_s1`` and
+``top_ecc_mc2_s1`` run only in the tests that read them.
 Six chain rounds at RL 24 cache a group clean, write whole words of its four
 lines, and read them with a transient double flip in three. The first line's
 retry fills the byte its write left out while the other lines' bytes are

@@ -1000,6 +1000,9 @@ task automatic test_ecc_dr4();
   end
 endtask
 
+// the cache probes are sampled only while set, by the tests that read them, before any traffic
+bit cache_probes = 1'b0;
+
 // data reads picked while their entry's write-back is queued or in flight (DR-5), and
 // write-backs picked while a fill of their entry is still out (MC-2)
 int unsigned wb_reads[NUM_PC];
@@ -1024,6 +1027,7 @@ task automatic test_ecc_dr5();
   logic [LINE_W-1:0] scratch;
   int unsigned rounds;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 12;
+  cache_probes = 1'b1;
   ecc_start();
   wb_reads = '{default: 0};
   for (int round = 0; round < int'(rounds); round++) begin
@@ -1114,6 +1118,7 @@ task automatic test_ecc_mc2();
   logic [LINE_W-1:0] mate_data;
   int unsigned rounds;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 64;
+  cache_probes = 1'b1;
   ecc_start();
   wb_picks_over_fill = '{default: 0};
   for (int round = 0; round < int'(rounds); round++) begin
@@ -2135,7 +2140,7 @@ endfunction
 always @(posedge clk) begin
   if (!rst_n) begin
     fill_pending = '{default: '{default: 0}};
-  end else begin
+  end else if (cache_probes) begin
     fill_probe(0, u_dut.g_pc[0].u_pc.u_cbc.pick_i, u_dut.g_pc[0].u_pc.u_cbc.fill_valid_i,
                u_dut.g_pc[0].u_pc.u_cbc.fill_idx_i);
     fill_probe(1, u_dut.g_pc[1].u_pc.u_cbc.pick_i, u_dut.g_pc[1].u_pc.u_cbc.fill_valid_i,
@@ -2318,6 +2323,7 @@ task automatic test_ecc_fill_chain();
   int unsigned applied;
   int unsigned most;
   parity_counts_t baseline;
+  cache_probes = 1'b1;
   force phy_init_done = 1'b0;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
   if (!$value$plusargs("AHEAD=%d", ahead)) ahead = 6;
