@@ -278,7 +278,12 @@ Top-level tests
        cycles after the last request, PWR_STATE, no command and no refresh in
        self-refresh, an exit for traffic on every lane that was asleep when
        it started, the data read back, no entry once disabled, under a
-       retention scaled by 256
+       retention scaled by 256. In power-down an idle step of 2 to 4 tREFI
+       runs with PULLIN_MAX 0 in all-bank refresh. Each lane must issue at
+       least two REFs in it, each after a PDE and a PDX since its last
+       refresh, the first within tREFI of the step's start and the others
+       tREFI apart, both within tXP + tRP + 16 cycles, and none may be
+       missing at the step's end.
    * - ``top_power_sr_scrub_*``
      - patrol scrub at an interval of 30 to 120 cycles: scrub entries while
        the idle count runs, self-refresh no earlier than PWR_SR_IDLE cycles

@@ -41,6 +41,36 @@ function automatic bit dev_self_refresh(int unsigned pc);
   return (pc == 0) ? g_dev[0].u_dev.in_self_refresh() : g_dev[1].u_dev.in_self_refresh();
 endfunction
 
+// Refreshes of the idle step of test_power_down. Each must follow a PDE and a PDX on its lane
+// since the lane's last refresh or the start of the step.
+localparam int unsigned PD_STEP_SLACK = 16;
+
+bit power_step_on = 1'b0;
+int unsigned power_step_phase[NUM_PC];
+longint power_step_refs[NUM_PC][$];
+
+always @(posedge clk) begin
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    if (rst_n && power_step_on) begin
+      case (phy_row_cmd[pc].op)
+        ROW_PDE: if (power_step_phase[pc] == 0) power_step_phase[pc] = 1;
+        ROW_PDX: if (power_step_phase[pc] == 1) power_step_phase[pc] = 2;
+        ROW_REF, ROW_REFPB: begin
+          if (power_step_phase[pc] != 2) begin
+            test_fail(
+                $sformatf(
+                "power_down: pc%0d refresh at cycle %0d without a wake from power-down", pc, cycle
+                ));
+          end
+          power_step_refs[pc].push_back(cycle);
+          power_step_phase[pc] = 0;
+        end
+        default: ;
+      endcase
+    end
+  end
+end
+
 task automatic power_setup(bit pd_enable, bit sr_enable, int unsigned pd_idle,
                            int unsigned sr_idle);
   reg_write(REG_PWR_PD_IDLE, 32'(pd_idle));
@@ -97,6 +127,57 @@ task automatic expect_power_state(logic [1:0] state, string what);
   end
 endtask
 
+// Without pull-in an idle channel owes its first REF of the step within tREFI, and the next
+// ones every tREFI. Each is issued once owed and no later than the wake allows: PDX, tXP, a
+// PREA for rows left open, and tRP.
+function automatic void check_step_refreshes(int unsigned pc, longint start);
+  longint slack;
+  longint gap;
+  longint last;
+  slack = longint'(TIMING_DEFAULT.txp + TIMING_DEFAULT.trp + PD_STEP_SLACK);
+  if (power_step_refs[pc].size() < 2) begin
+    test_fail($sformatf(
+              "power_down: pc%0d issued %0d refreshes in %0d idle cycles, at least 2 fall due",
+              pc,
+              power_step_refs[pc].size(),
+              cycle - start
+              ));
+    return;
+  end
+  if (power_step_refs[pc][0] - start > longint'(TIMING_DEFAULT.trefi) + slack) begin
+    test_fail($sformatf(
+              "power_down: pc%0d first refresh %0d cycles into the idle step, tREFI %0d",
+              pc,
+              power_step_refs[pc][0] - start,
+              TIMING_DEFAULT.trefi
+              ));
+  end
+  last = power_step_refs[pc][0];
+  for (int i = 1; i < power_step_refs[pc].size(); i++) begin
+    gap = power_step_refs[pc][i] - last;
+    $display("power_down: pc%0d refresh at cycle %0d, %0d cycles after the last", pc,
+             power_step_refs[pc][i], gap);
+    if (gap < longint'(TIMING_DEFAULT.trefi) - slack || gap > longint'(TIMING_DEFAULT.trefi) + slack)
+    begin
+      test_fail($sformatf(
+                "power_down: pc%0d refreshes %0d cycles apart in power-down, tREFI %0d",
+                pc,
+                gap,
+                TIMING_DEFAULT.trefi
+                ));
+    end
+    last = power_step_refs[pc][i];
+  end
+  if (cycle - last > longint'(TIMING_DEFAULT.trefi) + slack) begin
+    test_fail($sformatf(
+              "power_down: pc%0d no refresh in the last %0d idle cycles, tREFI %0d",
+              pc,
+              cycle - last,
+              TIMING_DEFAULT.trefi
+              ));
+  end
+endfunction
+
 // power-down on the idle timer, woken by traffic and by due refreshes
 task automatic test_power_down();
   int unsigned idle;
@@ -130,15 +211,25 @@ task automatic test_power_down();
       test_fail($sformatf("power_down: PWR_STATE reads %h in power-down", state));
     end
 
-    // idle across due refreshes, which wake the channel and let it sleep again
-    for (int pc = 0; pc < NUM_PC; pc++) refreshes[pc] = config_refresh_count[pc];
+    // Idle across due refreshes, which wake the channel and let it sleep again. Pull-in is
+    // off for the step, so that a refresh falls due every tREFI in power-down.
+    reg_write(REG_REF_CTRL, 32'h0000_0800);
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      refreshes[pc] = config_refresh_count[pc];
+      power_step_refs[pc].delete();
+      power_step_phase[pc] = dev_power_down(pc) ? 1 : 0;
+    end
+    power_step_on = 1'b1;
     start = cycle;
-    wait_cycles($urandom_range(4 * TIMING_DEFAULT.trefi, TIMING_DEFAULT.trefi / 2));
+    wait_cycles($urandom_range(4 * TIMING_DEFAULT.trefi, 2 * TIMING_DEFAULT.trefi + 100));
+    power_step_on = 1'b0;
     for (int pc = 0; pc < NUM_PC; pc++) begin
       $display("power_down: pc%0d %0d refreshes, %0d PDE and %0d PDX in %0d idle cycles", pc,
                config_refresh_count[pc] - refreshes[pc], pde_count[pc], pdx_count[pc],
                cycle - start);
+      check_step_refreshes(pc, start);
     end
+    set_all_bank_refresh();
 
     // traffic wakes it. A lane can be back in power-down by the time the last R beat leaves,
     // because its own commands may end more than PWR_PD_IDLE cycles earlier, so the exit is
