@@ -1694,6 +1694,16 @@ acknowledgement falls, ``UPD_OVERRUN.COUNT`` counts it, interrupt bit 8
 window, so the PHY must lower it before it asks again. A request that falls
 before the acknowledgement ends the drain.
 
+A running refresh does not hold off the window, also one that ``dev_busy_i``
+holds past tRFC or tRFCpb, because it has already been issued. Such a window
+opens under the same conditions as any other, with no refresh owed or urgent,
+and the refresh may end inside it. While an all-bank REF runs, refresh does
+not turn urgent for the window, because no refresh can be issued before that
+REF ends. A window opened over a REF held by busy therefore stays open until
+busy falls, and it closes in the cycle after the REF ends if refresh is urgent
+by then. A REFpb held by busy does not delay the urgent point, because REFpb of
+other banks can be issued beside it.
+
 The refresh limit keeps the owed count within ``postpone_max`` and the
 retention window at every rate, including the four times higher rate of a
 retention fallback, in both refresh modes and for every value of

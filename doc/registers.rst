@@ -1343,7 +1343,8 @@ Power and updates
 
 An update window ends after UPD_WINDOW.MAX cycles or in the cycle after
 refresh turns urgent on either pseudo channel, whichever comes first, so no
-value of MAX can make the owed refreshes pass POSTPONE_MAX (see PHY update). Either end with the
+value of MAX can make the owed refreshes pass POSTPONE_MAX, except by a busy
+extension (see PHY update). Either end with the
 request still high is an overrun. UPD_OVERRUN counts from reset, saturates at
 65535 and is not cleared by software. Each overrun also sets interrupt bit 8.
 

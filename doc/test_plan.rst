@@ -31,12 +31,24 @@ still due, no read burst outstanding and no write burst on the pins, no
 command is issued inside it, a PHY window closes within four cycles of the
 request falling and lasts at most UPD_WINDOW.MAX cycles, and a controller
 window ends only after the acknowledgement has risen and fallen or at the
-maximum. These checks do not model the end of a window at urgent refresh,
-which ``top_upd_refresh_*`` checks. A window that opens while a refresh is
-held past tRFC or tRFCpb by ``dev_busy_i`` is reported with its lanes. The
-specification does not forbid such a window, so the report is not a failure,
-and ``top_corner_upd_busy_s1`` checks the owed count at each one. Every clear
-pulse after the one of initialization must follow a parity report.
+maximum. A PHY window that ends before the maximum with its request held
+throughout, and a controller window that ends before the maximum and before
+the acknowledgement has risen and fallen, are counted as overruns, and a REF
+or REFpb must then reach the pins of either lane within 113 cycles, the
+urgency lead of 16 cycles and one per-bank interval at 1X. A test
+can turn on a refresh reference that counts bank intervals from the end of
+initialization, taken as the second REF of the reset sequence and its wait of
+16 cycles, and pays them with the refreshes on the pins. It holds at the
+reference timing, 1X and without pull-in. With it every window must open with
+at most one refresh owed on each lane and close within 8 cycles of the cycle
+after refresh turns urgent, where an all-bank REF that still runs, also one
+held by busy, keeps refresh from being urgent, and no lane may owe more than
+POSTPONE_MAX refreshes except after a busy extension. A window that opens
+while a refresh is held past tRFC or tRFCpb by ``dev_busy_i`` is reported with
+its lanes. The specification allows such a window, and
+``top_corner_upd_busy_s1`` checks the owed count at each one through
+REF_STAT0. Every clear pulse after the one of initialization must follow a
+parity report.
 
 Unit tests
 ==========
@@ -344,6 +356,21 @@ Top-level tests
        window and two intervals after it, must stay within 8. Each window
        counts one overrun and raises interrupt bit 8, no second window opens
        for the held request, and no row may be lost.
+   * - ``top_upd_urgent_s1``
+     - windows closed by urgent refresh at 1X without pull-in and with
+       UPD_WINDOW.MAX at 65,535, checked by the refresh reference. In
+       per-bank refresh a PHY window with the request held, an unanswered
+       controller window and a PHY window opened while a REFpb is held by
+       busy for 1,000 cycles must each last fewer than 8 bank intervals, the
+       last one with busy still high at its close. In all-bank refresh with
+       POSTPONE_MAX 2 a PHY window opened while a REF is held by busy for
+       4,000 cycles must stay open until busy has fallen. Each window counts
+       one overrun and raises interrupt bit 8, and no second window opens
+       for a held request.
+   * - ``top_upd_urgent_busy_long_s1``
+     - as ``top_upd_urgent_s1``, with the all-bank REF held for 6,000
+       cycles, so that the owed count passes POSTPONE_MAX under busy. Known
+       to fail (see the README).
    * - ``top_corner_upd_busy_s1``
      - PHY updates at random times, half of them as soon as a refresh is held
        by busy, and controller updates, under random traffic with busy-mode

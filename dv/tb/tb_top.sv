@@ -681,6 +681,8 @@ module tb_top
   longint upd_ack_wait_max = 0;
   longint upd_ack_windows = 0;
   longint upd_ack_overruns = 0;
+  longint upd_early_closes = 0;
+  bit upd_req_fell = 1'b0;
   longint ctl_req_cycle;
   longint ctl_req_windows = 0;
   longint ctl_req_overruns = 0;
@@ -697,6 +699,21 @@ module tb_top
 
   // the acknowledgement may trail the falling request by a synchronizer
   localparam int unsigned UPD_ACK_FALL = 4;
+
+  // A window may close early only because refresh turned urgent, and a refresh must then reach
+  // the pins before the owed count can pass its limit. The bound is the urgency lead and one
+  // per-bank interval at 1X.
+  longint tb_upd_refresh_bound = 16 + longint'(TIMING_DEFAULT.trefi / NUM_BANKS);
+  longint upd_close_cycle = -1;
+  longint upd_close_refreshes;
+  longint upd_refreshes = 0;
+
+  function automatic void early_close(string window);
+    upd_early_closes++;
+    upd_close_cycle = cycle;
+    upd_close_refreshes = upd_refreshes;
+    $display("%s closed early at cycle %0d", window, cycle);
+  endfunction
   logic phy_upd_req_q = 1'b0;
   logic ctl_upd_req_q = 1'b0;
 
@@ -748,6 +765,16 @@ module tb_top
       for (int pc = 0; pc < NUM_PC; pc++) begin
         if (phy_row_cmd[pc].op != ROW_NOP || phy_col_cmd[pc].op != COL_NOP)
           last_command[pc] <= cycle;
+        if (phy_row_cmd[pc].op inside {ROW_REF, ROW_REFPB}) upd_refreshes++;
+      end
+      if (upd_close_cycle >= 0 && upd_refreshes > upd_close_refreshes) upd_close_cycle = -1;
+      if (upd_close_cycle >= 0 && cycle - upd_close_cycle > tb_upd_refresh_bound) begin
+        test_fail($sformatf(
+                  "no refresh within %0d cycles of the update window that closed early at cycle %0d",
+                  tb_upd_refresh_bound,
+                  upd_close_cycle
+                  ));
+        upd_close_cycle = -1;
       end
 
       // PHY-initiated window
@@ -761,6 +788,8 @@ module tb_top
         check_drained("PHY update window");
       end
       if (phy_upd_req && !phy_upd_req_q) upd_waiting <= 1'b1;
+      if (phy_upd_ack && !phy_upd_ack_q) upd_req_fell <= 1'b0;
+      else if (phy_upd_ack && !phy_upd_req) upd_req_fell <= 1'b1;
       if (phy_upd_ack || !phy_upd_req) upd_waiting <= 1'b0;
       if (upd_waiting && !phy_upd_ack && cycle - upd_req_cycle == tb_upd_ack_bound) begin
         test_fail($sformatf(
@@ -776,8 +805,9 @@ module tb_top
                   upd_ack_cycle
                   ));
       end
-      if (!phy_upd_ack && phy_upd_ack_q && phy_upd_req && cycle - upd_ack_cycle >= tb_upd_max) begin
+      if (!phy_upd_ack && phy_upd_ack_q && phy_upd_req && !upd_req_fell) begin
         upd_ack_overruns <= upd_ack_overruns + 1;
+        if (cycle - upd_ack_cycle < tb_upd_max) early_close("PHY update window");
       end
       if (phy_upd_req) upd_req_low <= 0;
       else upd_req_low <= upd_req_low + 1;
@@ -803,15 +833,9 @@ module tb_top
                   ctl_req_cycle
                   ));
       end
-      if (!ctl_upd_req && ctl_upd_req_q) begin
-        if (!ctl_ack_done && cycle - ctl_req_cycle < longint'(tb_upd_max)) begin
-          test_fail($sformatf(
-                    "ctl_upd_req_o fell at cycle %0d, %0d cycles after it rose, before the acknowledgement had risen and fallen",
-                    cycle,
-                    cycle - ctl_req_cycle
-                    ));
-        end
-        if (!ctl_ack_done) ctl_req_overruns <= ctl_req_overruns + 1;
+      if (!ctl_upd_req && ctl_upd_req_q && !ctl_ack_done) begin
+        ctl_req_overruns <= ctl_req_overruns + 1;
+        if (cycle - ctl_req_cycle < longint'(tb_upd_max)) early_close("controller update window");
       end
 
       // nothing reaches the pins inside a window

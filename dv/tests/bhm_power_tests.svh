@@ -1010,6 +1010,247 @@ task automatic test_upd_deadline();
   ret_expect_clean(RET_MSG, "upd_deadline");
 endtask
 
+// Refresh reference for the update windows, from the rules of Refresh at the reference timing,
+// 1X and no pull-in. Bank intervals are counted from the end of initialization, which the pins
+// do not show exactly: it is taken as the second REF of the reset sequence and its wait of 16
+// cycles, so the urgent point is known to within UPD_REF_TOL cycles.
+localparam int unsigned UPD_REF_INIT_REFS = 2;
+localparam int unsigned UPD_REF_INIT_WAIT = 16;
+localparam int unsigned UPD_REF_LEAD = 16;
+localparam int unsigned UPD_REF_TOL = 8;
+
+bit upd_ref_on = 1'b0;
+bit upd_ref_per_bank = 1'b1;
+int unsigned upd_ref_postpone = 8;
+longint upd_ref_start[NUM_PC];
+int unsigned upd_ref_init_seen[NUM_PC];
+int unsigned upd_ref_phase[NUM_PC];
+int upd_ref_balance[NUM_PC];
+logic [NUM_BANKS-1:0] upd_ref_round[NUM_PC];
+bit upd_ref_running[NUM_PC];
+longint upd_ref_end[NUM_PC];
+bit upd_ref_busy_excess[NUM_PC];
+longint upd_ref_excess_cycle[NUM_PC];
+
+function automatic int upd_ref_limit();
+  int floor;
+  floor = (upd_ref_postpone == 0) ? 1 : int'(upd_ref_postpone);
+  return upd_ref_per_bank ? floor : (floor - 1) * NUM_BANKS + 1;
+endfunction
+
+function automatic int upd_ref_owed(int unsigned pc);
+  if (upd_ref_balance[pc] <= 0) return 0;
+  return upd_ref_per_bank ? upd_ref_balance[pc] : (upd_ref_balance[pc] + NUM_BANKS - 1) / NUM_BANKS;
+endfunction
+
+function automatic bit upd_ref_valid(int unsigned pc);
+  return upd_ref_on && upd_ref_init_seen[pc] >= UPD_REF_INIT_REFS && cycle >= upd_ref_start[pc];
+endfunction
+
+// Urgent at the limit, or one below it with the next bank interval ending within the lead. An
+// all-bank REF that is still running, also one held by busy, keeps it from being urgent,
+// because no REF can be issued before it ends.
+function automatic bit upd_ref_urgent(int unsigned pc);
+  int limit;
+  bit near;
+  if (!upd_ref_valid(pc)) return 1'b0;
+  if (!upd_ref_per_bank && upd_ref_running[pc]) return 1'b0;
+  limit = upd_ref_limit();
+  near  = upd_ref_phase[pc] + UPD_REF_LEAD * NUM_BANKS >= TIMING_DEFAULT.trefi;
+  return upd_ref_balance[pc] >= limit || (upd_ref_balance[pc] == limit - 1 && near);
+endfunction
+
+function automatic bit upd_ref_any_urgent();
+  return upd_ref_urgent(0) || upd_ref_urgent(1);
+endfunction
+
+// per-bank to all-bank gives up the banks already refreshed in the round
+task automatic upd_ref_all_bank(int unsigned postpone);
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    if (upd_ref_per_bank) upd_ref_balance[pc] += $countones(upd_ref_round[pc]);
+    upd_ref_round[pc] = '0;
+  end
+  upd_ref_per_bank = 1'b0;
+  upd_ref_postpone = postpone;
+endtask
+
+always @(posedge clk) begin
+  for (int pc = 0; pc < NUM_PC && upd_ref_on; pc++) begin
+    if (!rst_n) begin
+      upd_ref_init_seen[pc] = 0;
+      upd_ref_start[pc] = 0;
+      upd_ref_phase[pc] = 0;
+      upd_ref_balance[pc] = 0;
+      upd_ref_round[pc] = '0;
+      upd_ref_running[pc] = 1'b0;
+      upd_ref_busy_excess[pc] = 1'b0;
+      upd_ref_excess_cycle[pc] = -1;
+    end else if (upd_ref_init_seen[pc] < UPD_REF_INIT_REFS) begin
+      if (phy_row_cmd[pc].op == ROW_REF) begin
+        upd_ref_init_seen[pc]++;
+        upd_ref_start[pc] = cycle + UPD_REF_INIT_WAIT;
+      end
+    end else begin
+      // bank intervals
+      if (cycle >= upd_ref_start[pc]) begin
+        upd_ref_phase[pc] += NUM_BANKS;
+        if (upd_ref_phase[pc] >= TIMING_DEFAULT.trefi) begin
+          upd_ref_phase[pc] -= TIMING_DEFAULT.trefi;
+          upd_ref_balance[pc]++;
+          if (upd_ref_owed(
+                  pc
+              ) > int'(upd_ref_postpone) && !upd_ref_busy_excess[pc] &&
+                  upd_ref_excess_cycle[pc] < 0) begin
+            upd_ref_excess_cycle[pc] = cycle;
+          end
+        end
+      end
+
+      // refreshes on the pins, and the all-bank REF that runs until tRFC and busy have passed
+      if (phy_row_cmd[pc].op == ROW_REFPB) begin
+        upd_ref_balance[pc]--;
+        upd_ref_round[pc][phy_row_cmd[pc].bank] = 1'b1;
+        if (upd_ref_round[pc] == '1) upd_ref_round[pc] = '0;
+      end
+      if (phy_row_cmd[pc].op == ROW_REF) begin
+        upd_ref_balance[pc] -= NUM_BANKS;
+        if (!upd_ref_per_bank && upd_ref_balance[pc] < 1 - NUM_BANKS) begin
+          upd_ref_balance[pc] = 1 - NUM_BANKS;
+        end
+        upd_ref_running[pc] = 1'b1;
+        upd_ref_end[pc] = cycle + TIMING_DEFAULT.trfc;
+      end else if (upd_ref_running[pc] && cycle >= upd_ref_end[pc] && !dev_busy[pc]) begin
+        upd_ref_running[pc] = 1'b0;
+      end
+      if (upd_ref_per_bank && upd_ref_balance[pc] < 0) upd_ref_balance[pc] = 0;
+
+      // Only a busy extension lets the owed count pass the limit, until it is back within it.
+      // Otherwise a refresh must reach the pins before the count passes the limit, within the
+      // tolerance of the reference.
+      if (dev_busy[pc]) upd_ref_busy_excess[pc] = 1'b1;
+      else if (upd_ref_owed(pc) <= int'(upd_ref_postpone)) upd_ref_busy_excess[pc] = 1'b0;
+      if (upd_ref_owed(pc) <= int'(upd_ref_postpone) || upd_ref_busy_excess[pc]) begin
+        upd_ref_excess_cycle[pc] = -1;
+      end
+      if (upd_ref_excess_cycle[pc] >= 0 && cycle - upd_ref_excess_cycle[pc] > UPD_REF_TOL) begin
+        test_fail($sformatf(
+                  "pc%0d: more than POSTPONE_MAX %0d refreshes owed from cycle %0d by the reference",
+                  pc,
+                  upd_ref_postpone,
+                  upd_ref_excess_cycle[pc]
+                  ));
+        upd_ref_excess_cycle[pc] = -1;
+      end
+    end
+  end
+end
+
+// Every window is checked against the reference: it opens with at most one refresh owed on
+// either lane (a bank interval can end in the drain), and it closes in the cycle after refresh
+// turns urgent unless it has ended before.
+bit upd_ref_open = 1'b0;
+bit upd_ref_phy = 1'b0;
+bit upd_ref_ack_rose = 1'b0;
+bit upd_ref_ack_done = 1'b0;
+bit upd_ref_req_fell = 1'b0;
+longint upd_ref_open_cycle;
+longint upd_ref_urgent_cycle = -1;
+longint upd_ref_late_reported = -1;
+longint upd_ref_closes = 0;
+longint upd_ref_offset = 0;
+bit upd_ref_was_early = 1'b0;
+
+// the first cycle within the next cycles in which refresh turns urgent on either lane, or -1
+function automatic longint upd_ref_urgent_ahead(int unsigned cycles);
+  int unsigned phase;
+  int balance;
+  int limit;
+  limit = upd_ref_limit();
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    phase   = upd_ref_phase[pc];
+    balance = upd_ref_balance[pc];
+    for (int unsigned ahead = 1; ahead <= cycles; ahead++) begin
+      phase += NUM_BANKS;
+      if (phase >= TIMING_DEFAULT.trefi) begin
+        phase -= TIMING_DEFAULT.trefi;
+        balance++;
+      end
+      if (!upd_ref_per_bank && upd_ref_running[pc] &&
+          (dev_busy[pc] || cycle + ahead < upd_ref_end[pc]))
+        continue;
+      if (balance >= limit ||
+          (balance == limit - 1 && phase + UPD_REF_LEAD * NUM_BANKS >= TIMING_DEFAULT.trefi))
+        return cycle + ahead;
+    end
+  end
+  return -1;
+endfunction
+
+always @(posedge clk) begin
+  if (!upd_ref_on || !rst_n || !upd_ref_valid(0) || !upd_ref_valid(1)) begin
+    upd_ref_open = 1'b0;
+  end else if (!upd_ref_open) begin
+    if (phy_upd_ack || ctl_upd_req) begin
+      upd_ref_open = 1'b1;
+      upd_ref_phy = phy_upd_ack;
+      upd_ref_ack_rose = 1'b0;
+      upd_ref_ack_done = 1'b0;
+      upd_ref_req_fell = 1'b0;
+      upd_ref_open_cycle = cycle;
+      upd_ref_urgent_cycle = upd_ref_any_urgent() ? cycle : -1;
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (upd_ref_owed(pc) > 1) begin
+          test_fail($sformatf(
+                    "%s update window opened at cycle %0d with %0d refreshes owed on pc%0d by the reference",
+                    phy_upd_ack ? "PHY" : "controller",
+                    cycle,
+                    upd_ref_owed(
+                        pc
+                    ),
+                    pc
+                    ));
+        end
+      end
+    end
+  end else if (upd_ref_phy ? phy_upd_ack : ctl_upd_req) begin
+    if (!phy_upd_req) upd_ref_req_fell = 1'b1;
+    if (ctl_upd_ack) upd_ref_ack_rose = 1'b1;
+    else if (upd_ref_ack_rose) upd_ref_ack_done = 1'b1;
+    if (upd_ref_urgent_cycle < 0 && upd_ref_any_urgent()) upd_ref_urgent_cycle = cycle;
+    if (upd_ref_urgent_cycle >= 0 && cycle > upd_ref_urgent_cycle + 1 + UPD_REF_TOL &&
+        upd_ref_late_reported != upd_ref_open_cycle) begin
+      upd_ref_late_reported = upd_ref_open_cycle;
+      test_fail($sformatf(
+                "update window of cycle %0d still open at cycle %0d, refresh urgent at cycle %0d by the reference",
+                upd_ref_open_cycle,
+                cycle,
+                upd_ref_urgent_cycle
+                ));
+    end
+  end else begin
+    // closed: early, when neither the request nor the acknowledgement ended it before MAX
+    upd_ref_open = 1'b0;
+    upd_ref_was_early = (upd_ref_phy ? phy_upd_req && !upd_ref_req_fell : !upd_ref_ack_done) &&
+        cycle - upd_ref_open_cycle < longint'(tb_upd_max);
+    if (upd_ref_was_early) begin
+      upd_ref_closes++;
+      if (upd_ref_urgent_cycle < 0) upd_ref_urgent_cycle = upd_ref_urgent_ahead(UPD_REF_TOL + 1);
+      if (upd_ref_urgent_cycle < 0) begin
+        test_fail($sformatf(
+                  "update window of cycle %0d closed early at cycle %0d, refresh not urgent by the reference",
+                  upd_ref_open_cycle,
+                  cycle
+                  ));
+      end else begin
+        upd_ref_offset = cycle - upd_ref_urgent_cycle - 1;
+        $display(
+            "update window of cycle %0d closed early at cycle %0d, %0d cycles from the cycle after refresh turned urgent by the reference",
+            upd_ref_open_cycle, cycle, upd_ref_offset);
+      end
+    end
+  end
+end
+
 // A PHY update held far past the refresh budget with UPD_WINDOW.MAX at its largest, at a high
 // rate, optionally raised four times more by a retention fallback, and with the device's
 // retention check scaled into the run. The window must close as an overrun once refresh turns
@@ -1181,6 +1422,181 @@ task automatic test_upd_refresh();
   if (dev_retention_violations() != 0) test_fail("upd_refresh: rows lost");
 endtask
 
+// Update windows closed by urgent refresh at 1X without pull-in: a PHY and a controller window
+// in per-bank refresh, a PHY window opened while a REFpb is held by busy, which closes at the
+// urgent point, and one opened while an all-bank REF is held by busy, which stays open until
+// busy falls. The reference checks each close and the refreshes after it.
+// The all-bank REF is held for 4,000 cycles by default, so that the balance rises from its
+// floor past the urgent point of POSTPONE_MAX 2 and stays within the limit.
+localparam int unsigned UPD_URGENT_BUSY = 4000;
+
+// A REFpb held by busy also holds every REFpb issued beside it, so a hold much longer than
+// the window would let the owed count pass POSTPONE_MAX after it.
+localparam int unsigned UPD_URGENT_BUSY_REFPB = 1000;
+
+task automatic upd_urgent_overrun(string what, logic [31:0] count_before);
+  logic [31:0] count_after;
+  logic [31:0] status;
+  reg_read(REG_UPD_OVERRUN, count_after);
+  if (count_after[15:0] != count_before[15:0] + 16'd1) begin
+    test_fail($sformatf(
+              "upd_urgent: %s: UPD_OVERRUN went from %0d to %0d for one window closed by refresh",
+              what,
+              count_before[15:0],
+              count_after[15:0]
+              ));
+  end
+  reg_read(REG_IRQ_STATUS, status);
+  if (!status[IRQ_UPD_OVERRUN]) test_fail($sformatf("upd_urgent: %s: IRQ_STATUS %h", what, status));
+  reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_UPD_OVERRUN);
+endtask
+
+task automatic upd_urgent_closed(string what, longint closes, longint window, real upper);
+  wait_cycles(2);
+  $display("upd_urgent: %s window of %0d cycles", what, window);
+  if (upd_ref_closes != closes + 1) begin
+    test_fail(
+        $sformatf(
+        "upd_urgent: %s: %0d windows closed by refresh, expected 1", what, upd_ref_closes - closes
+        ));
+  end
+  if (real'(window) >= upper) begin
+    test_fail($sformatf(
+              "upd_urgent: %s window of %0d cycles, at most %0.1f with POSTPONE_MAX %0d",
+              what,
+              window,
+              upper,
+              upd_ref_postpone
+              ));
+  end
+endtask
+
+task automatic test_upd_urgent();
+  real bank_interval;
+  longint start;
+  longint opened;
+  longint closes;
+  longint windows;
+  longint ref_at;
+  longint refreshes;
+  int unsigned busy;
+  logic [31:0] count_before;
+  upd_ref_on = 1'b1;
+  if (!$value$plusargs("BUSY=%d", busy)) busy = UPD_URGENT_BUSY;
+  bank_interval = real'(TIMING_DEFAULT.trefi) / real'(NUM_BANKS);
+
+  // no pull-in, so that every window opens with a balance of zero or one
+  reg_write(REG_REF_CTRL, 32'h0000_0801);
+  reg_write(REG_REF_LIMIT, {16'(2 * busy), 16'd400});
+  reg_write(REG_UPD_WINDOW, 32'hffff);
+  tb_upd_max = 32'hffff;
+  reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_UPD_OVERRUN);
+  set_device_postpone(8);
+  dev_set_busy_limit(2 * busy);
+  wait_init();
+  u_axi.set_gaps(10, 10, 10, 10, 10);
+  replay_traffic(60, 4, 50);
+  wait_idle();
+
+  // PHY window in per-bank refresh, with the request held past the close
+  reg_read(REG_UPD_OVERRUN, count_before);
+  closes  = upd_ref_closes;
+  windows = upd_ack_windows;
+  phy_upd_req <= 1'b1;
+  start = cycle;
+  while (!phy_upd_ack && cycle - start < tb_upd_ack_bound) @(posedge clk);
+  if (!phy_upd_ack) test_fail("upd_urgent: PHY update not acknowledged");
+  opened = cycle;
+  while (phy_upd_ack && cycle - opened < 20 * longint'(bank_interval)) @(posedge clk);
+  upd_urgent_closed("per-bank PHY", closes, cycle - opened, 8.0 * bank_interval);
+  replay_traffic(20, 2, 50);
+  wait_idle();
+  wait_cycles(200);
+  if (upd_ack_windows != windows + 1) begin
+    test_fail($sformatf("upd_urgent: %0d windows for one held request", upd_ack_windows - windows));
+  end
+  phy_upd_req <= 1'b0;
+  wait_cycles(4);
+  upd_urgent_overrun("per-bank PHY", count_before);
+
+  // unanswered controller window in per-bank refresh, due once and then turned off
+  reg_read(REG_UPD_OVERRUN, count_before);
+  closes = upd_ref_closes;
+  ctl_ack_silent = 1'b1;
+  reg_write(REG_UPD_INTERVAL, 32'd100);
+  start = cycle;
+  while (!ctl_upd_req && cycle - start < tb_upd_ack_bound) @(posedge clk);
+  opened = cycle;
+  reg_write(REG_UPD_INTERVAL, 32'd0);
+  if (!ctl_upd_req) test_fail("upd_urgent: no controller update");
+  while (ctl_upd_req && cycle - opened < 20 * longint'(bank_interval)) @(posedge clk);
+  upd_urgent_closed("per-bank controller", closes, cycle - opened, 8.0 * bank_interval);
+  wait_cycles(4);
+  ctl_ack_silent = 1'b0;
+  upd_urgent_overrun("per-bank controller", count_before);
+
+  // per-bank refresh: a PHY window opened while a REFpb is held by busy closes at the urgent
+  // point all the same
+  reg_read(REG_UPD_OVERRUN, count_before);
+  closes = upd_ref_closes;
+  device_extend_busy(0, UPD_URGENT_BUSY_REFPB);
+  device_extend_busy(1, UPD_URGENT_BUSY_REFPB);
+  start = cycle;
+  while (!corner_any_held() && cycle - start < 2 * TIMING_DEFAULT.trefi) @(posedge clk);
+  if (!corner_any_held()) test_fail("upd_urgent: no REFpb held by busy");
+  ref_at = cycle;
+  phy_upd_req <= 1'b1;
+  while (!phy_upd_ack && cycle - ref_at < tb_upd_ack_bound) @(posedge clk);
+  opened = cycle;
+  if (!phy_upd_ack) test_fail("upd_urgent: PHY update not acknowledged during the busy REFpb");
+  else if (!corner_any_held()) test_fail("upd_urgent: window opened after the busy REFpb ended");
+  while (phy_upd_ack && cycle - opened < 20 * longint'(bank_interval)) @(posedge clk);
+  if (dev_busy == '0) test_fail("upd_urgent: window over the busy REFpb lasted until busy fell");
+  upd_urgent_closed("per-bank PHY over busy", closes, cycle - opened, 8.0 * bank_interval);
+  phy_upd_req <= 1'b0;
+  wait_cycles(4);
+  upd_urgent_overrun("per-bank PHY over busy", count_before);
+  while (dev_busy != '0) @(posedge clk);
+
+  // all-bank refresh with POSTPONE_MAX 2: a PHY window opened while a REF is held by busy
+  replay_traffic(20, 2, 50);
+  wait_idle();
+  upd_ref_all_bank(2);
+  reg_write(REG_REF_CTRL, 32'h0000_0200);
+
+  // The banks of the round come back as owed bank intervals. After the first REF the next one
+  // is issued as soon as one interval is owed, and busy holds that one.
+  refreshes = config_refresh_count[0];
+  start = cycle;
+  while (config_refresh_count[0] == refreshes && cycle - start < 2 * TIMING_DEFAULT.trefi) begin
+    @(posedge clk);
+  end
+  reg_read(REG_UPD_OVERRUN, count_before);
+  closes = upd_ref_closes;
+  device_extend_busy(0, busy);
+  device_extend_busy(1, busy);
+  start = cycle;
+  while (!corner_any_held() && cycle - start < 4 * TIMING_DEFAULT.trefi) @(posedge clk);
+  if (!corner_any_held()) test_fail("upd_urgent: no REF held by busy");
+  ref_at = cycle;
+  phy_upd_req <= 1'b1;
+  while (!phy_upd_ack && cycle - ref_at < tb_upd_ack_bound) @(posedge clk);
+  opened = cycle;
+  if (!phy_upd_ack) test_fail("upd_urgent: PHY update not acknowledged during the busy REF");
+  else if (!corner_any_held()) test_fail("upd_urgent: window opened after the busy REF ended");
+  while (phy_upd_ack && cycle - opened < 2 * busy) @(posedge clk);
+  $display("upd_urgent: busy window opened at cycle %0d, %0d cycles after the REF was held",
+           opened, opened - ref_at);
+  if (dev_busy != '0) test_fail("upd_urgent: window closed while the REF was still held by busy");
+  upd_urgent_closed("all-bank PHY over busy", closes, cycle - opened, real'(busy));
+  phy_upd_req <= 1'b0;
+  wait_cycles(4);
+  upd_urgent_overrun("all-bank PHY over busy", count_before);
+  replay_traffic(40, 4, 50);
+  read_back_pages();
+  if (dev_retention_violations() != 0) test_fail("upd_urgent: rows lost");
+endtask
+
 task automatic run_power_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1196,6 +1612,7 @@ task automatic run_power_test(string name, output bit found);
     "sr_supplemental": fork begin test_random_start(); test_sr_supplemental(); end join
     "upd_deadline": fork begin test_random_start(); test_upd_deadline(); end join
     "upd_refresh": fork begin test_random_start(); test_upd_refresh(); end join
+    "upd_urgent": fork begin test_random_start(); test_upd_urgent(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase
