@@ -82,9 +82,12 @@ module bhm_host_port
 
   localparam int unsigned BEATS_W = 9;
   localparam int unsigned WLINE_DEPTH = 4;
-  localparam int unsigned DONE_DEPTH = 4;
-  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned READ_DEPTH = 4;
+  localparam int unsigned WRITE_DEPTH = 4;
   localparam int unsigned B_DEPTH = 16;
+  localparam int unsigned TAG_W = $clog2(B_DEPTH);
+  localparam int unsigned RETIRE_PORTS = NUM_PC + 1;
+  localparam int unsigned PENDING_W = $clog2(WLINE_DEPTH + NUM_PC * WRITE_DEPTH + 2);
 
   `BHM_ASSERT_INIT(TwoChannels, NUM_PC == 2)
 
@@ -94,15 +97,25 @@ module bhm_host_port
     logic               drop;
     logic [BEATS_W-1:0] beats;
     logic               last;
+    logic [TAG_W-1:0]   tag;
   } wline_t;
 
   typedef struct packed {
-    line_req_t req;
-    logic      pc;
-    logic      drop;
-    logic      empty;
-    logic      last;
-  } out_entry_t;
+    logic [MAX_BANK_W-1:0] bank;
+    logic [MAX_ROW_W-1:0]  row;
+    logic [SLOT_W-1:0]     slot;
+    logic [ROB_IDX_W-1:0]  rob_idx;
+  } read_entry_t;
+
+  typedef struct packed {
+    logic [WORDS_PER_LINE-1:0] word_full;
+    logic [WORDS_PER_LINE-1:0] word_part;
+    logic [MAX_BANK_W-1:0]     bank;
+    logic [MAX_ROW_W-1:0]      row;
+    logic [SLOT_W-1:0]         slot;
+    logic [WDB_IDX_W-1:0]      wdb_idx;
+    logic [TAG_W-1:0]          tag;
+  } write_entry_t;
 
   // exclusive accesses are served as normal ones and answered OKAY
   logic unused_lock;
@@ -210,11 +223,16 @@ module bhm_host_port
 
   // write lines waiting for their data
   wline_t wline_in;
-  logic [$clog2(WLINE_DEPTH+1)-1:0] unused_wline_count;
+  logic [$clog2(WLINE_DEPTH+1)-1:0] wline_count;
   wline_t wline;
   logic wline_full;
   logic wline_empty;
   logic wline_pop;
+  logic aw_split_fire;
+  logic [TAG_W-1:0] split_tag;
+
+  assign aw_line_ready = !wline_full;
+  assign aw_split_fire = aw_line_valid && aw_line_ready;
 
   always_comb begin
     wline_in          = '0;
@@ -225,9 +243,8 @@ module bhm_host_port
     wline_in.drop     = aw_hole || aw_out_of_range;
     wline_in.beats    = aw_line_beats;
     wline_in.last     = aw_line_last;
+    wline_in.tag      = split_tag;
   end
-
-  assign aw_line_ready = !wline_full;
 
   bhm_fifo #(
       .WIDTH($bits(wline_t)),
@@ -236,26 +253,32 @@ module bhm_host_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
-      .push_i (aw_line_valid && aw_line_ready),
+      .push_i (aw_split_fire),
       .data_i (wline_in),
       .pop_i  (wline_pop),
       .data_o (wline),
       .full_o (wline_full),
       .empty_o(wline_empty),
-      .count_o(unused_wline_count)
+      .count_o(wline_count)
   );
 
-  // write data buffer
-  logic                                  done_room;
-  logic                                  done_valid;
-  out_entry_t                            done_entry;
-  logic       [$clog2(DONE_DEPTH+1)-1:0] unused_done_count;
-  out_entry_t                            done_head;
-  logic                                  done_full;
-  logic                                  done_empty;
-  logic                                  done_pop;
+  // write data buffer, a dropped line needs no room in its channel
+  logic [NUM_PC-1:0] write_full;
+  logic done_room;
+  logic done_valid;
+  line_req_t done_req;
+  logic done_pc;
+  logic done_drop;
+  logic done_empty;
+  logic done_retire;
+  logic unused_done_last;
 
-  assign done_room = !done_full;
+  // the queue takes the write flag and an empty reorder-buffer index from the lane
+  logic unused_done_fields;
+  assign unused_done_fields = done_req.write ^ (^done_req.rob_idx);
+
+  assign done_room = wline.drop || !write_full[wline.pc];
+  assign done_retire = done_valid && (done_drop || done_empty);
 
   bhm_wdb u_wdb (
       .clk_i            (clk_i),
@@ -274,11 +297,11 @@ module bhm_host_port
       .w_ready_o        (s_axi_wready_o),
       .done_ready_i     (done_room),
       .done_valid_o     (done_valid),
-      .done_req_o       (done_entry.req),
-      .done_pc_o        (done_entry.pc),
-      .done_drop_o      (done_entry.drop),
-      .done_empty_o     (done_entry.empty),
-      .done_last_o      (done_entry.last),
+      .done_req_o       (done_req),
+      .done_pc_o        (done_pc),
+      .done_drop_o      (done_drop),
+      .done_empty_o     (done_empty),
+      .done_last_o      (unused_done_last),
       .merge_valid_i    (merge_valid_i),
       .merge_req_i      (merge_req_i),
       .merge_ready_o    (merge_ready_o),
@@ -295,121 +318,260 @@ module bhm_host_port
       .free_idx_i       (wdb_free_idx_i)
   );
 
-  bhm_fifo #(
-      .WIDTH($bits(out_entry_t)),
-      .DEPTH(DONE_DEPTH)
-  ) u_done_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (done_valid),
-      .data_i (done_entry),
-      .pop_i  (done_pop),
-      .data_o (done_head),
-      .full_o (done_full),
-      .empty_o(done_empty),
-      .count_o(unused_done_count)
-  );
-
-  // read lines and complete write lines take turns, and a read that has been
-  // offered keeps its turn so that the allocation request stays valid
-  logic prefer_read_q;
-  logic prefer_read_d;
-  logic read_turn;
+  // Read lines allocate in split order, and only room in the line's own
+  // channel is needed. A decode error goes to the reorder buffer alone.
+  logic [NUM_PC-1:0] read_full;
+  logic read_room;
   logic read_fire;
-  logic write_fire;
-  logic out_full;
-  logic out_empty;
-  logic out_push;
-  logic out_pop;
-  out_entry_t read_entry;
-  out_entry_t out_in;
-  out_entry_t out_head;
-  logic [$clog2(OUT_DEPTH+1)-1:0] unused_out_count;
+  read_entry_t read_in;
+  write_entry_t write_in;
 
-  assign read_turn          = done_empty || prefer_read_q;
-  assign rob_alloc_valid_o  = ar_line_valid && !out_full && read_turn;
+  assign rob_alloc_decerr_o = ar_hole || ar_out_of_range;
+  assign read_room          = rob_alloc_decerr_o || !read_full[ar_pc];
+  assign rob_alloc_valid_o  = ar_line_valid && read_room;
   assign rob_alloc_id_o     = ar_line_id;
   assign rob_alloc_beats_o  = ar_line_beats;
   assign rob_alloc_last_o   = ar_line_last;
-  assign rob_alloc_decerr_o = ar_hole || ar_out_of_range;
-  assign ar_line_ready      = rob_alloc_ready_i && !out_full && read_turn;
-
+  assign ar_line_ready      = rob_alloc_ready_i && read_room;
   assign read_fire          = rob_alloc_valid_o && rob_alloc_ready_i;
-  assign write_fire         = !done_empty && !out_full && !rob_alloc_valid_o;
-  assign done_pop           = write_fire;
 
   always_comb begin
-    prefer_read_d = prefer_read_q;
-    if (read_fire) prefer_read_d = 1'b0;
-    else if (write_fire || rob_alloc_valid_o) prefer_read_d = 1'b1;
+    read_in.bank    = ar_bank;
+    read_in.row     = ar_row;
+    read_in.slot    = ar_slot;
+    read_in.rob_idx = rob_alloc_idx_i;
   end
+
+  always_comb begin
+    write_in.word_full = done_req.word_full;
+    write_in.word_part = done_req.word_part;
+    write_in.bank      = done_req.bank;
+    write_in.row       = done_req.row;
+    write_in.slot      = done_req.slot;
+    write_in.wdb_idx   = done_req.wdb_idx;
+    write_in.tag       = wline.tag;
+  end
+
+  // write lines retire as they enter a queue, or at their last beat when
+  // dropped or empty
+  logic [RETIRE_PORTS-1:0] retire_valid;
+  logic [RETIRE_PORTS-1:0][TAG_W-1:0] retire_tag;
+  logic [NUM_PC-1:0] read_push;
+  logic [NUM_PC-1:0] write_push;
+  logic [NUM_PC-1:0] ins_fire;
+  logic [NUM_PC-1:0] pick_write;
+  logic [NUM_PC-1:0][$clog2(WRITE_DEPTH+1)-1:0] write_count;
+
+  // one insert path per pseudo channel
+  for (genvar p = 0; p < NUM_PC; p++) begin : g_pc
+    read_entry_t read_head;
+    write_entry_t write_head;
+    logic read_empty;
+    logic write_empty;
+    logic write_turn_q;
+    logic write_turn_d;
+    logic [$clog2(READ_DEPTH+1)-1:0] unused_read_count;
+
+    assign read_push[p]  = read_fire && !rob_alloc_decerr_o && ar_pc == 1'(p);
+    assign write_push[p] = done_valid && !done_drop && !done_empty && done_pc == 1'(p);
+
+    bhm_fifo #(
+        .WIDTH($bits(read_entry_t)),
+        .DEPTH(READ_DEPTH)
+    ) u_read_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(1'b0),
+        .push_i (read_push[p]),
+        .data_i (read_in),
+        .pop_i  (ins_fire[p] && !pick_write[p]),
+        .data_o (read_head),
+        .full_o (read_full[p]),
+        .empty_o(read_empty),
+        .count_o(unused_read_count)
+    );
+
+    bhm_fifo #(
+        .WIDTH($bits(write_entry_t)),
+        .DEPTH(WRITE_DEPTH)
+    ) u_write_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(1'b0),
+        .push_i (write_push[p]),
+        .data_i (write_in),
+        .pop_i  (ins_fire[p] && pick_write[p]),
+        .data_o (write_head),
+        .full_o (write_full[p]),
+        .empty_o(write_empty),
+        .count_o(write_count[p])
+    );
+
+    // Reads and writes take turns when both wait. An offer that is not
+    // taken keeps the turn, so the request stays stable until the queue
+    // takes it.
+    assign pick_write[p]  = !write_empty && (read_empty || write_turn_q);
+    assign ins_valid_o[p] = !read_empty || !write_empty;
+    assign ins_fire[p]    = ins_valid_o[p] && ins_ready_i[p];
+
+    always_comb begin
+      write_turn_d = write_turn_q;
+      if (ins_fire[p]) write_turn_d = !pick_write[p];
+      else if (ins_valid_o[p]) write_turn_d = pick_write[p];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) write_turn_q <= 1'b0;
+      else write_turn_q <= write_turn_d;
+    end
+
+    always_comb begin
+      ins_req_o[p] = '0;
+      if (pick_write[p]) begin
+        ins_req_o[p].write     = 1'b1;
+        ins_req_o[p].word_full = write_head.word_full;
+        ins_req_o[p].word_part = write_head.word_part;
+        ins_req_o[p].bank      = write_head.bank;
+        ins_req_o[p].row       = write_head.row;
+        ins_req_o[p].slot      = write_head.slot;
+        ins_req_o[p].wdb_idx   = write_head.wdb_idx;
+      end else begin
+        ins_req_o[p].bank    = read_head.bank;
+        ins_req_o[p].row     = read_head.row;
+        ins_req_o[p].slot    = read_head.slot;
+        ins_req_o[p].rob_idx = read_head.rob_idx;
+      end
+    end
+
+    assign retire_valid[p] = ins_fire[p] && pick_write[p];
+    assign retire_tag[p]   = write_head.tag;
+  end
+
+  // A dropped or empty line retires a cycle after its last beat, to keep
+  // the W handshake off the response flags.
+  logic done_retire_q;
+  logic [TAG_W-1:0] done_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) prefer_read_q <= 1'b0;
-    else prefer_read_q <= prefer_read_d;
-  end
-
-  // decode errors on reads go to the reorder buffer only
-  always_comb begin
-    read_entry             = '0;
-    read_entry.req.bank    = ar_bank;
-    read_entry.req.row     = ar_row;
-    read_entry.req.slot    = ar_slot;
-    read_entry.req.rob_idx = rob_alloc_idx_i;
-    read_entry.pc          = ar_pc;
-  end
-
-  assign out_push = (read_fire && !rob_alloc_decerr_o) || write_fire;
-  assign out_in   = read_fire ? read_entry : done_head;
-
-  bhm_fifo #(
-      .WIDTH($bits(out_entry_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (out_push),
-      .data_i (out_in),
-      .pop_i  (out_pop),
-      .data_o (out_head),
-      .full_o (out_full),
-      .empty_o(out_empty),
-      .count_o(unused_out_count)
-  );
-
-  // queue insert, dropped and empty write lines leave without a request
-  logic out_skip;
-
-  assign out_skip = out_head.drop || out_head.empty;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PC; p++) begin
-      ins_valid_o[p] = !out_empty && !out_skip && (out_head.pc == 1'(p));
-      ins_req_o[p]   = out_head.req;
+    if (!rst_ni) begin
+      done_retire_q <= 1'b0;
+      done_tag_q    <= '0;
+    end else begin
+      done_retire_q <= done_retire;
+      done_tag_q    <= wline.tag;
     end
   end
 
-  assign out_pop = !out_empty && (out_skip || ins_ready_i[out_head.pc]);
+  assign retire_valid[NUM_PC] = done_retire_q;
+  assign retire_tag[NUM_PC]   = done_tag_q;
 
   // write responses
   bhm_bresp #(
-      .DEPTH(B_DEPTH)
+      .DEPTH    (B_DEPTH),
+      .PORTS    (RETIRE_PORTS),
+      .PENDING_W(PENDING_W)
   ) u_bresp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .alloc_valid_i (s_axi_awvalid_i && s_axi_awready_o),
       .alloc_id_i    (s_axi_awid_i),
       .alloc_room_o  (b_room),
-      .retire_valid_i(out_pop && out_head.req.write),
-      .retire_last_i (out_head.last),
-      .retire_drop_i (out_head.drop),
+      .split_valid_i (aw_split_fire),
+      .split_last_i  (aw_line_last),
+      .split_drop_i  (aw_hole || aw_out_of_range),
+      .split_tag_o   (split_tag),
+      .retire_valid_i(retire_valid),
+      .retire_tag_i  (retire_tag),
       .b_id_o        (s_axi_bid_o),
       .b_resp_o      (s_axi_bresp_o),
       .b_valid_o     (s_axi_bvalid_o),
       .b_ready_i     (s_axi_bready_i)
   );
+
+`ifndef SYNTHESIS
+  // Reference counts for the order and retirement assertions. Every read
+  // line is numbered at its reorder-buffer allocation and every write line
+  // at its last beat, and each channel must insert both kinds in rising
+  // number. Lines are also counted per burst tag.
+  localparam int unsigned ROB_ENTRIES = 2 ** ROB_IDX_W;
+  localparam int unsigned SLOTS = 2 ** WDB_IDX_W;
+
+  int unsigned read_number_q;
+  int unsigned write_number_q;
+  int unsigned read_number_of[ROB_ENTRIES];
+  int unsigned write_number_of[SLOTS];
+  int unsigned last_read_q[NUM_PC];
+  int unsigned last_write_q[NUM_PC];
+  int unsigned lines_open_q;
+  int unsigned tag_lines_q[B_DEPTH];
+  int unsigned bursts_split_q;
+  int unsigned bursts_answered_q;
+  logic [TAG_W-1:0] b_tag_q;
+  logic [NUM_PC-1:0] ins_in_order;
+  int unsigned retired_now;
+  int unsigned lines_buffered;
+
+  always_comb begin
+    retired_now = 0;
+    for (int unsigned k = 0; k < RETIRE_PORTS; k++) retired_now += 32'(retire_valid[k]);
+    lines_buffered = 32'(wline_count) + 32'(done_retire_q);
+    for (int unsigned p = 0; p < NUM_PC; p++) lines_buffered += 32'(write_count[p]);
+    for (int unsigned p = 0; p < NUM_PC; p++) begin
+      if (pick_write[p]) ins_in_order[p] = write_number_of[ins_req_o[p].wdb_idx] > last_write_q[p];
+      else ins_in_order[p] = read_number_of[ins_req_o[p].rob_idx] > last_read_q[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_number_q     <= 1;
+      write_number_q    <= 1;
+      last_read_q       <= '{default: 0};
+      last_write_q      <= '{default: 0};
+      lines_open_q      <= 0;
+      tag_lines_q       <= '{default: 0};
+      bursts_split_q    <= 0;
+      bursts_answered_q <= 0;
+      b_tag_q           <= '0;
+    end else begin
+      if (read_fire && !rob_alloc_decerr_o) begin
+        read_number_of[rob_alloc_idx_i] <= read_number_q;
+        read_number_q <= read_number_q + 1;
+      end
+      if (done_valid && !done_drop && !done_empty) begin
+        write_number_of[done_req.wdb_idx] <= write_number_q;
+        write_number_q <= write_number_q + 1;
+      end
+      for (int unsigned p = 0; p < NUM_PC; p++) begin
+        if (ins_fire[p] && pick_write[p]) last_write_q[p] <= write_number_of[ins_req_o[p].wdb_idx];
+        if (ins_fire[p] && !pick_write[p]) last_read_q[p] <= read_number_of[ins_req_o[p].rob_idx];
+      end
+      lines_open_q <= lines_open_q + 32'(aw_split_fire) - retired_now;
+      for (int unsigned t = 0; t < B_DEPTH; t++) begin
+        int unsigned lines;
+        lines = tag_lines_q[t];
+        if (aw_split_fire && split_tag == TAG_W'(t)) lines++;
+        for (int unsigned k = 0; k < RETIRE_PORTS; k++) begin
+          if (retire_valid[k] && retire_tag[k] == TAG_W'(t)) lines--;
+        end
+        tag_lines_q[t] <= lines;
+      end
+      if (aw_split_fire && aw_line_last) bursts_split_q <= bursts_split_q + 1;
+      if (s_axi_bvalid_o && s_axi_bready_i) begin
+        bursts_answered_q <= bursts_answered_q + 1;
+        b_tag_q <= b_tag_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PC; p++) begin : g_order
+    `BHM_ASSERT(InsertInSplitOrder, ins_fire[p] |-> ins_in_order[p])
+  end
+
+  `BHM_ASSERT(NoLineLostOrDoubled, lines_open_q == lines_buffered)
+  `BHM_ASSERT(BOnceBurstRetired,
+              s_axi_bvalid_o == (bursts_split_q > bursts_answered_q && tag_lines_q[b_tag_q] == 0))
+`endif
 
   // handshakes
   for (genvar p = 0; p < NUM_PC; p++) begin : g_lane
@@ -417,23 +579,24 @@ module bhm_host_port
     `BHM_ASSERT(InsReqStable, ins_valid_o[p] && !ins_ready_i[p] |=> $stable(ins_req_o[p]))
     `BHM_ASSERT(InsWriteNoRobIndex,
                 ins_valid_o[p] && ins_req_o[p].write |-> ins_req_o[p].rob_idx == '0)
+    `BHM_ASSERT(DoneHasRoom, write_push[p] |-> !write_full[p])
+    `BHM_COVER(OtherChannelHeld, ins_valid_o[p] && !ins_ready_i[p] && ins_fire[1-p])
+    `BHM_COVER(HeldChannelFull, read_full[p] && write_full[p] && !ins_ready_i[p])
   end
 
-  `BHM_ASSERT(InsOneLane, $onehot0(ins_valid_o))
   `BHM_ASSERT(RobAllocHeld, rob_alloc_valid_o && !rob_alloc_ready_i |=> rob_alloc_valid_o)
   `BHM_ASSERT(RobAllocStable, rob_alloc_valid_o && !rob_alloc_ready_i |=> $stable
                               ({rob_alloc_id_o, rob_alloc_beats_o, rob_alloc_last_o,
                                 rob_alloc_decerr_o}))
-  `BHM_ASSERT(OneLinePerCycle, !(read_fire && write_fire))
-  `BHM_ASSERT(WriteOrderKept, done_valid |-> !done_full)
-  `BHM_ASSERT(EmptyOnlyWrites,
-              !out_empty && out_head.empty |-> out_head.req.write && !out_head.drop)
   `BHM_ASSERT_KNOWN(ReadyKnown, {s_axi_awready_o, s_axi_wready_o, s_axi_arready_o})
   `BHM_ASSERT_KNOWN(InsValidKnown, ins_valid_o)
   `BHM_ASSERT_KNOWN(RobAllocValidKnown, rob_alloc_valid_o)
   `BHM_ASSERT(ReadyLowInReset, !rst_ni |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o,
               clk_i, 1'b1)
   `BHM_COVER(ReadWhileWriteWaits, read_fire && !wline_empty && !s_axi_wvalid_i)
-  `BHM_COVER(EmptyLineRetired, out_pop && out_head.empty)
+  `BHM_COVER(WriteWhileReadWaits,
+             |retire_valid[NUM_PC-1:0] && rob_alloc_valid_o && !rob_alloc_ready_i)
+  `BHM_COVER(EmptyLineRetired, done_valid && done_empty)
+  `BHM_COVER(BothChannelsInsert, &ins_fire)
 
 endmodule

@@ -9,8 +9,8 @@ mode prove
 abc pdr
 
 [script]
-d4: read_slang --no-synthesis-define -I . bhm_pkg.sv fv_bresp_unit.sv bhm_bresp_check.sv fv_bresp.sv --top fv_bresp -G DEPTH=4
-d8: read_slang --no-synthesis-define -I . bhm_pkg.sv fv_bresp_unit.sv bhm_bresp_check.sv fv_bresp.sv --top fv_bresp -G DEPTH=8
+d4: read_slang --no-synthesis-define -I . bhm_pkg.sv fv_bresp_unit.sv bhm_bresp_check.sv fv_bresp.sv --top fv_bresp -G DEPTH=4 -G PENDING_W=2
+d8: read_slang --no-synthesis-define -I . bhm_pkg.sv fv_bresp_unit.sv bhm_bresp_check.sv fv_bresp.sv --top fv_bresp -G DEPTH=8 -G PENDING_W=2
 prep -top fv_bresp
 
 [files]

@@ -14,6 +14,11 @@ module tb_host_port
   localparam int unsigned RANDOM_BURSTS = 400;
   localparam int unsigned MAP_BURSTS = 200;
 
+  // lines a held pseudo channel absorbs in each direction before its splitter stops
+  localparam int unsigned HELD_READS = 4;
+  localparam int unsigned HELD_WRITES = 4;
+  localparam int unsigned HOLD_CYCLES = 3000;
+
   logic clk;
   logic rst_n;
   int unsigned cycle;
@@ -24,7 +29,7 @@ module tb_host_port
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // cycle watchdog: a passing run takes about 15,000 cycles
+  // cycle watchdog: a passing run takes about 33,000 cycles
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
 
   always @(posedge clk) begin
@@ -176,7 +181,10 @@ module tb_host_port
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     axi_resp_e           resp;
-    int                  lines_through;
+    int                  seq;
+    int                  lines;
+    int                  w_index;
+    int                  lines_through[NUM_PC];
   } b_exp_t;
 
   typedef struct {
@@ -219,18 +227,19 @@ module tb_host_port
   ax_t                         aw_q               [        $];
   beat_t                       w_q                [        $];
   rd_line_t                    exp_rob            [        $];
-  rd_line_t                    exp_rd_ins         [        $];
-  wr_line_t                    exp_wr             [        $];
+  rd_line_t                    exp_rd_ins         [   NUM_PC] [     $];
+  wr_line_t                    exp_wr             [   NUM_PC] [     $];
   b_exp_t                      exp_b              [        $];
-  readback_t                   readback_q         [   NUM_PC] [$];
-  free_t                       free_q             [   NUM_PC] [$];
+  readback_t                   readback_q         [   NUM_PC] [     $];
+  free_t                       free_q             [   NUM_PC] [     $];
   free_t                       held_free          [        $];
-  free_t                       scrub_free_q       [   NUM_PC] [$];
-  merge_item_t                 merge_q            [   NUM_PC] [$];
+  free_t                       scrub_free_q       [   NUM_PC] [     $];
+  merge_item_t                 merge_q            [   NUM_PC] [     $];
   bit                          slot_owned         [WDB_DEPTH];
   release_t                    rob_release        [        $];
   logic        [ROB_IDX_W-1:0] rob_pool           [        $];
-  int                          ar_snapshot        [int];
+  int                          ar_snapshot        [int]       [NUM_PC];
+  int                          ins_of_seq         [int];
 
   // knobs
   int unsigned                 ax_gap_pct;
@@ -254,9 +263,23 @@ module tb_host_port
   int unsigned                 wr_lines_total;
   int unsigned                 wr_ins_count;
   int unsigned                 rd_ins_count;
-  int unsigned                 b_lines_done;
+  int                          b_lines_done       [   NUM_PC];
+  int                          wr_lines_pc        [   NUM_PC];
+  int                          wr_ins_pc          [   NUM_PC];
+  int unsigned                 rd_ins_pc          [   NUM_PC];
+  int unsigned                 first_ins_pc       [   NUM_PC];
+  int unsigned                 last_ins_pc        [   NUM_PC];
+  int unsigned                 write_bursts;
+  int unsigned                 w_bursts_done;
+  bit                          hold_pc            [   NUM_PC];
+  int unsigned                 hold_left          [   NUM_PC];
+  int unsigned                 hold_rate;
+  int unsigned                 hold_len_max;
+  int unsigned                 holds_done;
   int unsigned                 w_beat_count;
   int unsigned                 last_ar_hs;
+  int unsigned                 last_aw_hs;
+  int unsigned                 last_b_hs;
   int unsigned                 last_rob_hs;
   int unsigned                 last_rd_ins;
   int unsigned                 first_rd_ins;
@@ -376,8 +399,9 @@ module tb_host_port
     if (line.strb == '0) begin
       empty_lines++;
     end else begin
-      exp_wr.push_back(line);
+      exp_wr[line.loc.pc].push_back(line);
       wr_lines_total++;
+      wr_lines_pc[line.loc.pc]++;
     end
   endtask
 
@@ -395,6 +419,8 @@ module tb_host_port
     int line_index;
     logic [AXI_STRB_W-1:0] lanes;
     logic [AXI_DATA_W-1:0] mask;
+    int lines_before[NUM_PC];
+    lines_before = wr_lines_pc;
     open = 0;
     dropped = 0;
     unstrobed = 0;
@@ -435,7 +461,11 @@ module tb_host_port
     else expect_line(cur);
     b.id = a.id;
     b.resp = dropped ? AXI_RESP_DECERR : AXI_RESP_OKAY;
-    b.lines_through = wr_lines_total;
+    b.seq = a.seq;
+    b.lines = 0;
+    for (int p = 0; p < NUM_PC; p++) b.lines += wr_lines_pc[p] - lines_before[p];
+    b.w_index = int'(write_bursts++);
+    b.lines_through = wr_lines_pc;
     exp_b.push_back(b);
   endtask
 
@@ -520,7 +550,7 @@ module tb_host_port
     if (rst_n) begin
       if (arvalid && arready) begin
         last_ar_hs <= cycle;
-        ar_snapshot[ar_q[0].seq] = int'(b_lines_done);
+        ar_snapshot[ar_q[0].seq] = b_lines_done;
         void'(ar_q.pop_front());
       end
       if (!arvalid || arready) begin
@@ -539,7 +569,10 @@ module tb_host_port
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (awvalid && awready) void'(aw_q.pop_front());
+      if (awvalid && awready) begin
+        last_aw_hs <= cycle;
+        void'(aw_q.pop_front());
+      end
       if (!awvalid || awready) begin
         awvalid <= 1'b0;
         if (aw_q.size() > 0 && !chance(ax_gap_pct)) begin
@@ -557,6 +590,7 @@ module tb_host_port
   always @(posedge clk) begin
     if (rst_n) begin
       if (wvalid && wready) begin
+        if (wlast) w_bursts_done++;
         void'(w_q.pop_front());
         w_beat_count <= w_beat_count + 1;
         if (w_beat_count == 0) first_w_beat <= cycle;
@@ -580,6 +614,7 @@ module tb_host_port
       bready <= 1'b0;
     end else begin
       if (bvalid && bready) begin
+        last_b_hs <= cycle;
         if (exp_b.size() == 0) begin
           tb_error("unexpected B");
         end else begin
@@ -589,12 +624,16 @@ module tb_host_port
                 "B id %h resp %0d, expected id %h resp %0d", bid, bresp, exp_b[0].id, exp_b[0].resp
                 ));
           end
-          if (wr_ins_count < exp_b[0].lines_through) begin
-            tb_error(
-                $sformatf(
-                "B before its lines were queued (%0d of %0d)", wr_ins_count, exp_b[0].lines_through
-                ));
+          if (!ins_of_seq.exists(exp_b[0].seq)) ins_of_seq[exp_b[0].seq] = 0;
+          if (ins_of_seq[exp_b[0].seq] != exp_b[0].lines) begin
+            tb_error($sformatf(
+                     "B before its lines were queued (%0d of %0d)",
+                     ins_of_seq[exp_b[0].seq],
+                     exp_b[0].lines
+                     ));
           end
+          if (w_bursts_done <= exp_b[0].w_index) tb_error("B before the last W beat of its burst");
+          ins_of_seq.delete(exp_b[0].seq);
           b_lines_done <= exp_b[0].lines_through;
           void'(exp_b.pop_front());
         end
@@ -631,7 +670,7 @@ module tb_host_port
           end
           e.idx = rob_pool.pop_front();
           if (e.loc.decerr) rob_release.push_back('{cycle + urand(rob_hold_max + 1), e.idx});
-          else exp_rd_ins.push_back(e);
+          else exp_rd_ins[e.loc.pc].push_back(e);
         end
       end
       for (int i = rob_release.size() - 1; i >= 0; i--) begin
@@ -653,11 +692,11 @@ module tb_host_port
       for (int p = 0; p < NUM_PC; p++) begin
         if (ins_valid[p] && ins_ready[p]) begin
           if (ins_req[p].write) begin
-            if (exp_wr.size() == 0) begin
-              tb_error("unexpected write line");
+            if (exp_wr[p].size() == 0) begin
+              tb_error($sformatf("unexpected write line on pc %0d", p));
             end else begin
               wr_line_t e;
-              e = exp_wr.pop_front();
+              e = exp_wr[p].pop_front();
               if (!loc_match(ins_req[p], e.loc) || e.loc.pc != 1'(p)) begin
                 tb_error($sformatf(
                          "write line pc %0d bank %0d row %0d slot %0d, expected %0d %0d %0d %0d",
@@ -693,13 +732,16 @@ module tb_host_port
                 readback_q[p].push_back('{ins_req[p].wdb_idx, e.data, e.strb, '0});
               end
               wr_ins_count++;
+              wr_ins_pc[p]++;
+              if (!ins_of_seq.exists(e.seq)) ins_of_seq[e.seq] = 0;
+              ins_of_seq[e.seq]++;
             end
           end else begin
-            if (exp_rd_ins.size() == 0) begin
-              tb_error("unexpected read line");
+            if (exp_rd_ins[p].size() == 0) begin
+              tb_error($sformatf("unexpected read line on pc %0d", p));
             end else begin
               rd_line_t e;
-              e = exp_rd_ins.pop_front();
+              e = exp_rd_ins[p].pop_front();
               if (!loc_match(
                       ins_req[p], e.loc
                   ) || e.loc.pc != 1'(p) || ins_req[p].rob_idx !== e.idx) begin
@@ -717,17 +759,28 @@ module tb_host_port
                          e.idx
                          ));
               end
-              if (ar_snapshot.exists(e.seq) && int'(wr_ins_count) < ar_snapshot[e.seq]) begin
+              if (ar_snapshot.exists(e.seq) && wr_ins_pc[p] < ar_snapshot[e.seq][p]) begin
                 tb_error("read overtook a write that had been answered before its AR");
               end
               rob_release.push_back('{cycle + 1 + urand(rob_hold_max), e.idx});
               rd_ins_count++;
+              rd_ins_pc[p]++;
               if (rd_ins_count == 1) first_rd_ins = cycle;
               last_rd_ins = cycle;
             end
           end
         end
-        ins_ready[p] <= chance(ins_ready_pct);
+        if (ins_valid[p] && ins_ready[p]) begin
+          if (first_ins_pc[p] == 0) first_ins_pc[p] = cycle;
+          last_ins_pc[p] = cycle;
+        end
+        if (hold_left[p] != 0) begin
+          hold_left[p]--;
+        end else if (urand(10000) < hold_rate) begin
+          hold_left[p] = 1 + urand(hold_len_max);
+          holds_done++;
+        end
+        ins_ready[p] <= !hold_pc[p] && hold_left[p] == 0 && chance(ins_ready_pct);
       end
     end
   end
@@ -898,8 +951,19 @@ module tb_host_port
     aw_q.delete();
     w_q.delete();
     exp_rob.delete();
-    exp_rd_ins.delete();
-    exp_wr.delete();
+    for (int p = 0; p < NUM_PC; p++) begin
+      exp_rd_ins[p].delete();
+      exp_wr[p].delete();
+      b_lines_done[p] = 0;
+      wr_lines_pc[p]  = 0;
+      wr_ins_pc[p]    = 0;
+      rd_ins_pc[p]    = 0;
+      hold_pc[p]      = 0;
+      hold_left[p]    = 0;
+    end
+    ins_of_seq.delete();
+    write_bursts  = 0;
+    w_bursts_done = 0;
     exp_b.delete();
     held_free.delete();
     rob_release.delete();
@@ -916,7 +980,6 @@ module tb_host_port
     wr_lines_total = 0;
     wr_ins_count   = 0;
     rd_ins_count   = 0;
-    b_lines_done   = 0;
     w_beat_count   = 0;
   endtask
 
@@ -930,7 +993,8 @@ module tb_host_port
 
   function automatic bit idle();
     return ar_q.size() == 0 && aw_q.size() == 0 && w_q.size() == 0 && exp_rob.size() == 0 &&
-        exp_rd_ins.size() == 0 && exp_wr.size() == 0 && exp_b.size() == 0 &&
+        exp_rd_ins[0].size() == 0 && exp_rd_ins[1].size() == 0 && exp_wr[0].size() == 0 &&
+        exp_wr[1].size() == 0 && exp_b.size() == 0 &&
         readback_q[0].size() == 0 && readback_q[1].size() == 0 && !rd_pipe_a[0].valid &&
         !rd_pipe_a[1].valid && !rd_pipe_b[0].valid && !rd_pipe_b[1].valid &&
         free_q[0].size() == 0 && free_q[1].size() == 0 && !arvalid && !awvalid && !wvalid &&
@@ -956,8 +1020,8 @@ module tb_host_port
                aw_q.size(),
                w_q.size(),
                exp_rob.size(),
-               exp_rd_ins.size(),
-               exp_wr.size(),
+               exp_rd_ins[0].size() + exp_rd_ins[1].size(),
+               exp_wr[0].size() + exp_wr[1].size(),
                exp_b.size()
                ));
     end
@@ -1050,6 +1114,11 @@ module tb_host_port
           ));
     end
 
+    queue_write(make_ax(16'h4, 40'h0000_0040, 0, 6, AXI_BURST_INCR));
+    drain("write latency");
+    if (last_b_hs != last_aw_hs + 4)
+      tb_error($sformatf("B %0d cycles after AW", last_b_hs - last_aw_hs));
+
     w_beat_count = 0;
     queue_write(make_ax(16'h3, 40'h0000_2000, 63, 6, AXI_BURST_INCR));
     drain("write stream");
@@ -1138,10 +1207,13 @@ module tb_host_port
         merge_pct      = urand(80);
         scrub_pct      = urand(10);
         unstrobed_pct  = chance(50) ? urand(30) : 0;
+        hold_rate      = chance(50) ? urand(20) : 0;
+        hold_len_max   = chance(30) ? 1500 : 200;
       end
       if (chance(50)) queue_read(rand_burst(5));
       else queue_write(rand_burst(5));
     end
+    hold_rate = 0;
     drain(name);
     rob_hold_max  = 20;
     free_hold_max = 10;
@@ -1287,6 +1359,237 @@ module tb_host_port
     end
   endtask
 
+
+  // a mapped line on one pseudo channel, away from the holes
+  function automatic logic [LINE_ADDR_W-1:0] line_on(int unsigned pc);
+    logic [LINE_ADDR_W-1:0] la;
+    do begin
+      for (int i = 0; i < LINE_ADDR_W; i++) la[i] = 1'($urandom_range(0, 1));
+      la &= map_used(cfg_map);
+      la[cfg_map.pc_sel] = 1'(pc);
+    end while (ref_map(
+        la, cfg_map
+    ).decerr);
+    return la;
+  endfunction
+
+  // a burst of the given lines that stays on one page
+  function automatic logic [LINE_ADDR_W-1:0] burst_on(int unsigned pc, int unsigned lines);
+    logic [LINE_ADDR_W-1:0] la;
+    do la = line_on(pc); while (int'(la[5:0]) + int'(lines) > 64);
+    return la;
+  endfunction
+
+  // the pseudo channel moves to line-address bit 6, so that a page stays on one channel
+  function automatic cfg_map_t map_page_per_channel(cfg_map_t m);
+    cfg_map_t r;
+    r = m;
+    for (int i = 0; i < MAX_BANK_W; i++)
+    if (r.bank_sel[i] == MAP_SEL_W'(6)) r.bank_sel[i] = m.pc_sel;
+    for (int i = 0; i < MAX_ROW_W; i++) if (r.row_sel[i] == MAP_SEL_W'(6)) r.row_sel[i] = m.pc_sel;
+    for (int i = 0; i < SLOT_W; i++) if (r.slot_sel[i] == MAP_SEL_W'(6)) r.slot_sel[i] = m.pc_sel;
+    r.pc_sel = MAP_SEL_W'(6);
+    return r;
+  endfunction
+
+  // One pseudo channel's queue refuses every insert for a long time. It
+  // first receives what it can absorb, then lines for the other channel
+  // must pass at one per cycle, reads first and then writes.
+  task automatic phase_channel_hold();
+    int unsigned busy;
+    int unsigned rd_held;
+    int unsigned wr_held;
+    int unsigned rd_other;
+    int unsigned wr_other;
+    int unsigned start;
+    int unsigned b_left;
+    int unsigned mapped;
+    logic [LINE_ADDR_W-1:0] base;
+    cfg_map_t map_before;
+    set_knobs(0, 100);
+    narrow_strobes = 0;
+    map_before = cfg_map;
+    cfg_map = map_page_per_channel(cfg_map);
+    for (int held = 0; held < NUM_PC; held++) begin
+      busy = 1 - held;
+      start = cycle;
+      hold_pc[held] = 1;
+      rd_held = rd_ins_pc[held];
+      wr_held = wr_ins_pc[held];
+      for (int i = 0; i < HELD_READS; i++)
+      queue_read(make_ax(16'h40, {line_on(held), 6'h0}, 0, 6, AXI_BURST_INCR));
+      for (int i = 0; i < HELD_WRITES; i++)
+      queue_write(make_ax(16'h41, {line_on(held), 6'h0}, 0, 6, AXI_BURST_INCR));
+      repeat (40) @(posedge clk);
+
+      rd_other = rd_ins_pc[busy];
+      first_ins_pc[busy] = 0;
+      mapped = 0;
+      for (int i = 0; i < 8; i++) begin
+        base = burst_on(busy, 8);
+        for (int n = 0; n < 8; n++) if (!ref_map(base + LINE_ADDR_W'(n), cfg_map).decerr) mapped++;
+        queue_read(make_ax(16'(i), {base, 6'h0}, 7, 6, AXI_BURST_INCR));
+      end
+      for (
+          int n = 0;
+          n < 1000 && (ar_q.size() != 0 || exp_rob.size() != 0 || exp_rd_ins[busy].size() != 0);
+          n++
+      ) begin
+        @(posedge clk);
+      end
+      if (rd_ins_pc[busy] - rd_other != mapped ||
+          last_ins_pc[busy] - first_ins_pc[busy] > 64 + 2) begin
+        tb_error($sformatf(
+                 "pc %0d took %0d cycles for %0d reads with pc %0d held",
+                 busy,
+                 last_ins_pc[busy] - first_ins_pc[busy] + 1,
+                 rd_ins_pc[busy] - rd_other,
+                 held
+                 ));
+      end
+
+      wr_other = wr_ins_pc[busy];
+      first_ins_pc[busy] = 0;
+      mapped = 0;
+      for (int i = 0; i < 8; i++) begin
+        base = burst_on(busy, 8);
+        for (int n = 0; n < 8; n++) if (!ref_map(base + LINE_ADDR_W'(n), cfg_map).decerr) mapped++;
+        queue_write(make_ax(16'(i), {base, 6'h0}, 7, 6, AXI_BURST_INCR));
+      end
+      for (
+          int n = 0;
+          n < 1000 && (aw_q.size() != 0 || w_q.size() != 0 || exp_wr[busy].size() != 0);
+          n++
+      ) begin
+        @(posedge clk);
+      end
+      if (wr_ins_pc[busy] - wr_other != mapped ||
+          last_ins_pc[busy] - first_ins_pc[busy] > 64 + 2) begin
+        tb_error($sformatf(
+                 "pc %0d took %0d cycles for %0d writes with pc %0d held",
+                 busy,
+                 last_ins_pc[busy] - first_ins_pc[busy] + 1,
+                 wr_ins_pc[busy] - wr_other,
+                 held
+                 ));
+      end
+
+      // B stays in AW order behind the held writes
+      while (cycle - start < HOLD_CYCLES) @(posedge clk);
+      if (rd_ins_pc[held] != rd_held || wr_ins_pc[held] != wr_held) begin
+        tb_error($sformatf("pc %0d inserted while held", held));
+      end
+      b_left = exp_b.size();
+      if (b_left != HELD_WRITES + 8) begin
+        tb_error($sformatf(
+                 "%0d responses left behind the held writes, expected %0d", b_left, HELD_WRITES + 8
+                 ));
+      end
+      hold_pc[held] = 0;
+      drain("channel hold");
+    end
+    cfg_map = map_before;
+  endtask
+
+  // With one channel held, a burst whose lines alternate between the
+  // channels passes the other channel's lines up to the held channel's
+  // line after those it absorbs, and no further.
+  task automatic phase_hold_bound();
+    logic [LINE_ADDR_W-1:0] base;
+    int unsigned expect_other;
+    int unsigned seen;
+    int unsigned rd_before;
+    int unsigned wr_before;
+    set_knobs(0, 100);
+    narrow_strobes = 0;
+    for (int held = 0; held < NUM_PC; held++) begin
+      for (int write = 0; write < 2; write++) begin
+        hold_pc[held] = 1;
+        base = line_on(held);
+        base[5:0] = '0;
+        expect_other = 0;
+        seen = 0;
+        for (int n = 0; n < 64; n++) begin
+          loc_t loc;
+          loc = ref_map(base + LINE_ADDR_W'(n), cfg_map);
+          if (int'(loc.pc) == held) begin
+            if (seen == (write ? HELD_WRITES : HELD_READS)) break;
+            seen++;
+          end else begin
+            expect_other++;
+          end
+        end
+        rd_before = rd_ins_pc[1-held];
+        wr_before = wr_ins_pc[1-held];
+        if (write) queue_write(make_ax(16'h42, {base, 6'h0}, 63, 6, AXI_BURST_INCR));
+        else queue_read(make_ax(16'h43, {base, 6'h0}, 63, 6, AXI_BURST_INCR));
+        repeat (400) @(posedge clk);
+        if (write && wr_ins_pc[1-held] - wr_before != expect_other) begin
+          tb_error($sformatf(
+                   "%0d writes passed a held channel, expected %0d",
+                   wr_ins_pc[1-held] - wr_before,
+                   expect_other
+                   ));
+        end
+        if (!write && rd_ins_pc[1-held] - rd_before != expect_other) begin
+          tb_error($sformatf(
+                   "%0d reads passed a held channel, expected %0d",
+                   rd_ins_pc[1-held] - rd_before,
+                   expect_other
+                   ));
+        end
+        hold_pc[held] = 0;
+        drain("hold bound");
+      end
+    end
+  endtask
+
+  // Complete write lines pass read lines that wait for a reorder-buffer
+  // entry, and their responses return.
+  task automatic phase_rob_full();
+    int unsigned reads_before;
+    int unsigned writes_before;
+    set_knobs(0, 100);
+    narrow_strobes = 1;
+    rob_ready_pct  = 0;
+    reads_before   = rd_ins_count;
+    writes_before  = wr_ins_count;
+    for (int i = 0; i < 8; i++)
+      queue_read(make_ax(16'h50, {burst_on(i % 2, 4), 6'h0}, 3, 6, AXI_BURST_INCR));
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < 16; i++)
+      queue_write(make_ax(16'h51, {burst_on(urand(2), 4), 6'h0}, urand(4), 6, AXI_BURST_INCR));
+    for (int n = 0; n < 2000 && (exp_b.size() != 0 || w_q.size() != 0); n++) @(posedge clk);
+    if (exp_b.size() != 0 || w_q.size() != 0) begin
+      tb_error($sformatf("%0d write responses held behind reads without an entry", exp_b.size()));
+    end
+    if (rd_ins_count != reads_before || !rob_valid) tb_error("reads went on without an entry");
+    if (wr_ins_count == writes_before) tb_error("no write line passed the waiting reads");
+    rob_ready_pct = 100;
+    drain("reorder buffer full");
+  endtask
+
+  // A read issued after the response of a write to its line is inserted
+  // after that write, also while its channel is held now and then.
+  task automatic phase_same_line();
+    logic [LINE_ADDR_W-1:0] la;
+    set_knobs(20, 60);
+    narrow_strobes = 1;
+    hold_rate = 200;
+    hold_len_max = 60;
+    for (int i = 0; i < 100; i++) begin
+      la = line_on(urand(2));
+      queue_write(make_ax(16'(urand(4)), {la, 6'(urand(32))}, urand(4), 3, AXI_BURST_INCR));
+      if (chance(50)) queue_read(make_ax(16'(urand(4)), {la, 6'h0}, 0, 6, AXI_BURST_INCR));
+      for (int n = 0; n < 2000 && exp_b.size() != 0; n++) @(posedge clk);
+      if (exp_b.size() != 0) tb_error("write response missing");
+      queue_read(make_ax(16'(urand(4)), {la, 6'h0}, 0, 6, AXI_BURST_INCR));
+      if (chance(30)) queue_write(make_ax(16'(urand(4)), {la, 6'h0}, 0, 6, AXI_BURST_INCR));
+    end
+    hold_rate = 0;
+    drain("same line");
+  endtask
+
   task automatic phase_reset();
     ax_t first;
     set_knobs(0, 100);
@@ -1339,6 +1642,13 @@ module tb_host_port
     unstrobed_mask = '0;
     empty_lines = 0;
     merge_hold = 0;
+    hold_rate = 0;
+    hold_len_max = 0;
+    holds_done = 0;
+    foreach (first_ins_pc[p]) begin
+      first_ins_pc[p] = 0;
+      last_ins_pc[p]  = 0;
+    end
     merges_done = 0;
     scrub_merges = 0;
     scrub_allocs = 0;
@@ -1363,21 +1673,27 @@ module tb_host_port
     phase_empty_lines();
     phase_merges();
     phase_copy_engine();
+    phase_channel_hold();
+    phase_hold_bound();
+    phase_rob_full();
+    phase_same_line();
     phase_reset();
 
     repeat (4) @(posedge clk);
     random_map();
     phase_errors();
     phase_random("random map", MAP_BURSTS);
+    phase_channel_hold();
+    phase_rob_full();
 
     $display("FIGURE merges %0d scrub_merges %0d scrub_slots %0d poisoned_words %0d", merges_done,
              scrub_merges, scrub_allocs, poisoned_words);
     $display("FIGURE dual_frees %0d contended_merges %0d w_held_by_merge %0d", dual_frees,
              merge_contended, w_held_by_merge);
-    $display("FIGURE empty_lines %0d", empty_lines);
+    $display("FIGURE empty_lines %0d holds %0d", empty_lines, holds_done);
     if (merges_done < 100 || scrub_merges < 5 || scrub_allocs < 20 || poisoned_words < 20 ||
         dual_frees == 0 || merge_contended < 20 || w_held_by_merge == 0 ||
-        empty_lines < 4 * WDB_DEPTH) begin
+        empty_lines < 4 * WDB_DEPTH || holds_done < 20) begin
       tb_error("merge, scrub or free cases not reached");
     end
     if (errors == 0) $display("PASS tb_host_port");
