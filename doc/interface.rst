@@ -333,12 +333,29 @@ cycle. A 4 KB burst is 64 lines.
 Ordering
 --------
 
-Read bursts are split in AR order. A write line enters the order when all of
-its W beats have arrived and it holds a write-buffer slot. A read is never held
-behind a write that waits for its W data or for a slot, so a master may issue
-AW, then AR, and drive W from the returned R data. Lines are inserted into
-their pseudo channel's queue one per cycle in this order, and requests to one
-line execute in insertion order.
+Read bursts are split in AR order and write bursts in AW order. A read line
+waits to be inserted once it has taken its reorder-buffer entry, and a write
+line once all of its W beats have arrived and it holds a write-buffer slot. A read is never held behind a write that waits for its W
+data or for a slot, so a master may issue AW, then AR, and drive W from the
+returned R data. A write is never held behind a read that waits for a
+reorder-buffer entry.
+
+Each pseudo channel has its own insert path, and both can insert a line in the
+same cycle. Within one pseudo channel, read lines are inserted in split order
+and write lines in AW order. When a read line and a write line of one channel
+are both waiting, they are inserted in turn, one line per cycle, and requests
+to one line execute in insertion order. Lines of different pseudo channels
+have no order between them, and the lines of one burst can reach the two
+queues in either order.
+
+A queue that takes no line holds back only the lines of its own channel, of
+which the host port absorbs four read lines and four complete write lines. The
+read splitter stops at the fifth read line for that channel and W at the fifth
+write line for it, so the lines of the other channel that follow in split
+order wait as well. Once W stops, AW stops when four more write lines wait for
+their data. Because B is returned in AW order, AW also stops when 16 write
+bursts are open. Lines of the other channel ahead of these points are inserted
+at one line per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -351,8 +368,11 @@ line execute in insertion order.
    * - read whose AR handshake follows the B handshake of a write to its line
      - the read returns the write's data
    * - AR and AW handshakes in the same cycle
-     - free; the read is ordered when it is split, the write when its data is
+     - free; the read is ordered when it is inserted after taking its
+       reorder-buffer entry, the write when it is inserted after its data is
        complete
+   * - read line and write line of one pseudo channel waiting to be inserted
+     - inserted in turn, and the one inserted first executes first
    * - two writes to one line
      - applied in AW order, byte by byte, because W data arrives in that
        order
@@ -392,8 +412,8 @@ line execute in insertion order.
 Responses are ordered per ID: R returns the lines of each ID in AR order, and
 different IDs interleave at line granularity. B is returned in AW order, once
 every line of the burst is in a queue, has been dropped as a hole or has been
-completed as an empty line (see Inline ECC, Writes). That is the global
-visibility point of the write.
+completed as an empty line (see Inline ECC, Writes), in whatever order the
+lines reached their queues. That is the global visibility point of the write.
 
 Responses
 ---------
@@ -995,9 +1015,9 @@ write line it takes a write-buffer slot at its first beat, because its strobes
 are known only at its last, so it waits for a free slot like any other. When
 its last beat has arrived the slot is free again from the next cycle, and the
 line enters no queue. It issues no command, reads and changes no check byte and
-takes no entry of the check-burst cache. It keeps its place in the insert order
-and retires from it without waiting for a queue, so B stays in AW order, and a
-burst is answered OKAY unless another of its lines is a hole or out of range.
+takes no entry of the check-burst cache. It retires at its last beat without
+waiting for a queue, B stays in AW order, and a burst is answered OKAY unless
+another of its lines is a hole or out of range.
 An empty line changes nothing, so it needs no place in the order of requests to
 its line, and a later read returns the data of the writes to the line that came
 before it. A line that is a hole or out of range is dropped as such, with or

@@ -84,10 +84,13 @@ has been split. The first beat of a line takes the lowest free slot of a
 64-bit free map, and each beat is written into the slot under its strobes.
 The strobe field of the slot is cleared by the first beat and accumulated by
 the later ones. At the last beat the request, with a full-word and a
-partial-word bit for each 64-bit word, goes to a four-entry completion FIFO. A
-dropped write line consumes its beats and takes no slot. A line whose
-accumulated strobes are all clear at its last beat is marked empty, and its
-slot is set free in the free map in the same edge. A one-beat empty line thus
+partial-word bit for each 64-bit word, goes to the four-entry write FIFO of its
+pseudo channel, and W is held while that FIFO is full. A dropped write line
+consumes its beats, takes no slot and needs no room in a write FIFO. A line
+whose accumulated strobes are all clear at its last beat is marked empty, and
+its slot is set free in the free map in the same edge. It enters no write FIFO,
+but its beats wait for room in one like those of any line, because it is known
+to be empty only at its last beat. A one-beat empty line thus
 allocates and frees the slot together and leaves it free. The buffer keeps one
 copy per pseudo channel, so that each can read a 256-bit half in each cycle,
 and both copies are written together.
@@ -108,19 +111,43 @@ fills the whole line. Each pseudo channel frees up to two slots per cycle, one
 for a write whose last burst was acknowledged and one for a scrub entry that
 wrote nothing.
 
-Read lines and completed write lines take turns into a two-entry insert FIFO,
-one line per cycle. The FIFO head is offered to the queue of its pseudo
-channel and leaves when that queue is ready, or at once for a dropped or empty
-write line. Both pseudo channels share the FIFO, so a full queue on one also holds
-lines for the other. A read line that waits for a reorder-buffer entry keeps
-its turn, so that its allocation request stays valid, and completed write
-lines wait behind it.
+Each pseudo channel has its own insert path after the address map, made of a
+four-entry read FIFO and a four-entry write FIFO. A read line enters the read
+FIFO of its channel in the cycle it takes its reorder-buffer entry, and its
+allocation request waits only for room in that FIFO, so it never waits for a
+write. A complete write line enters the write FIFO of its channel at its last
+beat and never waits for a read. Each channel offers the head of one of its two
+FIFOs to its queue. When both hold a line they take turns, and a line that has
+been offered stays offered until the queue takes it, so the request is stable.
+Both channels can insert in the same cycle. A dropped or empty write line
+enters no FIFO.
+
+The splitters stay in order per direction, so a channel whose queue takes
+nothing holds back the other channel only once its own FIFOs are full. The
+read splitter stops when its next line goes to a channel with a full read
+FIFO, so a held channel absorbs four read lines. W stops when the line at the
+head of the write-line FIFO goes to a channel with a full write FIFO, so a held
+channel absorbs four complete write lines, and AW stops once four more lines
+wait for their data. Write responses stay in AW order, so every burst after a
+held write line keeps its entry of the response table, and AW also stops once
+16 bursts are open. Up to those limits, and whenever the lines of a direction
+do not alternate between the channels, the other channel keeps its rate of
+one line per cycle.
 
 ``bhm_bresp`` opens an entry at each AW handshake and holds
-``s_axi_awready_o`` low while 16 bursts are open. Write lines retire in AW
-order as they leave the insert FIFO, and the last line of a burst makes its
-response ready. The response is DECERR when any line of the burst was dropped.
-An empty line retires like a queued one.
+``s_axi_awready_o`` low while 16 bursts are open. A write line takes the entry
+index of its burst as a tag when it leaves the splitter. Each entry counts the
+lines of its burst that have left the splitter and not yet retired, and it
+records that the last line has been split and whether a line was dropped. A
+line retires when its queue takes it, or in the cycle after its last beat when
+it is dropped or empty. Up to three lines retire in one cycle, one per channel
+and one dropped or empty line, from any bursts and in any order. The oldest
+entry is answered once its last line has been split and its count is zero, so
+B stays in AW order although the lines of a burst can reach the two queues in
+either order. The response is DECERR when any line of the burst was dropped.
+At most 13 lines of a burst are between the splitter and retirement (four in
+the write-line FIFO, four in each write FIFO and one dropped or empty line), so
+the count has four bits.
 
 Reorder buffer
 ==============
@@ -1073,9 +1100,9 @@ RL + 11  line written to the reorder buffer and bypassed
 RL + 12  first R beat
 =======  ==============================================================
 
-A write whose W data is waiting gets its B in cycle 5 after the AW handshake.
-It is split in cycle 1, its W beat is taken in cycle 2, it passes the
-completion FIFO in cycle 3 and is inserted in cycle 4.
+A write whose W data is waiting gets its B in cycle 4 after the AW handshake.
+It is split in cycle 1, its W beat is taken in cycle 2, and it is inserted from
+the write FIFO of its channel in cycle 3.
 
 Storage
 =======
@@ -1090,8 +1117,9 @@ reorder-buffer entries          128                              flops
 transaction queue               ``QUEUE_DEPTH`` + 8 per PC       flops
 age matrix                      N(N − 1)/2 bits, N entries       flops
 AR and AW burst FIFOs           2 bursts each                    flops
-write line, completion FIFOs    4 lines each                     flops
-insert FIFO, ROB skid           2 lines each                     flops
+write-line FIFO                 4 lines                          flops
+read and write FIFOs, per PC    4 lines each                     flops
+ROB skid                        2 lines                          flops
 B table                         16 bursts                        flops
 read return, per PC             20 tags, 4 bursts, 2 lines       flops
 write buffer strobes, poison    64 × 72 bits                     flops
@@ -1126,7 +1154,7 @@ queue to scheduler               ready flags, formed from registered dependencie
 scheduler to refresh engine      chosen REF into the active timing set, grant into the balance
 tracker to scheduler             live readiness qualifies the registered refresh request
 read return to scheduler         tag and forward credits into the column request
-insert FIFO to queue             same-line compare over all queue entries
+insert FIFOs to queue            same-line compare over all queue entries
 splitter to reorder buffer       map into the decode-error flag, ID into the 128-entry tail
                                  lookup
 ``dev_busy_i`` to tracker        input ends a due refresh at the next edge

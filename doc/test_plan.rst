@@ -53,9 +53,13 @@ Unit tests
        folding, holes and out-of-range lines, write-buffer contents, B order,
        backpressure on every channel, full write buffer, reads flowing while W
        is withheld (copy engine), lines without strobes that complete through
-       the last free slot and are never queued, reset under traffic, and a
-       random map whose fields for bank and row bits beyond the instance's own
-       hold random values
+       the last free slot and are never queued, one pseudo channel's queue held
+       for 3,000 cycles while the other takes a line per cycle, the lines a
+       held channel absorbs before the splitters stop, write lines and their
+       B passing reads that wait for a reorder-buffer entry, per-channel
+       insert order, reads after the B of a write to their line, reset under
+       traffic, and a random map whose fields for bank and row bits beyond the
+       instance's own hold random values
    * - ``unit_rob_*``
      - reorder buffer and RAM wrapper
      - random completion order, many IDs, one ID at full rate (DR-13), both
@@ -808,7 +812,7 @@ In simulation a copy of the queue whose reads ignore their predecessor failed
 Cover points
 ============
 
-The RTL carries 86 cover properties, each in the unit it watches. The
+The RTL carries 92 cover properties, each in the unit it watches. The
 wrappers carry none, so every one is built in a unit test. Verilator counts
 them with ``--coverage-user``, and ``make coverage`` writes each with its
 count to ``build/coverage/cover_points.txt``, followed by the number hit.
@@ -818,6 +822,8 @@ count to ``build/coverage/cover_points.txt``, followed by the number hit.
 
    * - Unit
      - Cover properties
+   * - ``bhm_bresp``
+     - ``LinesRetireTogether``, ``RetireBeforeOlder``
    * - ``bhm_cbc``
      - ``FillCountFull``, ``FlushDone``
    * - ``bhm_dlq``
@@ -825,7 +831,8 @@ count to ``build/coverage/cover_points.txt``, followed by the number hit.
    * - ``bhm_errlog``
      - ``BothChannels``, ``BucketReached``, ``LeakWithEvent``, ``Replacement``
    * - ``bhm_host_port``
-     - ``EmptyLineRetired``, ``ReadWhileWriteWaits``
+     - ``BothChannelsInsert``, ``EmptyLineRetired``, ``HeldChannelFull``,
+       ``OtherChannelHeld``, ``ReadWhileWriteWaits``, ``WriteWhileReadWaits``
    * - ``bhm_init``
      - ``ChannelsTakeApart``, ``Done``, ``ValidWaits``
    * - ``bhm_phy_port``
