@@ -115,7 +115,9 @@ Each pseudo channel has its own insert path after the address map, made of a
 four-entry read FIFO and a four-entry write FIFO. A read line enters the read
 FIFO of its channel in the cycle it takes its reorder-buffer entry, and its
 allocation request waits only for room in that FIFO, so it never waits for a
-write. A complete write line enters the write FIFO of its channel at its last
+write. A hole or out-of-range read line enters no FIFO, but it also waits for
+room in the read FIFO of the channel its address selects, to keep the map's
+range check off the allocation request. A complete write line enters the write FIFO of its channel at its last
 beat and never waits for a read. Each channel offers the head of one of its two
 FIFOs to its queue. When both hold a line they take turns, and a line that has
 been offered stays offered until the queue takes it, so the request is stable.

@@ -318,8 +318,10 @@ module bhm_host_port
       .free_idx_i       (wdb_free_idx_i)
   );
 
-  // Read lines allocate in split order, and only room in the line's own
-  // channel is needed. A decode error goes to the reorder buffer alone.
+  // Read lines allocate in split order and need room only in the read FIFO
+  // of their own channel. A decode error goes to the reorder buffer alone,
+  // but it still waits for that room to keep the map's range check off the
+  // allocation request.
   logic [NUM_PC-1:0] read_full;
   logic read_room;
   logic read_fire;
@@ -327,7 +329,7 @@ module bhm_host_port
   write_entry_t write_in;
 
   assign rob_alloc_decerr_o = ar_hole || ar_out_of_range;
-  assign read_room          = rob_alloc_decerr_o || !read_full[ar_pc];
+  assign read_room          = !read_full[ar_pc];
   assign rob_alloc_valid_o  = ar_line_valid && read_room;
   assign rob_alloc_id_o     = ar_line_id;
   assign rob_alloc_beats_o  = ar_line_beats;
@@ -372,7 +374,8 @@ module bhm_host_port
     logic write_turn_d;
     logic [$clog2(READ_DEPTH+1)-1:0] unused_read_count;
 
-    assign read_push[p]  = read_fire && !rob_alloc_decerr_o && ar_pc == 1'(p);
+    assign read_push[p]  = ar_line_valid && rob_alloc_ready_i && !read_full[p] && ar_pc == 1'(p) &&
+        !rob_alloc_decerr_o;
     assign write_push[p] = done_valid && !done_drop && !done_empty && done_pc == 1'(p);
 
     bhm_fifo #(
