@@ -576,14 +576,16 @@ sources of the maintenance command.
      - N 4 and 8
      - pass, 2 s and 4 s
    * - ``bhm_bresp``
-     - There is room while fewer than DEPTH bursts are open. A response is
-       valid while a burst whose last line has left has no response. The
-       followed burst answers in AW order, not before its last line, with its
-       ID, and with DECERR exactly when one of its lines was dropped. A
-       response holds until it is taken.
+     - There is room while fewer than DEPTH bursts are open, and a split line
+       carries the index of the burst being split. No response is valid with
+       no burst open. Lines retire through three ports in any order. The
+       followed burst answers in AW order, exactly when its last line has
+       been split and every one of its lines has retired, with its ID, and
+       with DECERR exactly when one of its lines was dropped. A response
+       holds until it is taken.
      - proof
-     - DEPTH 4
-     - pass, 21 s
+     - DEPTH 4, 2-bit line counts
+     - pass, 264 s
    * - ``bhm_dlq``
      - The count stays within DEPTH, ready is high below DEPTH and empty is
        high at zero. The count rises by at most one, and only after an
