@@ -262,7 +262,7 @@ module bhm_host_port
       .count_o(wline_count)
   );
 
-  // write data buffer, a dropped line needs no room in its channel
+  // write data buffer, and room for the line in its channel's write FIFO
   logic [NUM_PC-1:0] write_full;
   logic done_room;
   logic done_valid;
@@ -273,7 +273,7 @@ module bhm_host_port
   logic done_retire;
   logic unused_done_last;
 
-  // the queue takes the write flag and an empty reorder-buffer index from the lane
+  // the lane sets the write flag and a zero reorder-buffer index itself
   logic unused_done_fields;
   assign unused_done_fields = done_req.write ^ (^done_req.rob_idx);
 
@@ -324,7 +324,6 @@ module bhm_host_port
   // allocation request.
   logic [NUM_PC-1:0] read_full;
   logic read_room;
-  logic read_fire;
   read_entry_t read_in;
   write_entry_t write_in;
 
@@ -335,7 +334,6 @@ module bhm_host_port
   assign rob_alloc_beats_o  = ar_line_beats;
   assign rob_alloc_last_o   = ar_line_last;
   assign ar_line_ready      = rob_alloc_ready_i && read_room;
-  assign read_fire          = rob_alloc_valid_o && rob_alloc_ready_i;
 
   always_comb begin
     read_in.bank    = ar_bank;
@@ -354,7 +352,7 @@ module bhm_host_port
     write_in.tag       = wline.tag;
   end
 
-  // write lines retire as they enter a queue, or at their last beat when
+  // write lines retire as they enter a queue, or after their last beat when
   // dropped or empty
   logic [RETIRE_PORTS-1:0] retire_valid;
   logic [RETIRE_PORTS-1:0][TAG_W-1:0] retire_tag;
@@ -537,7 +535,7 @@ module bhm_host_port
       bursts_answered_q <= 0;
       b_tag_q           <= '0;
     end else begin
-      if (read_fire && !rob_alloc_decerr_o) begin
+      if (read_push != '0) begin
         read_number_of[rob_alloc_idx_i] <= read_number_q;
         read_number_q <= read_number_q + 1;
       end
@@ -596,7 +594,8 @@ module bhm_host_port
   `BHM_ASSERT_KNOWN(RobAllocValidKnown, rob_alloc_valid_o)
   `BHM_ASSERT(ReadyLowInReset, !rst_ni |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o,
               clk_i, 1'b1)
-  `BHM_COVER(ReadWhileWriteWaits, read_fire && !wline_empty && !s_axi_wvalid_i)
+  `BHM_COVER(ReadWhileWriteWaits,
+             rob_alloc_valid_o && rob_alloc_ready_i && !wline_empty && !s_axi_wvalid_i)
   `BHM_COVER(WriteWhileReadWaits,
              |retire_valid[NUM_PC-1:0] && rob_alloc_valid_o && !rob_alloc_ready_i)
   `BHM_COVER(EmptyLineRetired, done_valid && done_empty)
