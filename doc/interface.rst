@@ -368,9 +368,9 @@ at one line per cycle.
    * - read whose AR handshake follows the B handshake of a write to its line
      - the read returns the write's data
    * - AR and AW handshakes in the same cycle
-     - free; the read is ordered when it is inserted after taking its
-       reorder-buffer entry, the write when it is inserted after its data is
-       complete
+     - either order, because the read is ordered when it is inserted after
+       taking its reorder-buffer entry, and the write when it is inserted
+       after its data is complete
    * - read line and write line of one pseudo channel waiting to be inserted
      - inserted in turn, and the one inserted first executes first
    * - two writes to one line
