@@ -92,8 +92,13 @@ def candidates(files):
         with open(path) as handle:
             simulation_only = 0
             in_reset = False
+            macro_depth = 0
             for number, text in enumerate(handle, 1):
                 body = text.split("//")[0].rstrip()
+                # the continuation lines of an assertion or cover macro are checking code too
+                if macro_depth or "`BHM_" in body:
+                    macro_depth = max(0, macro_depth + body.count("(") - body.count(")"))
+                    continue
                 # checking code under ifndef SYNTHESIS is not design logic
                 directive = body.strip()
                 if directive.startswith("`ifndef SYNTHESIS") or (
