@@ -791,7 +791,10 @@ ACT is issued for host requests and the banks it needs take no column
 commands, so the owed count never grows past the limit while the refresh
 commands fit in the interval. At 16X an all-bank REF is due every 97 cycles at
 the reference timing, which leaves 25 cycles beside tRFC for PREA and tRP, so
-a busy extension at that rate lets the owed count grow.
+a busy extension at that rate lets the owed count grow. At any rate, a REF or
+REFpb that busy keeps running for longer than the slack of the interval lets
+the owed count pass ``postpone_max``, and the count is then worked off as after
+a lowered limit. The count never passes the limit while no refresh runs.
 
 In all-bank refresh, refresh stays urgent from the urgent point until the
 balance is at most the limit less 2 · ``NUM_BANKS`` bank intervals, or until

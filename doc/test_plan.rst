@@ -373,8 +373,8 @@ Top-level tests
        for a held request.
    * - ``top_upd_urgent_busy_long_s1``
      - as ``top_upd_urgent_s1``, with the all-bank REF held for 6,000
-       cycles, so that the owed count passes POSTPONE_MAX under busy. Known
-       to fail (see the README).
+       cycles, so that the owed count passes POSTPONE_MAX under busy, which
+       the refresh engine's assertion must allow.
    * - ``top_corner_upd_busy_s1``
      - PHY updates at random times, half of them as soon as a refresh is held
        by busy, and controller updates, under random traffic with busy-mode

@@ -612,14 +612,17 @@ module bhm_refresh
   // The owed count never grows past the limit, or past one at a limit of zero. A lowered limit
   // or a switch to all-bank refresh can leave the count at the limit while a refresh runs, and
   // the next interval then passes it, so from there the count is only worked off until the
-  // balance is below the urgent point again.
+  // balance is below the urgent point again. A refresh that busy keeps running past the slack
+  // of the interval lets the count pass the limit in the same way.
   logic                  owed_within;
   logic                  recovering_q;
   logic [POSTPONE_W-1:0] postpone_q;
   logic                  lowered;
   logic                  owed_steady;
+  logic                  refresh_running;
 
   assign owed_within = commands <= balance_t'({1'b0, postpone_floor});
+  assign refresh_running = ref_busy_i || refpb_busy_i != '0;
   assign lowered = cfg_i.postpone_max < postpone_q;
   assign owed_steady = owed_within && !recovering_q && !lowered && !leave_per_bank;
 
@@ -634,7 +637,7 @@ module bhm_refresh
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recovering_q <= 1'b0;
-    end else if (!owed_within || lowered || leave_per_bank) begin
+    end else if (!owed_within || lowered || leave_per_bank || refresh_running) begin
       recovering_q <= 1'b1;
     end else if (!at_limit) begin
       recovering_q <= 1'b0;
