@@ -13,7 +13,7 @@ module bhm_timing
     input logic        [15:0] busy_limit_i,
     input logic               dev_busy_i,
 
-    // commands chosen this cycle
+    // commands chosen in the previous cycle, from the scheduler's register
     input row_cmd_t row_cmd_i,
     input col_cmd_t col_cmd_i,
 
@@ -53,6 +53,9 @@ module bhm_timing
   localparam int unsigned EXT_W = 16;
   localparam int unsigned FAW_ACTS = 4;
   localparam int unsigned FAW_PTR_W = 2;
+
+  // every command reaches the tracker a cycle after its choice
+  localparam int unsigned CMD_LAG = 1;
 
   `BHM_ASSERT_INIT(TimingBanksLegal, NUM_BANKS == 8 || NUM_BANKS == 16 || NUM_BANKS == 32)
   `BHM_ASSERT_INIT(TimingRowBitsLegal, ROW_BITS >= 13 && ROW_BITS <= MAX_ROW_W)
@@ -115,6 +118,7 @@ module bhm_timing
   logic [NUM_BANKS-1:0] row_hit;
   logic [NUM_BANKS-1:0] col_hit;
   logic [NUM_BANKS-1:0] precharge;
+  logic [NUM_BANKS-1:0] pre_cmd;
   logic [NUM_BANKS-1:0] auto_fire;
   logic [NUM_BANKS-1:0] rcd_done;
   logic [NUM_BANKS-1:0] rc_done;
@@ -130,7 +134,8 @@ module bhm_timing
       row_hit[b]   = row_bank == BANK_W'(b);
       col_hit[b]   = col_bank == BANK_W'(b);
       auto_fire[b] = auto_q[b] && pre_done[b];
-      precharge[b] = (is_pre && row_hit[b]) || is_prea || auto_fire[b];
+      pre_cmd[b]   = (is_pre && row_hit[b]) || is_prea;
+      precharge[b] = pre_cmd[b] || auto_fire[b];
       open_d[b]    = open_q[b];
       auto_d[b]    = auto_q[b];
       row_d[b]     = row_q[b];
@@ -162,7 +167,8 @@ module bhm_timing
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .SOURCES(1),
+        .LAG    (CMD_LAG)
     ) u_rcd (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -174,7 +180,8 @@ module bhm_timing
 
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .SOURCES(1),
+        .LAG    (CMD_LAG)
     ) u_rc (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -184,21 +191,24 @@ module bhm_timing
         .done_next_o(rc_done_next[b])
     );
 
+    // an auto-precharge fires in the tracker's own cycle, so it counts one cycle more
     bhm_timing_timer #(
-        .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .WIDTH  (SUM_W),
+        .SOURCES(2),
+        .LAG    (CMD_LAG)
     ) u_rp (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .load_i  (precharge[b]),
-        .cycles_i(cfg_i.trp),
+        .load_i  ({pre_cmd[b], auto_fire[b]}),
+        .cycles_i({SUM_W'(cfg_i.trp), SUM_W'(cfg_i.trp) + SUM_W'(CMD_LAG)}),
         .done_o  (rp_done[b]),
         .done_next_o(rp_done_next[b])
     );
 
     bhm_timing_timer #(
         .WIDTH  (SUM_W),
-        .SOURCES(3)
+        .SOURCES(3),
+        .LAG    (CMD_LAG)
     ) u_pre (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -232,7 +242,8 @@ module bhm_timing
 
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .SOURCES(1),
+        .LAG    (CMD_LAG)
     ) u_rrd_l (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -244,7 +255,8 @@ module bhm_timing
 
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .SOURCES(1),
+        .LAG    (CMD_LAG)
     ) u_rrd_s (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -256,7 +268,8 @@ module bhm_timing
 
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .SOURCES(1),
+        .LAG    (CMD_LAG)
     ) u_ccd_rd_l (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -268,7 +281,8 @@ module bhm_timing
 
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .SOURCES(1),
+        .LAG    (CMD_LAG)
     ) u_ccd_rd_s (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -280,7 +294,8 @@ module bhm_timing
 
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .SOURCES(1),
+        .LAG    (CMD_LAG)
     ) u_ccd_wr_l (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -292,7 +307,8 @@ module bhm_timing
 
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .SOURCES(1),
+        .LAG    (CMD_LAG)
     ) u_ccd_wr_s (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -320,7 +336,8 @@ module bhm_timing
   for (genvar i = 0; i < FAW_ACTS; i++) begin : g_faw
     bhm_timing_timer #(
         .WIDTH  (TIME_W),
-        .SOURCES(1)
+        .SOURCES(1),
+        .LAG    (CMD_LAG)
     ) u_faw (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -353,7 +370,8 @@ module bhm_timing
 
   bhm_timing_timer #(
       .WIDTH  (SUM_W),
-      .SOURCES(1)
+      .SOURCES(1),
+      .LAG    (CMD_LAG)
   ) u_wtr (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -365,7 +383,8 @@ module bhm_timing
 
   bhm_timing_timer #(
       .WIDTH  (TIME_W),
-      .SOURCES(1)
+      .SOURCES(1),
+      .LAG    (CMD_LAG)
   ) u_rtw (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -377,7 +396,8 @@ module bhm_timing
 
   bhm_timing_timer #(
       .WIDTH  (TIME_W),
-      .SOURCES(1)
+      .SOURCES(1),
+      .LAG    (CMD_LAG)
   ) u_mrd (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -389,7 +409,8 @@ module bhm_timing
 
   bhm_timing_timer #(
       .WIDTH  (SUM_W),
-      .SOURCES(2)
+      .SOURCES(2),
+      .LAG    (CMD_LAG)
   ) u_flight (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -401,7 +422,8 @@ module bhm_timing
 
   bhm_timing_timer #(
       .WIDTH  (TIME_W),
-      .SOURCES(1)
+      .SOURCES(1),
+      .LAG    (CMD_LAG)
   ) u_xp (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -413,7 +435,8 @@ module bhm_timing
 
   bhm_timing_timer #(
       .WIDTH  (XS_W),
-      .SOURCES(1)
+      .SOURCES(1),
+      .LAG    (CMD_LAG)
   ) u_xs (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -425,7 +448,8 @@ module bhm_timing
 
   bhm_timing_timer #(
       .WIDTH  (TIME_W),
-      .SOURCES(1)
+      .SOURCES(1),
+      .LAG    (CMD_LAG)
   ) u_pd (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -437,7 +461,8 @@ module bhm_timing
 
   bhm_timing_timer #(
       .WIDTH  (TIME_W),
-      .SOURCES(1)
+      .SOURCES(1),
+      .LAG    (CMD_LAG)
   ) u_cksre (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -471,6 +496,8 @@ module bhm_timing
 
   logic                              ref_busy_q;
   logic [      RFC_W-1:0]            rfc_q;
+  logic [      RFC_W-1:0]            rfc_load;
+  logic [      RFC_W-1:0]            rfcpb_load;
   logic [  NUM_BANKS-1:0]            refpb_busy_q;
   logic [  NUM_BANKS-1:0][RFC_W-1:0] rfcpb_q;
   logic [NUM_REFRESH-1:0]            due;
@@ -485,6 +512,10 @@ module bhm_timing
   logic [NUM_REFRESH-1:0]            due_now;
   logic [NUM_REFRESH-1:0]            due_q;
 
+  // counted from the choice, like the timers
+  assign rfc_load   = (cfg_i.trfc > RFC_W'(CMD_LAG)) ? cfg_i.trfc - RFC_W'(CMD_LAG + 1) : '0;
+  assign rfcpb_load = (cfg_i.trfcpb > RFC_W'(CMD_LAG)) ? cfg_i.trfcpb - RFC_W'(CMD_LAG + 1) : '0;
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       due_now[b] = refpb_busy_q[b] && rfcpb_q[b] <= RFC_W'(1);
@@ -494,7 +525,7 @@ module bhm_timing
 
   assign due = due_q;
 
-  // The count starts one cycle ahead of tRFC in the cycle of choice, while dev_busy_i
+  // The due flag is raised one cycle ahead of tRFC counted from the choice, while dev_busy_i
   // follows the REF on the pins, so the extension is measured against the pins.
   localparam int unsigned EXT_OFFSET = PHY_PORT_LATENCY + 1;
 
@@ -536,7 +567,7 @@ module bhm_timing
       rfc_q      <= '0;
     end else if (is_ref) begin
       ref_busy_q <= 1'b1;
-      rfc_q      <= cfg_i.trfc - 1'b1;
+      rfc_q      <= rfc_load;
     end else begin
       if (refresh_end[ALL_BANK]) ref_busy_q <= 1'b0;
       if (rfc_q != '0) rfc_q <= rfc_q - 1'b1;
@@ -550,7 +581,7 @@ module bhm_timing
         rfcpb_q[b]      <= '0;
       end else if (is_refpb && row_hit[b]) begin
         refpb_busy_q[b] <= 1'b1;
-        rfcpb_q[b]      <= cfg_i.trfcpb - 1'b1;
+        rfcpb_q[b]      <= rfcpb_load;
       end else begin
         if (refresh_end[b]) refpb_busy_q[b] <= 1'b0;
         if (rfcpb_q[b] != '0) rfcpb_q[b] <= rfcpb_q[b] - 1'b1;
@@ -652,19 +683,25 @@ module bhm_timing
   logic [NUM_BANKS-1:0] pre_ok_now;
   logic [NUM_BANKS-1:0] rd_ok_now;
   logic [NUM_BANKS-1:0] wr_ok_now;
+  logic [NUM_BANKS-1:0] refpb_ok_now;
+  logic                 prea_ok_now;
+  logic                 ref_ok_now;
+  logic                 mrs_ok_now;
+  logic                 pde_ok_now;
+  logic                 pdx_ok_now;
+  logic                 sre_ok_now;
+  logic                 srx_ok_now;
 
   always_comb begin
     any_cmd_ok = mrd_done && xp_done && xs_done && !power_down_q && !self_refresh_q && !ref_busy_q;
     refresh_idle = !ref_busy_q && refpb_busy_q == '0;
     bank_idle = ~open_q & rp_done & ~refpb_busy_q;
     all_closed = &bank_idle;
-    bank_idle_o = bank_idle;
-    act_bank_ok_o = bank_idle & rc_done;
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       act_ok_now[b] = any_cmd_ok && bank_idle[b] && rc_done[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
           rrd_s_done[b/BANKS_PER_GROUP] && faw_ok;
-      refpb_ok_o[b] = any_cmd_ok && bank_idle[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
+      refpb_ok_now[b] = any_cmd_ok && bank_idle[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
           rrd_s_done[b/BANKS_PER_GROUP] && faw_ok;
       pre_ok_now[b] = any_cmd_ok && open_q[b] && !auto_q[b] && pre_done[b];
       rd_ok_now[b] = any_cmd_ok && open_q[b] && !auto_q[b] && rcd_done[b] &&
@@ -673,13 +710,13 @@ module bhm_timing
           ccd_wr_l_done[b/BANKS_PER_GROUP] && ccd_wr_s_done[b/BANKS_PER_GROUP] && rtw_done;
     end
 
-    prea_ok_o = any_cmd_ok && &pre_done;
-    ref_ok_o  = any_cmd_ok && all_closed && refresh_idle;
-    mrs_ok_o  = any_cmd_ok && all_closed && refresh_idle;
-    pde_ok_o  = any_cmd_ok && refresh_idle && flight_done && auto_q == '0;
-    sre_ok_o  = any_cmd_ok && refresh_idle && flight_done && all_closed;
-    pdx_ok_o  = power_down_q ? pd_done : any_cmd_ok;
-    srx_ok_o  = self_refresh_q ? cksre_done : any_cmd_ok;
+    prea_ok_now = any_cmd_ok && &pre_done;
+    ref_ok_now  = any_cmd_ok && all_closed && refresh_idle;
+    mrs_ok_now  = any_cmd_ok && all_closed && refresh_idle;
+    pde_ok_now  = any_cmd_ok && refresh_idle && flight_done && auto_q == '0;
+    sre_ok_now  = any_cmd_ok && refresh_idle && flight_done && all_closed;
+    pdx_ok_now  = power_down_q ? pd_done : any_cmd_ok;
+    srx_ok_now  = self_refresh_q ? cksre_done : any_cmd_ok;
   end
 
   // The bank readiness that the picks read comes from flops, loaded with the same terms
@@ -728,12 +765,7 @@ module bhm_timing
     end
   end
 
-  logic [RFC_W-1:0] rfc_load;
-  logic [RFC_W-1:0] rfcpb_load;
   logic [NUM_REFRESH-1:0] due_d;
-
-  assign rfc_load   = cfg_i.trfc - 1'b1;
-  assign rfcpb_load = cfg_i.trfcpb - 1'b1;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -763,10 +795,112 @@ module bhm_timing
     end
   end
 
-  assign act_ok_o          = act_ok_q;
-  assign pre_ok_o          = pre_ok_q;
-  assign rd_ok_o           = rd_ok_q;
-  assign wr_ok_o           = wr_ok_q;
+  // window of an activation that follows one still in flight, from the next state
+  logic faw_after_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) faw_after_q <= 1'b1;
+    else faw_after_q <= faw_done_next[FAW_PTR_W'(faw_ptr_next+1'b1)];
+  end
+
+  // Commands in flight. The register of the scheduler holds the commands chosen in the
+  // previous cycle, which the state above has not counted yet. A rule from such a command to
+  // one chosen now is one cycle long, so readiness is masked for every rule of two cycles or
+  // more. Rules of one cycle, such as tCCD of consecutive bursts, are left alone.
+  logic                 gap_rrd_l_q;
+  logic                 gap_rrd_s_q;
+  logic                 gap_ccd_l_q;
+  logic                 gap_ccd_s_q;
+  logic                 gap_rtw_q;
+  logic                 gap_wtr_q;
+  logic                 gap_rtp_q;
+  logic                 gap_wtp_q;
+  logic                 gap_rp_q;
+  logic                 flight_any;
+  logic                 flight_pc;
+  logic                 flight_bank_row;
+  logic                 flight_auto;
+  logic [NUM_BANKS-1:0] row_bank_mask;
+  logic [NUM_BANKS-1:0] act_mask;
+  logic [NUM_BANKS-1:0] pre_mask;
+  logic [NUM_BANKS-1:0] rd_mask;
+  logic [NUM_BANKS-1:0] wr_mask;
+
+
+  // The rules of two cycles or more are registered from the active set, which changes only
+  // at an all-bank REF, and no command follows a REF within two cycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_rrd_l_q <= 1'b1;
+      gap_rrd_s_q <= 1'b1;
+      gap_ccd_l_q <= 1'b1;
+      gap_ccd_s_q <= 1'b1;
+      gap_rtw_q <= 1'b1;
+      gap_wtr_q <= 1'b1;
+      gap_rtp_q <= 1'b1;
+      gap_wtp_q <= 1'b1;
+      gap_rp_q <= 1'b1;
+    end else begin
+      gap_rrd_l_q <= cfg_i.trrd_l > TIME_W'(1);
+      gap_rrd_s_q <= cfg_i.trrd_s > TIME_W'(1);
+      gap_ccd_l_q <= cfg_i.tccd_l > TIME_W'(1);
+      gap_ccd_s_q <= cfg_i.tccd_s > TIME_W'(1);
+      gap_rtw_q <= cfg_i.trtw > TIME_W'(1);
+      gap_wtr_q <= wr_to_rd > SUM_W'(1);
+      gap_rtp_q <= cfg_i.trtp > TIME_W'(1);
+      gap_wtp_q <= wr_to_pre > SUM_W'(1);
+      gap_rp_q <= cfg_i.trp > TIME_W'(1);
+    end
+  end
+
+  assign flight_bank_row = is_act || is_pre || is_refpb;
+  assign flight_pc = is_prea || is_ref || is_mrs || is_pde || is_pdx || is_sre || is_srx;
+  assign flight_any = flight_pc || flight_bank_row || is_rd || is_wr;
+  assign flight_auto = is_auto && (is_rd || is_wr);
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic same_row_group;
+      logic same_col_group;
+      same_row_group = row_group == BANK_GROUP_W'(b / BANKS_PER_GROUP);
+      same_col_group = col_group == BANK_GROUP_W'(b / BANKS_PER_GROUP);
+
+      row_bank_mask[b] = flight_pc || (flight_bank_row && row_hit[b]);
+
+      act_mask[b] = row_bank_mask[b] ||
+          (act_event && (!faw_after_q || (same_row_group ? gap_rrd_l_q : gap_rrd_s_q)));
+      pre_mask[b] = row_bank_mask[b] || (col_hit[b] &&
+          (flight_auto || (is_rd && gap_rtp_q) || (is_wr && gap_wtp_q)));
+      rd_mask[b] = row_bank_mask[b] || (flight_auto && col_hit[b]) ||
+          (is_rd && (same_col_group ? gap_ccd_l_q : gap_ccd_s_q)) || (is_wr && gap_wtr_q);
+      wr_mask[b] = row_bank_mask[b] || (flight_auto && col_hit[b]) ||
+          (is_wr && (same_col_group ? gap_ccd_l_q : gap_ccd_s_q)) || (is_rd && gap_rtw_q);
+    end
+  end
+
+  // the idle banks that the refresh engine and the deadline queue choose from
+  logic [NUM_BANKS-1:0] idle_mask;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      idle_mask[b] = (flight_bank_row && row_hit[b]) || (is_prea && gap_rp_q);
+    end
+  end
+
+  assign bank_idle_o       = bank_idle & ~idle_mask;
+  assign act_bank_ok_o     = bank_idle & rc_done & ~idle_mask;
+  assign act_ok_o          = act_ok_q & ~act_mask;
+  assign pre_ok_o          = pre_ok_q & ~pre_mask;
+  assign rd_ok_o           = rd_ok_q & ~rd_mask;
+  assign wr_ok_o           = wr_ok_q & ~wr_mask;
+  assign refpb_ok_o        = refpb_ok_now & ~act_mask;
+  assign prea_ok_o         = prea_ok_now && !flight_any;
+  assign ref_ok_o          = ref_ok_now && !flight_any;
+  assign mrs_ok_o          = mrs_ok_now && !flight_any;
+  assign pde_ok_o          = pde_ok_now && !flight_any;
+  assign pdx_ok_o          = pdx_ok_now && !flight_any;
+  assign sre_ok_o          = sre_ok_now && !flight_any;
+  assign srx_ok_o          = srx_ok_now && !flight_any;
   assign bank_open_o       = open_q;
   assign open_row_o        = row_q;
   assign ref_busy_o        = ref_busy_q;
@@ -779,19 +913,44 @@ module bhm_timing
   assign unused_fields = ^{flight_done_next, pd_done_next, cksre_done_next, row_cmd_i.bank, row_cmd_i.row, row_cmd_i.par, col_cmd_i.bank,
                            col_cmd_i.col, col_cmd_i.par, cfg_i.trefi};
 
-  // every command chosen must be legal now
-  `BHM_ASSERT(ActLegal, is_act |-> act_ok_o[row_bank])
-  `BHM_ASSERT(PreLegal, is_pre |-> pre_ok_o[row_bank])
-  `BHM_ASSERT(PreaLegal, is_prea |-> prea_ok_o)
-  `BHM_ASSERT(RefLegal, is_ref |-> ref_ok_o)
-  `BHM_ASSERT(RefpbLegal, is_refpb |-> refpb_ok_o[row_bank])
-  `BHM_ASSERT(MrsLegal, is_mrs |-> mrs_ok_o)
-  `BHM_ASSERT(PdeLegal, is_pde |-> pde_ok_o)
-  `BHM_ASSERT(PdxLegal, is_pdx |-> pdx_ok_o)
-  `BHM_ASSERT(SreLegal, is_sre |-> sre_ok_o)
-  `BHM_ASSERT(SrxLegal, is_srx |-> srx_ok_o)
-  `BHM_ASSERT(RdLegal, is_rd |-> rd_ok_o[col_bank])
-  `BHM_ASSERT(WrLegal, is_wr |-> wr_ok_o[col_bank])
+  // a command arriving here was legal when it was chosen, against the masked readiness
+  logic [NUM_BANKS-1:0] act_ok_past_q;
+  logic [NUM_BANKS-1:0] pre_ok_past_q;
+  logic [NUM_BANKS-1:0] rd_ok_past_q;
+  logic [NUM_BANKS-1:0] wr_ok_past_q;
+  logic [NUM_BANKS-1:0] refpb_ok_past_q;
+  logic [          6:0] pc_ok_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_ok_past_q   <= '0;
+      pre_ok_past_q   <= '0;
+      rd_ok_past_q    <= '0;
+      wr_ok_past_q    <= '0;
+      refpb_ok_past_q <= '0;
+      pc_ok_past_q    <= '0;
+    end else begin
+      act_ok_past_q   <= act_ok_o;
+      pre_ok_past_q   <= pre_ok_o;
+      rd_ok_past_q    <= rd_ok_o;
+      wr_ok_past_q    <= wr_ok_o;
+      refpb_ok_past_q <= refpb_ok_o;
+      pc_ok_past_q    <= {prea_ok_o, ref_ok_o, mrs_ok_o, pde_ok_o, pdx_ok_o, sre_ok_o, srx_ok_o};
+    end
+  end
+
+  `BHM_ASSERT(ActLegal, is_act |-> act_ok_past_q[row_bank])
+  `BHM_ASSERT(PreLegal, is_pre |-> pre_ok_past_q[row_bank])
+  `BHM_ASSERT(PreaLegal, is_prea |-> pc_ok_past_q[6])
+  `BHM_ASSERT(RefLegal, is_ref |-> pc_ok_past_q[5])
+  `BHM_ASSERT(RefpbLegal, is_refpb |-> refpb_ok_past_q[row_bank])
+  `BHM_ASSERT(MrsLegal, is_mrs |-> pc_ok_past_q[4])
+  `BHM_ASSERT(PdeLegal, is_pde |-> pc_ok_past_q[3])
+  `BHM_ASSERT(PdxLegal, is_pdx |-> pc_ok_past_q[2])
+  `BHM_ASSERT(SreLegal, is_sre |-> pc_ok_past_q[1])
+  `BHM_ASSERT(SrxLegal, is_srx |-> pc_ok_past_q[0])
+  `BHM_ASSERT(RdLegal, is_rd |-> rd_ok_past_q[col_bank])
+  `BHM_ASSERT(WrLegal, is_wr |-> wr_ok_past_q[col_bank])
 
   // bank fields in range, and one bank never gets a row and a column command together
   if (NUM_BANKS < MAX_BANKS) begin : g_bank_range
@@ -816,6 +975,12 @@ module bhm_timing
       act_ok_q == act_ok_now && pre_ok_q == pre_ok_now && rd_ok_q == rd_ok_now && wr_ok_q == wr_ok_now)
   `BHM_ASSERT(ColOkOpen, ((pre_ok_o | rd_ok_o | wr_ok_o) & ~open_q) == '0)
   `BHM_ASSERT(ActOkClosed, ((act_ok_o | refpb_ok_o) & open_q) == '0)
+  `BHM_ASSERT(
+      FlightMasksBank,
+      flight_bank_row |-> !act_ok_o[row_bank] && !pre_ok_o[row_bank] && !rd_ok_o[row_bank] && !wr_ok_o[row_bank] && !refpb_ok_o[row_bank])
+  `BHM_ASSERT(
+      FlightMasksChannel,
+      flight_pc |-> act_ok_o == '0 && pre_ok_o == '0 && rd_ok_o == '0 && wr_ok_o == '0 && refpb_ok_o == '0 && !ref_ok_o && !pdx_ok_o)
   `BHM_ASSERT(RefreshBankClosed, (refpb_busy_q & open_q) == '0)
   `BHM_ASSERT(AllBankRefreshClosed, ref_busy_q |-> open_q == '0)
   `BHM_ASSERT(NotBothLowPower, !(power_down_q && self_refresh_q))

@@ -2,7 +2,8 @@
 
 module bhm_timing_timer #(
     parameter int unsigned WIDTH   = 8,
-    parameter int unsigned SOURCES = 1
+    parameter int unsigned SOURCES = 1,
+    parameter int unsigned LAG     = 0
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -22,11 +23,12 @@ module bhm_timing_timer #(
   logic [SOURCES-1:0] above_remain;
   logic [SOURCES-1:0] pick;
 
-  // a command at t allows the next one at t + cycles, so the count holds cycles - 1
+  // A command chosen at t allows the next one at t + cycles. It reaches the timer LAG cycles
+  // after its choice, so the count holds cycles - 1 - LAG.
   always_comb begin
     remain = (count_q == '0) ? '0 : count_q - 1'b1;
     for (int k = 0; k < SOURCES; k++) begin
-      reload[k] = (cycles_i[k] == '0) ? '0 : cycles_i[k] - 1'b1;
+      reload[k] = (cycles_i[k] <= WIDTH'(LAG)) ? '0 : cycles_i[k] - WIDTH'(LAG + 1);
       above_remain[k] = reload[k] > remain;
     end
   end

@@ -86,6 +86,8 @@ module fv_timing
     assume (!row_bank_cmd || row_cmd_i.bank < MAX_BANK_W'(NUM_BANKS));
     assume (!col_bank_cmd || col_cmd_i.bank < MAX_BANK_W'(NUM_BANKS));
     assume (!(row_bank_cmd && col_bank_cmd && row_bank == col_bank));
+    // as the scheduler asserts, no column command goes with PREA or REF
+    assume (!(row_cmd_i.op inside {ROW_PREA, ROW_REF} && col_bank_cmd));
     case (row_cmd_i.op)
       ROW_NOP:   ;
       ROW_ACT:   assume (act_ok_o[row_bank]);
@@ -108,6 +110,22 @@ module fv_timing
     endcase
   end
 
+  // The free commands are the choice, which reaches the tracker from a register a cycle later,
+  // as from the scheduler's. The check sees the choice, so the readiness is proven with the
+  // commands in flight.
+  row_cmd_t row_cmd_q;
+  col_cmd_t col_cmd_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      row_cmd_q <= '0;
+      col_cmd_q <= '0;
+    end else begin
+      row_cmd_q <= row_cmd_i;
+      col_cmd_q <= col_cmd_i;
+    end
+  end
+
   bhm_timing #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
@@ -117,8 +135,8 @@ module fv_timing
       .cfg_i            (setting),
       .busy_limit_i     (16'd2),
       .dev_busy_i       (dev_busy_i),
-      .row_cmd_i        (row_cmd_i),
-      .col_cmd_i        (col_cmd_i),
+      .row_cmd_i        (row_cmd_q),
+      .col_cmd_i        (col_cmd_q),
       .bank_open_o      (bank_open_o),
       .open_row_o       (open_row_o),
       .act_ok_o         (act_ok_o),

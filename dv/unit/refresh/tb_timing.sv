@@ -42,6 +42,21 @@ module tb_timing;
   logic        [         15:0]               busy_ext_cycles;
   logic                                      busy_timeout;
 
+  // The choice reaches the tracker from the scheduler's register a cycle later. The model
+  // keeps choice times, so the readiness is compared as it is, and the bank state a cycle late.
+  row_cmd_t                                  row_cmd_q;
+  col_cmd_t                                  col_cmd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_cmd_q <= '0;
+      col_cmd_q <= '0;
+    end else begin
+      row_cmd_q <= row_cmd;
+      col_cmd_q <= col_cmd;
+    end
+  end
+
   bhm_timing #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
@@ -51,8 +66,8 @@ module tb_timing;
       .cfg_i            (cfg),
       .busy_limit_i     (busy_limit),
       .dev_busy_i       (dev_busy),
-      .row_cmd_i        (row_cmd),
-      .col_cmd_i        (col_cmd),
+      .row_cmd_i        (row_cmd_q),
+      .col_cmd_i        (col_cmd_q),
       .bank_open_o      (bank_open),
       .open_row_o       (open_row),
       .act_ok_o         (act_ok),
@@ -310,14 +325,41 @@ module tb_timing;
     end
   endtask
 
+  // previous cycle's model state, which the tracker shows a cycle late
+  bit prev_open[NUM_BANKS];
+  bit prev_model_open[NUM_BANKS];
+  bit prev_refresh[NUM_BANKS];
+  bit prev_all_refresh;
+
   task automatic check_cycle();
     bool_t l;
     bool_t d;
+    bool_t in_flight;
+    bool_t channel_in_flight;
     int banks;
+    // Two documented strictnesses: a channel command waits while any command is in flight,
+    // and a channel command in flight holds every command.
+    in_flight = row_cmd_q.op != ROW_NOP || col_cmd_q.op inside {COL_RD, COL_RDA, COL_WR, COL_WRA};
+    channel_in_flight = row_cmd_q.op inside {ROW_PREA, ROW_REF, ROW_MRS, ROW_PDE, ROW_PDX, ROW_SRE,
+                                             ROW_SRX};
     for (int k = 0; k < K_COUNT; k++) begin
       banks = per_bank(kind_e'(k)) ? NUM_BANKS : 1;
       for (int b = 0; b < banks; b++) begin
         l = legal(kind_e'(k), b);
+        if ((!per_bank(kind_e'(k)) && in_flight) || channel_in_flight) begin
+          d = dut_ok(kind_e'(k), b);
+          if (d && !l) begin
+            errors++;
+            if (errors < 20)
+              $error("cycle %0d: tracker allows illegal %s bank %0d", now, kind_name(k), b);
+          end else if (d) begin
+            errors++;
+            if (errors < 20)
+              $error("cycle %0d: %s allowed with a command in flight", now, kind_name(k));
+          end
+          legal_prev[k][b] = 1'b0;
+          continue;
+        end
         d = dut_ok(kind_e'(k), b);
         if (d && !l) begin
           errors++;
@@ -344,11 +386,12 @@ module tb_timing;
     end
 
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bank_open[b] !== (model_open[b] || model_auto[b])) begin
+      if (bank_open[b] !== (model_open[b] || model_auto[b]) && bank_open[b] !== prev_open[b]) begin
         errors++;
         $error("cycle %0d: bank %0d open %0b, model %0b", now, b, bank_open[b], model_open[b]);
       end
-      if (model_open[b] && open_row[b] !== ROW_BITS'(model_row[b])) begin
+      prev_open[b] = model_open[b] || model_auto[b];
+      if (model_open[b] && prev_model_open[b] && open_row[b] !== ROW_BITS'(model_row[b])) begin
         errors++;
         $error("cycle %0d: bank %0d open row mismatch", now, b);
       end
@@ -361,16 +404,19 @@ module tb_timing;
         $error("cycle %0d: bank %0d precharged for two cycles but not shown idle", now, b);
       end
       idle_prev[b] = bank_precharged(b) && !model_auto[b];
-      if (refpb_busy[b] !== bank_refresh[b]) begin
+      prev_model_open[b] = model_open[b];
+      if (refpb_busy[b] !== bank_refresh[b] && refpb_busy[b] !== prev_refresh[b]) begin
         errors++;
         $error("cycle %0d: bank %0d refresh busy %0b, model %0b", now, b, refpb_busy[b],
                bank_refresh[b]);
       end
+      prev_refresh[b] = bank_refresh[b];
     end
-    if (ref_busy !== all_refresh) begin
+    if (ref_busy !== all_refresh && ref_busy !== prev_all_refresh) begin
       errors++;
       $error("cycle %0d: ref busy %0b, model %0b", now, ref_busy, all_refresh);
     end
+    prev_all_refresh = all_refresh;
     if (busy_ext_valid !== expect_ext || (expect_ext && busy_ext_cycles != 16'(expect_ext_cycles))) begin
       errors++;
       $error("cycle %0d: busy extension %0b/%0d, model %0b/%0d", now, busy_ext_valid,
