@@ -106,25 +106,22 @@ module bhm_pc
     output ecc_event_t  ecc_event_o
 );
 
-  // commands chosen this cycle, seen by the tracker ahead of the port register
+  // Commands from the scheduler's register, a cycle after their choice. The refresh engine
+  // and the queue's entries follow the scheduler's own commands, so a replayed REF is not
+  // counted twice and a replayed burst does not advance its entry. The tracker, the port and
+  // the queue's row hits see every command.
   row_cmd_t   row_cmd;
   col_issue_t col_issue;
   col_cmd_t   col_cmd;
-
-  // scheduler choice, and recovery and replay commands from the PHY port
   row_cmd_t   sched_row_cmd;
   col_issue_t sched_col_issue;
+
+  // recovery and replay commands from the PHY port, into the scheduler's register
   logic       replay_active;
   row_cmd_t   replay_row_cmd;
   col_issue_t replay_col_issue;
 
-  // The refresh engine and the queue's entries follow the scheduler alone, so a replayed
-  // REF is not counted twice and a replayed burst does not advance its entry. The
-  // tracker, the port and the queue's row hits see every command.
-  assign row_cmd   = replay_active ? replay_row_cmd : sched_row_cmd;
-  assign col_issue = replay_active ? replay_col_issue : sched_col_issue;
-
-  assign col_cmd   = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
+  assign col_cmd = '{op: col_issue.op, bank: col_issue.bank, col: col_issue.col, par: 1'b0};
 
   // tracker readiness
   cfg_timing_t                               cfg_timing_active;
@@ -317,6 +314,9 @@ module bhm_pc
       .init_cmd_valid_i    (init_cmd_valid_i),
       .init_cmd_i          (init_cmd_i),
       .init_cmd_ready_o    (init_cmd_ready_o),
+      .replay_active_i     (replay_active),
+      .replay_row_cmd_i    (replay_row_cmd),
+      .replay_col_issue_i  (replay_col_issue),
       .ref_req_valid_i     (ref_req_valid),
       .ref_req_cmd_i       (ref_req_cmd),
       .ref_req_urgent_i    (ref_req_urgent),
@@ -334,8 +334,10 @@ module bhm_pc
       .chk_block_i         (chk_block),
       .chk_idx_i           (chk_idx),
       .cbc_stall_i         (cbc_stall),
-      .row_cmd_o           (sched_row_cmd),
-      .col_issue_o         (sched_col_issue),
+      .row_cmd_o           (row_cmd),
+      .col_issue_o         (col_issue),
+      .own_row_cmd_o       (sched_row_cmd),
+      .own_col_issue_o     (sched_col_issue),
       .issue_entry_o       (txq_issue),
       .cont_pending_o      (sched_cont_pending)
   );

@@ -13,7 +13,7 @@ module bhm_phy_port
     input logic [3:0] par_lat_i,
     input logic [7:0] wl_i,
 
-    // commands chosen this cycle, after the command mux
+    // launch stage, the scheduler's command register
     input row_cmd_t   row_cmd_i,
     input col_issue_t col_issue_i,
 
@@ -148,22 +148,21 @@ module bhm_phy_port
   assign choice_replay   = replay_issue_replay;
   assign choice_recovery = replay_issue && !replay_issue_replay;
 
-  // launch stage: the choice is registered before it addresses the write
-  // buffer, because the scheduler's pick settles too late for the RAM setup
-  row_cmd_t   row_launch_q;
-  col_issue_t col_launch_q;
+  // Launch stage. The scheduler's register holds the choice, which keeps the RAM address off
+  // the pick path, and the source of a replay or recovery command is registered beside it.
+  row_cmd_t   row_launch;
+  col_issue_t col_launch;
   logic       launch_replay_q;
   logic       launch_recovery_q;
 
+  assign row_launch = row_cmd_i;
+  assign col_launch = col_issue_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_launch_q      <= '0;
-      col_launch_q      <= '0;
       launch_replay_q   <= 1'b0;
       launch_recovery_q <= 1'b0;
     end else begin
-      row_launch_q      <= row_cmd_i;
-      col_launch_q      <= col_issue_i;
       launch_replay_q   <= choice_replay;
       launch_recovery_q <= choice_recovery;
     end
@@ -172,19 +171,19 @@ module bhm_phy_port
   logic launch_fwd;
   logic launch_device_read;
 
-  assign launch_fwd         = (col_launch_q.op == COL_FWD);
-  assign launch_device_read = is_device_read(col_launch_q.op);
+  assign launch_fwd         = (col_launch.op == COL_FWD);
+  assign launch_device_read = is_device_read(col_launch.op);
 
   // Write-buffer read, for replayed writes too: a slot is held until its last
   // burst is acknowledged. A write-back reads its check burst from the cache.
   logic launch_writeback;
 
-  assign launch_writeback = is_write(col_launch_q.op) && col_launch_q.check;
-  assign wdb_rd_en_o      = (is_write(col_launch_q.op) && !col_launch_q.check) || launch_fwd;
-  assign wdb_rd_idx_o     = col_launch_q.wdb_idx;
-  assign wdb_rd_half_o    = col_launch_q.half;
+  assign launch_writeback = is_write(col_launch.op) && col_launch.check;
+  assign wdb_rd_en_o      = (is_write(col_launch.op) && !col_launch.check) || launch_fwd;
+  assign wdb_rd_idx_o     = col_launch.wdb_idx;
+  assign wdb_rd_half_o    = col_launch.half;
   assign cbc_wb_rd_en_o   = launch_writeback;
-  assign cbc_wb_rd_idx_o  = col_launch_q.cidx;
+  assign cbc_wb_rd_idx_o  = col_launch.cidx;
 
   // alignment stage, level with the write buffer data
   row_cmd_t   row_align_q;
@@ -199,8 +198,8 @@ module bhm_phy_port
       align_replay_q   <= 1'b0;
       align_recovery_q <= 1'b0;
     end else begin
-      row_align_q      <= row_launch_q;
-      col_align_q      <= col_launch_q;
+      row_align_q      <= row_launch;
+      col_align_q      <= col_launch;
       align_replay_q   <= launch_replay_q;
       align_recovery_q <= launch_recovery_q;
     end
@@ -347,7 +346,7 @@ module bhm_phy_port
   logic       [      15:0] replay_count;
   logic       [SKIP_W-1:0] skip;
 
-  assign pipe_empty = (row_launch_q.op == ROW_NOP) && (col_launch_q.op == COL_NOP) && !align_any &&
+  assign pipe_empty = (row_launch.op == ROW_NOP) && (col_launch.op == COL_NOP) && !align_any &&
       !pin_entry_q && !pin_replay_q && !pin_recovery_q;
 
   bhm_replay #(
@@ -573,17 +572,16 @@ module bhm_phy_port
   // scheduler contract
   `BHM_ASSERT(RowOpLegal, row_cmd_i.op <= ROW_SRX)
   `BHM_ASSERT(ColOpLegal, col_issue_i.op <= COL_FWD)
-  `BHM_ASSERT(ReadWithCredit, is_device_read(col_issue_i.op) |-> rd_credit_ok_o)
+  `BHM_ASSERT(ReadWithCredit, is_device_read(col_issue_i.op) |-> $past(rd_credit_ok_o))
   `BHM_ASSERT(WriteDataKnown, align_write |-> !$isunknown({align_data & align_byte_mask, align_ben}
                                                              ))
   `BHM_ASSERT(PoisonKnown, align_data_write |-> !$isunknown(wdb_rd_poison_i))
   `BHM_ASSERT_KNOWN(ParErrKnown, phy_par_err_i)
   `BHM_ASSERT(ParLatInRange, par_lat_i <= 4'(PAR_LAT_MAX))
 
-  // the command mux passes recovery and replay commands alone
-  `BHM_ASSERT(
-      MuxPassesReplay,
-      replay_active_o |-> row_cmd_i == replay_row_cmd_o && col_issue_i == replay_col_issue_o)
+  // the register passes recovery and replay commands alone
+  `BHM_ASSERT(RegisterPassesReplay, $past(replay_active_o) |-> row_cmd_i == $past(replay_row_cmd_o)
+                                    && col_issue_i == $past(replay_col_issue_o))
 
   // port records
   `BHM_ASSERT_KNOWN(RowCmdKnown, phy_row_cmd_o)

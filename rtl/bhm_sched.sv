@@ -55,6 +55,11 @@ module bhm_sched
     input  row_cmd_t init_cmd_i,
     output logic     init_cmd_ready_o,
 
+    // recovery and replay commands of the PHY port, in place of the scheduler's
+    input logic       replay_active_i,
+    input row_cmd_t   replay_row_cmd_i,
+    input col_issue_t replay_col_issue_i,
+
     // refresh
     input  logic                     ref_req_valid_i,
     input  row_cmd_t                 ref_req_cmd_i,
@@ -72,11 +77,14 @@ module bhm_sched
     input logic rd_credit_ok_i,
     input logic fwd_credit_ok_i,
 
+    // commands chosen in the previous cycle, replayed ones included
     output row_cmd_t   row_cmd_o,
     output col_issue_t col_issue_o,
 
-    // entry of this cycle's column command, one-hot
-    output logic [NUM_ENTRIES-1:0] issue_entry_o,
+    // the scheduler's own commands of the previous cycle, and the column entry one-hot
+    output row_cmd_t                     own_row_cmd_o,
+    output col_issue_t                   own_col_issue_o,
+    output logic       [NUM_ENTRIES-1:0] issue_entry_o,
 
     // later bursts of a pick still to go
     output logic cont_pending_o
@@ -84,8 +92,16 @@ module bhm_sched
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
 
+  // this cycle's choice, ahead of the command register
+  row_cmd_t                     row_choice;
+  col_issue_t                   col_choice;
+  logic       [NUM_ENTRIES-1:0] issue_choice;
+  logic                         ref_gnt;
+  logic                         wk_gnt;
+  logic                         init_take;
+
   // a hold from the PHY port stops every choice, initialization commands included
-  logic run;
+  logic                         run;
 
   assign run = enable_i && !hold_i;
 
@@ -104,6 +120,19 @@ module bhm_sched
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       blocked[i] = chk_block_i[i] && !entries_i[i].fwd;
     end
+  end
+
+  // Stage 1 sees the open banks with the row command in the register applied, so that a bank
+  // precharged in one cycle has an ACT candidate two cycles later, at the minimum tRP.
+  row_cmd_t                   row_cmd_q;
+  logic     [NUM_ENTRIES-1:0] issue_entry_q;
+  logic     [  NUM_BANKS-1:0] bank_open_flight;
+
+  always_comb begin
+    bank_open_flight = bank_open_i;
+    if (row_cmd_q.op == ROW_PREA || row_cmd_q.op == ROW_REF) bank_open_flight = '0;
+    if (row_cmd_q.op == ROW_PRE) bank_open_flight[row_cmd_q.bank[BANK_W-1:0]] = 1'b0;
+    if (row_cmd_q.op == ROW_ACT) bank_open_flight[row_cmd_q.bank[BANK_W-1:0]] = 1'b1;
   end
 
   // stage 1
@@ -143,13 +172,14 @@ module bhm_sched
       .auto_pre_i        (cfg_sched_i.auto_pre),
       .dir_write_i       (dir_write_q),
       .auto_bank_ok_i    (auto_bank_ok),
-      .bank_open_i       (bank_open_i),
+      .bank_open_i       (bank_open_flight),
       .act_bank_i        (act_bank),
       .valid_i           (valid_i),
       .entries_i         (entries_i),
       .older_i           (older_i),
       .head_i            (head_i),
       .blocked_i         (blocked),
+      .issued_i          (issue_entry_q),
       .rd_cand_o         (rd_cand_q),
       .wr_cand_o         (wr_cand_q),
       .act_cand_o        (act_cand_q),
@@ -334,7 +364,8 @@ module bhm_sched
       col_req_wr[i] = wr_cand_q[i] && (bank_onehot_q[i] & bank_wr_ready) != '0;
       col_req_rd[i] = rd_cand_q[i] &&
           (entries_i[i].fwd ? fwd_credit_ok_i : (bank_onehot_q[i] & bank_rd_ready) != '0);
-      // a read may attach to a write after stage 1 picked it, so ready is checked again
+      // A read may attach to a write after stage 1 picked it, so ready is checked again.
+      // Stage 1 leaves out the entry in the command register, but not the previous pick.
       col_req[i] = (dir_write_q ? col_req_wr[i] : col_req_rd[i]) && entries_i[i].ready &&
           !prev_pick_q[i] && !blocked[i];
     end
@@ -460,26 +491,26 @@ module bhm_sched
   end
 
   always_comb begin
-    col_issue_o  = '0;
+    col_choice   = '0;
     cont_d       = cont_q;
     cont_next_d  = cont_next_q;
     cont_valid_d = cont_valid_q;
     cont_more_d  = cont_more_q;
     if (cont_valid_q) begin
       if (cont_ready && cont_run) begin
-        col_issue_o  = cont_q;
+        col_choice   = cont_q;
         cont_d       = cont_next_q;
         cont_valid_d = cont_more_q;
         cont_more_d  = 1'b0;
       end
     end else begin
       // without a pick the continuation takes the empty bursts, which nothing reads
-      col_issue_o       = lead_burst;
-      col_issue_o.first = pick_any;
-      cont_d            = next_burst;
-      cont_next_d       = last_burst;
-      cont_valid_d      = col_pick_more;
-      cont_more_d       = pick_fill;
+      col_choice       = lead_burst;
+      col_choice.first = pick_any;
+      cont_d           = next_burst;
+      cont_next_d      = last_burst;
+      cont_valid_d     = col_pick_more;
+      cont_more_d      = pick_fill;
     end
   end
 
@@ -504,7 +535,7 @@ module bhm_sched
   end
 
   // the queue takes the entry one-hot, which is shorter than decoding qidx
-  assign issue_entry_o = col_pick |
+  assign issue_choice = col_pick |
       (cont_pick_q & {NUM_ENTRIES{cont_valid_q && cont_ready && cont_run}});
   assign cont_pending_o = cont_valid_q;
 
@@ -600,7 +631,7 @@ module bhm_sched
     endcase
   end
 
-  assign init_cmd_ready_o = init_cmd_valid_i && init_ok && !enable_i && !hold_i;
+  assign init_take = init_cmd_valid_i && init_ok && !enable_i && !hold_i;
 
   // row slot priority; the row pick is not empty when any entry requests
   logic entry_row_valid;
@@ -617,35 +648,102 @@ module bhm_sched
       };
 
   always_comb begin
-    row_cmd_o     = '0;
-    ref_req_gnt_o = 1'b0;
-    wk_req_gnt_o  = 1'b0;
-    close_taken   = 1'b0;
+    row_choice  = '0;
+    ref_gnt     = 1'b0;
+    wk_gnt      = 1'b0;
+    close_taken = 1'b0;
     if (!run) begin
-      if (init_cmd_ready_o) row_cmd_o = init_cmd_i;
+      if (init_take) row_choice = init_cmd_i;
     end else if (ref_ready && ref_req_urgent_i) begin
-      row_cmd_o     = ref_req_cmd_i;
-      ref_req_gnt_o = 1'b1;
+      row_choice = ref_req_cmd_i;
+      ref_gnt    = 1'b1;
     end else if (wk_urgent_ready || wk_high_ready) begin
-      row_cmd_o    = wk_row_cmd;
-      wk_req_gnt_o = 1'b1;
+      row_choice    = wk_row_cmd;
+      wk_gnt = 1'b1;
     end else if (starving_ready) begin
-      row_cmd_o = entry_row_cmd;
+      row_choice = entry_row_cmd;
     end else if (ref_ready) begin
-      row_cmd_o     = ref_req_cmd_i;
-      ref_req_gnt_o = 1'b1;
+      row_choice = ref_req_cmd_i;
+      ref_gnt    = 1'b1;
     end else if (entry_row_valid) begin
-      row_cmd_o = entry_row_cmd;
+      row_choice = entry_row_cmd;
     end else if (wk_idle_ready) begin
-      row_cmd_o    = wk_row_cmd;
-      wk_req_gnt_o = 1'b1;
+      row_choice    = wk_row_cmd;
+      wk_gnt = 1'b1;
     end else if (close_valid) begin
-      row_cmd_o.op   = ROW_PRE;
-      row_cmd_o.bank = MAX_BANK_W'(close_bank);
+      row_choice.op   = ROW_PRE;
+      row_choice.bank = MAX_BANK_W'(close_bank);
       close_taken    = 1'b1;
     end
-    row_cmd_o.par = 1'b0;
+    row_choice.par = 1'b0;
   end
+
+  // Command register. Every unit takes the commands from here, a cycle after the choice, and
+  // the tracker masks its readiness for them until it has counted them. Recovery and replay
+  // commands pass the same register.
+  col_issue_t col_issue_q;
+  logic       replay_q;
+  logic       ref_gnt_q;
+  logic       wk_gnt_q;
+  logic       init_take_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_cmd_q     <= '0;
+      col_issue_q   <= '0;
+      replay_q      <= 1'b0;
+      issue_entry_q <= '0;
+      ref_gnt_q     <= 1'b0;
+      wk_gnt_q      <= 1'b0;
+      init_take_q   <= 1'b0;
+    end else begin
+      row_cmd_q     <= replay_active_i ? replay_row_cmd_i : row_choice;
+      col_issue_q   <= replay_active_i ? replay_col_issue_i : col_choice;
+      replay_q      <= replay_active_i;
+      issue_entry_q <= issue_choice;
+      ref_gnt_q     <= ref_gnt;
+      wk_gnt_q      <= wk_gnt;
+      init_take_q   <= init_take;
+    end
+  end
+
+  assign row_cmd_o        = row_cmd_q;
+  assign col_issue_o      = col_issue_q;
+  assign own_row_cmd_o    = replay_q ? '0 : row_cmd_q;
+  assign own_col_issue_o  = replay_q ? '0 : col_issue_q;
+  assign issue_entry_o    = issue_entry_q;
+  assign ref_req_gnt_o    = ref_gnt_q;
+  assign wk_req_gnt_o     = wk_gnt_q;
+  assign init_cmd_ready_o = init_take_q;
+
+  // every command chosen, replayed ones included, is legal against the masked readiness
+  row_cmd_t                row_next;
+  col_issue_t              col_next;
+  logic       [BANK_W-1:0] row_next_bank;
+  logic       [BANK_W-1:0] col_next_bank;
+
+  assign row_next      = replay_active_i ? replay_row_cmd_i : row_choice;
+  assign col_next      = replay_active_i ? replay_col_issue_i : col_choice;
+  assign row_next_bank = row_next.bank[BANK_W-1:0];
+  assign col_next_bank = col_next.bank[BANK_W-1:0];
+
+  logic unused_next;
+  assign unused_next = ^{row_next, col_next};
+
+  `BHM_ASSERT(ChosenActReady, row_next.op == ROW_ACT |-> act_ok_i[row_next_bank])
+  `BHM_ASSERT(ChosenPreReady, row_next.op == ROW_PRE |-> pre_ok_i[row_next_bank])
+  `BHM_ASSERT(ChosenRefpbReady, row_next.op == ROW_REFPB |-> refpb_ok_i[row_next_bank])
+  `BHM_ASSERT(ChosenPreaReady, row_next.op == ROW_PREA |-> prea_ok_i)
+  `BHM_ASSERT(ChosenRefReady, row_next.op == ROW_REF |-> ref_ok_i)
+  `BHM_ASSERT(ChosenMrsReady, row_next.op == ROW_MRS |-> mrs_ok_i)
+  `BHM_ASSERT(ChosenPdeReady, row_next.op == ROW_PDE |-> pde_ok_i)
+  `BHM_ASSERT(ChosenPdxReady, row_next.op == ROW_PDX |-> pdx_ok_i)
+  `BHM_ASSERT(ChosenSreReady, row_next.op == ROW_SRE |-> sre_ok_i)
+  `BHM_ASSERT(ChosenSrxReady, row_next.op == ROW_SRX |-> srx_ok_i)
+  `BHM_ASSERT(ChosenRdReady, col_next.op inside {COL_RD, COL_RDA} |-> rd_ok_i[col_next_bank])
+  `BHM_ASSERT(ChosenWrReady, col_next.op inside {COL_WR, COL_WRA} |-> wr_ok_i[col_next_bank])
+  `BHM_ASSERT(OwnChoiceQuietInReplay,
+              replay_active_i |-> row_choice.op == ROW_NOP && col_choice.op == COL_NOP)
 
   // read and write batches; a pick is certain once any column request passes,
   // so the count does not wait for the pick
@@ -771,21 +869,37 @@ module bhm_sched
       last_col_auto_q   <= 1'b0;
       last_col_bank_q   <= '0;
     end else begin
-      last_row_op_q     <= row_cmd_o.op;
-      last_row_bank_q   <= row_cmd_o.bank[BANK_W-1:0];
+      last_row_op_q     <= row_choice.op;
+      last_row_bank_q   <= row_choice.bank[BANK_W-1:0];
       last_close_q      <= close_taken;
       last_col_device_q <= col_device;
-      last_col_auto_q   <= col_issue_o.op == COL_RDA || col_issue_o.op == COL_WRA;
-      last_col_bank_q   <= col_issue_o.bank[BANK_W-1:0];
+      last_col_auto_q   <= col_choice.op == COL_RDA || col_choice.op == COL_WRA;
+      last_col_bank_q   <= col_choice.bank[BANK_W-1:0];
+    end
+  end
+
+  // The tracker shows an ACT two cycles after its choice and the queue's hits a cycle after
+  // that, so stage 1 gives the banks activated in the last two cycles no PRE candidate.
+  logic              act2_q;
+  logic [BANK_W-1:0] act2_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act2_q      <= 1'b0;
+      act2_bank_q <= '0;
+    end else begin
+      act2_q      <= last_row_op_q == ROW_ACT;
+      act2_bank_q <= last_row_bank_q;
     end
   end
 
   always_comb begin
     act_bank = '0;
     if (last_row_op_q == ROW_ACT) act_bank[last_row_bank_q] = 1'b1;
+    if (act2_q) act_bank[act2_bank_q] = 1'b1;
   end
 
-  assign col_device = col_issue_o.op != COL_NOP && col_issue_o.op != COL_FWD;
+  assign col_device = col_choice.op != COL_NOP && col_choice.op != COL_FWD;
   assign event_bank = ins_event_bank_i[BANK_W-1:0];
 
   // the open-row table keeps a closed bank's row until its next ACT
@@ -862,45 +976,46 @@ module bhm_sched
   `BHM_ASSERT(ForwardCreditHasReadCredit, fwd_credit_ok_i |-> rd_credit_ok_i)
   `BHM_ASSERT(ColPickOneHot, $onehot0(col_pick))
   `BHM_ASSERT(PickHasOpcode, pick_any == (col_pick != '0))
-  `BHM_ASSERT(NoPickNoBurst, !pick_any && !cont_valid_q |-> col_issue_o == '0)
+  `BHM_ASSERT(NoPickNoBurst, !pick_any && !cont_valid_q |-> col_choice == '0)
   `BHM_ASSERT(IssueEntryMatches,
-              col_issue_o.op != COL_NOP |-> issue_entry_o == (NUM_ENTRIES'(1) << col_issue_o.qidx))
-  `BHM_ASSERT(IssueEntryOnlyWithCommand, col_issue_o.op == COL_NOP |-> issue_entry_o == '0)
+              col_choice.op != COL_NOP |-> issue_choice == (NUM_ENTRIES'(1) << col_choice.qidx))
+  `BHM_ASSERT(IssueEntryOnlyWithCommand, col_choice.op == COL_NOP |-> issue_choice == '0)
   `BHM_ASSERT(RowPickOneHot, $onehot0(row_pick))
   `BHM_ASSERT(
       NothingButInitWhileDisabled,
-      !run |-> (col_issue_o.op == COL_NOP || (cont_valid_q && !hold_i)) && !ref_req_gnt_o && (row_cmd_o.op == ROW_NOP || init_cmd_ready_o))
+      !run |-> (col_choice.op == COL_NOP || (cont_valid_q && !hold_i)) && !ref_gnt && (row_choice.op == ROW_NOP || init_take))
   `BHM_ASSERT(
       RowBankNotInColumn,
-      (row_cmd_o.op == ROW_PRE || row_cmd_o.op == ROW_ACT || row_cmd_o.op == ROW_REFPB) && col_device |-> row_cmd_o.bank != col_issue_o.bank)
-  `BHM_ASSERT(NoColumnWithPrea, row_cmd_o.op == ROW_PREA || row_cmd_o.op == ROW_REF |-> !col_device)
-  `BHM_ASSERT(FirstHalfFollowed, col_issue_o.op != COL_NOP && !col_issue_o.last |=> cont_valid_q)
+      (row_choice.op == ROW_PRE || row_choice.op == ROW_ACT || row_choice.op == ROW_REFPB) && col_device |-> row_choice.bank != col_choice.bank)
+  `BHM_ASSERT(NoColumnWithPrea,
+              row_choice.op == ROW_PREA || row_choice.op == ROW_REF |-> !col_device)
+  `BHM_ASSERT(FirstHalfFollowed, col_choice.op != COL_NOP && !col_choice.last |=> cont_valid_q)
   `BHM_ASSERT(
       OnlyLaterBurstsInFlight,
-      cont_valid_q && col_issue_o.op != COL_NOP |-> col_issue_o.qidx == cont_q.qidx && !col_issue_o.first)
-  `BHM_ASSERT(CheckBurstLeads, col_issue_o.op != COL_NOP && col_issue_o.check |-> col_issue_o.first)
+      cont_valid_q && col_choice.op != COL_NOP |-> col_choice.qidx == cont_q.qidx && !col_choice.first)
+  `BHM_ASSERT(CheckBurstLeads, col_choice.op != COL_NOP && col_choice.check |-> col_choice.first)
   `BHM_ASSERT(
       CheckBurstColumn,
-      col_issue_o.op != COL_NOP && col_issue_o.check |-> col_issue_o.col[COL_W-1:3] == 3'b111 && col_issue_o.col[2:0] != 3'b111)
+      col_choice.op != COL_NOP && col_choice.check |-> col_choice.col[COL_W-1:3] == 3'b111 && col_choice.col[2:0] != 3'b111)
   `BHM_ASSERT(FillBeforeData,
-              col_issue_o.op == COL_RD && col_issue_o.check |=> cont_valid_q && cont_more_q)
+              col_choice.op == COL_RD && col_choice.check |=> cont_valid_q && cont_more_q)
   `BHM_ASSERT(
       WriteBackAlone,
-      col_issue_o.op inside {COL_WR, COL_WRA} && col_issue_o.check |-> col_issue_o.op == COL_WR && col_issue_o.last)
+      col_choice.op inside {COL_WR, COL_WRA} && col_choice.check |-> col_choice.op == COL_WR && col_choice.last)
   `BHM_ASSERT(LaterBurstsOneBank, cont_more_q |-> cont_valid_q && cont_next_q.bank == cont_q.bank)
   `BHM_ASSERT(BlockedNotPicked, (col_pick & blocked) == '0)
-  `BHM_ASSERT(GrantOnlyRequested, ref_req_gnt_o |-> ref_req_valid_i)
-  `BHM_ASSERT(WeakGrantOnlyRequested, wk_req_gnt_o |-> wk_req_valid_i)
-  `BHM_ASSERT(OneRowGrant, !(wk_req_gnt_o && ref_req_gnt_o))
-  `BHM_ASSERT(WeakPreShownBefore, wk_req_gnt_o && wk_req_cmd_i.op == ROW_PRE |-> $past
-                                  (wk_req_valid_i) && $past(wk_req_cmd_i.op) == ROW_PRE && $past
-                                  (wk_req_cmd_i.bank) == wk_req_cmd_i.bank)
+  `BHM_ASSERT(GrantOnlyRequested, ref_gnt |-> ref_req_valid_i)
+  `BHM_ASSERT(WeakGrantOnlyRequested, wk_gnt |-> wk_req_valid_i)
+  `BHM_ASSERT(OneRowGrant, !(wk_gnt && ref_gnt))
+  `BHM_ASSERT(WeakPreShownBefore, wk_gnt && wk_req_cmd_i.op == ROW_PRE |-> $past(wk_req_valid_i)
+                                  && $past(wk_req_cmd_i.op) == ROW_PRE && $past(wk_req_cmd_i.bank)
+                                  == wk_req_cmd_i.bank)
   `BHM_ASSERT(
       WeakPreNotInColumn,
-      wk_req_gnt_o && wk_req_cmd_i.op == ROW_PRE |-> !col_device || col_issue_o.bank != wk_req_cmd_i.bank)
-  `BHM_ASSERT(WeakActClosedBank, wk_req_gnt_o && wk_act |-> !bank_open_i[wk_bank])
-  `BHM_ASSERT(WeakIdleOnlyAct, wk_req_gnt_o && !wk_req_urgent_i && !wk_req_high_i |-> wk_act)
-  `BHM_ASSERT(RowCmdParityZero, row_cmd_o.par == 1'b0)
+      wk_gnt && wk_req_cmd_i.op == ROW_PRE |-> !col_device || col_choice.bank != wk_req_cmd_i.bank)
+  `BHM_ASSERT(WeakActClosedBank, wk_gnt && wk_act |-> !bank_open_i[wk_bank])
+  `BHM_ASSERT(WeakIdleOnlyAct, wk_gnt && !wk_req_urgent_i && !wk_req_high_i |-> wk_act)
+  `BHM_ASSERT(RowCmdParityZero, row_choice.par == 1'b0)
   `BHM_ASSERT(DirectionKeptTwoCycles, dir_write_q != $past(dir_write_q)
                                       |-> dir_write_d == dir_write_q)
   `BHM_ASSERT(StarvingHeadOneDirection, !(rd_head_starving_q && wr_head_starving_q))
@@ -909,15 +1024,15 @@ module bhm_sched
   `BHM_ASSERT(StarvingHeadTakesDirection,
               head_starving && dir_write_q != wr_head_starving_q && dir_write_q == $past
               (dir_write_q) && run && !cont_valid_d |=> dir_write_q == $past(wr_head_starving_q))
-  `BHM_ASSERT(ReadyColumnIssues, col_enable && col_req != '0 |-> col_issue_o.op != COL_NOP)
+  `BHM_ASSERT(ReadyColumnIssues, col_enable && col_req != '0 |-> col_choice.op != COL_NOP)
   `BHM_COVER(DirectionSwitch, dir_write_q != dir_write_d)
   `BHM_COVER(StarvingHeadTurn, head_starving && dir_write_q != dir_write_d)
-  `BHM_COVER(FillPick, col_issue_o.op == COL_RD && col_issue_o.check)
-  `BHM_COVER(WriteBackPick, col_issue_o.op == COL_WR && col_issue_o.check)
+  `BHM_COVER(FillPick, col_choice.op == COL_RD && col_choice.check)
+  `BHM_COVER(WriteBackPick, col_choice.op == COL_WR && col_choice.check)
   `BHM_COVER(WriteBackForced, wb_force && want_switch && !dir_write_q)
   `BHM_COVER(StarvingRow, starving_ready && run)
   `BHM_COVER(IdleClose, close_taken)
-  `BHM_COVER(WeakUrgentGrant, wk_req_gnt_o && wk_req_urgent_i)
-  `BHM_COVER(WeakPreGrant, wk_req_gnt_o && wk_req_cmd_i.op == ROW_PRE)
+  `BHM_COVER(WeakUrgentGrant, wk_gnt && wk_req_urgent_i)
+  `BHM_COVER(WeakPreGrant, wk_gnt && wk_req_cmd_i.op == ROW_PRE)
 
 endmodule

@@ -22,6 +22,7 @@ module bhm_sched_stage1
     input logic       [NUM_ENTRIES-1:0]                  head_i,
     // cache lookup blocked, a cycle behind the queue
     input logic       [NUM_ENTRIES-1:0]                  blocked_i,
+    input logic       [NUM_ENTRIES-1:0]                  issued_i,
 
     // per-bank candidates, one cycle behind the queue
     output logic    [NUM_ENTRIES-1:0]                rd_cand_o,
@@ -64,7 +65,9 @@ module bhm_sched_stage1
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       // an entry blocked by the cache takes no part, so that its hits cannot keep a
       // write-back that frees the cache from opening its row
-      waiting[i] = valid_i[i] && entries_i[i].phase == BURST_DATA0 && entries_i[i].ready;
+      // an entry whose burst waits in the command register has not reached the queue yet
+      waiting[i] = valid_i[i] && entries_i[i].phase == BURST_DATA0 && entries_i[i].ready &&
+          !issued_i[i];
       fresh[i] = waiting[i] && !blocked_i[i];
 
       // each set is written out in full, so that the late block flag enters last

@@ -11,5 +11,5 @@ bind bhm_sched bhm_sched_check #(
     .cont_valid_next_i (cont_valid_d),
     .col_enable_i      (col_enable),
     .col_req_i         (col_req),
-    .col_issue_i       (col_issue_o.op != bhm_pkg::COL_NOP)
+    .col_issue_i       (col_choice.op != bhm_pkg::COL_NOP)
 );

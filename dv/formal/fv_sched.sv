@@ -131,6 +131,9 @@ module fv_sched
       .init_cmd_valid_i    (init_cmd_valid_i),
       .init_cmd_i          (init_cmd_i),
       .init_cmd_ready_o    (init_cmd_ready),
+      .replay_active_i     (1'b0),
+      .replay_row_cmd_i    ('0),
+      .replay_col_issue_i  ('0),
       .ref_req_valid_i     (ref_req_valid_i),
       .ref_req_cmd_i       (ref_req_cmd_i),
       .ref_req_urgent_i    (ref_req_urgent_i),
@@ -145,6 +148,8 @@ module fv_sched
       .fwd_credit_ok_i     (fwd_credit_ok_i),
       .row_cmd_o           (row_cmd),
       .col_issue_o         (col_issue),
+      .own_row_cmd_o       (),
+      .own_col_issue_o     (),
       .issue_entry_o       (issue_entry),
       .cont_pending_o      (cont_pending)
   );

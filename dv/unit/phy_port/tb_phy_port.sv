@@ -230,6 +230,20 @@ module tb_phy_port;
   row_cmd_t                           ack_row_cmd_o;
   logic                               idle_o;
 
+  // the choice reaches the port from the scheduler's command register
+  row_cmd_t                           row_cmd_q;
+  col_issue_t                         col_issue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_cmd_q   <= '0;
+      col_issue_q <= '0;
+    end else begin
+      row_cmd_q   <= row_cmd_i;
+      col_issue_q <= col_issue_i;
+    end
+  end
+
   bhm_phy_port #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
@@ -238,8 +252,8 @@ module tb_phy_port;
       .rst_ni                (rst_ni),
       .par_lat_i             (par_lat_i),
       .wl_i                  (TIMING_DEFAULT.wl),
-      .row_cmd_i             (row_cmd_i),
-      .col_issue_i           (col_issue_i),
+      .row_cmd_i             (row_cmd_q),
+      .col_issue_i           (col_issue_q),
       .act_ok_i              (act_ok_i),
       .pre_ok_i              (pre_ok_i),
       .rd_ok_i               (rd_ok_i),

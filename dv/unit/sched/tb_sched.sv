@@ -186,6 +186,9 @@ module tb_sched;
       .init_cmd_valid_i    (init_valid),
       .init_cmd_i          (init_cmd),
       .init_cmd_ready_o    (init_ready),
+      .replay_active_i     (1'b0),
+      .replay_row_cmd_i    ('0),
+      .replay_col_issue_i  ('0),
       .ref_req_valid_i     (ref_valid),
       .ref_req_cmd_i       (ref_cmd),
       .ref_req_urgent_i    (ref_urgent),
@@ -200,6 +203,8 @@ module tb_sched;
       .fwd_credit_ok_i     (fwd_credit_ok),
       .row_cmd_o           (row_cmd),
       .col_issue_o         (col_issue),
+      .own_row_cmd_o       (),
+      .own_col_issue_o     (),
       .issue_entry_o       (txq_issue),
       .cont_pending_o      ()
   );
@@ -615,6 +620,32 @@ module tb_sched;
     return group_writes.exists(key) && group_writes[key] > 0;
   endfunction
 
+  // The commands come from the scheduler's register, a cycle after their choice, so the
+  // checks compare them with the lookup of that cycle. Like the cache, the lookup counts the
+  // pick in the register as applied, whichever of the two blocks sees it first.
+  logic [NUM_ENTRIES-1:0]                chk_hit_q;
+  logic [NUM_ENTRIES-1:0]                chk_fill_q;
+  logic [NUM_ENTRIES-1:0]                chk_block_q;
+  logic [NUM_ENTRIES-1:0][CBC_IDX_W-1:0] chk_idx_q;
+  int                                    pick_applied_cycle = -1;
+
+  always @(posedge clk) begin
+    chk_hit_q   <= chk_hit;
+    chk_fill_q  <= chk_fill;
+    chk_block_q <= chk_block;
+    chk_idx_q   <= chk_idx;
+  end
+
+  function automatic void apply_pick();
+    int id;
+    if (pick_applied_cycle == cycle) return;
+    if (col_issue.op == COL_NOP || col_issue.op == COL_FWD || !col_issue.first) return;
+    id = find_issuer(col_issue);
+    if (id == NONE) return;
+    pick_applied_cycle = cycle;
+    cbc_pick(col_issue, id);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       chk_hit   <= '0;
@@ -625,6 +656,7 @@ module tb_sched;
     end else begin
       bit stall;
       stall = 0;
+      apply_pick();
       for (int i = 0; i < int'(NUM_ENTRIES); i++) begin
         txq_entry_t e;
         int m;
@@ -880,16 +912,17 @@ module tb_sched;
            reqs[id].t_first != NONE))
         fail($sformatf("request %0d changed entry", id));
       reqs[id].qidx = q;
-      if (c.alloc != !chk_hit[q]) fail($sformatf("request %0d alloc flag against the lookup", id));
-      if (c.cidx != chk_idx[q]) fail($sformatf("request %0d cache index against the lookup", id));
-      if (chk_block[q] && !is_fwd) fail($sformatf("blocked request %0d picked", id));
-      if (read_dir && c.check != chk_fill[q])
+      if (c.alloc != !chk_hit_q[q])
+        fail($sformatf("request %0d alloc flag against the lookup", id));
+      if (c.cidx != chk_idx_q[q]) fail($sformatf("request %0d cache index against the lookup", id));
+      if (chk_block_q[q] && !is_fwd) fail($sformatf("blocked request %0d picked", id));
+      if (read_dir && c.check != chk_fill_q[q])
         fail($sformatf("request %0d check burst against the lookup", id));
       if (!read_dir && !(is_write && reqs[id].kind == ENTRY_CHECK_WB) && c.check)
         fail($sformatf("request %0d has a check burst in the wrong direction", id));
       seq_id   = id;
       seq_left = reqs[id].kind == ENTRY_CHECK_WB ? 0 : (c.check ? 2 : 1);
-      if (!is_fwd) cbc_pick(c, id);
+      if (!is_fwd) apply_pick();
     end else if (reqs[id].qidx != q) begin
       fail($sformatf("request %0d changed entry", id));
     end
@@ -1093,16 +1126,36 @@ module tb_sched;
       if (col_issue.op == COL_RDA || col_issue.op == COL_WRA) open_bank_row[col_issue.bank] = NONE;
       if (col_issue.op == COL_RD || col_issue.op == COL_RDA) rd_outstanding++;
       if (col_issue.op == COL_FWD) fwd_outstanding++;
-      if ((col_issue.op == COL_RD || col_issue.op == COL_RDA) && !rd_credit_ok)
+      // the commands come from the scheduler's register, a cycle after their choice
+      if ((col_issue.op == COL_RD || col_issue.op == COL_RDA) && !rd_credit_q)
         fail("read issued without a read credit");
-      if (col_issue.op == COL_FWD && !col_issue.half && !fwd_credit_ok)
+      if (col_issue.op == COL_FWD && !col_issue.half && !fwd_credit_q)
         fail("forward issued without forward credits");
-      if (!enable && (col_issue.op != COL_NOP || (row_cmd.op != ROW_NOP && !init_ready)))
+      if (!enable_q && (col_issue.op != COL_NOP || (row_cmd.op != ROW_NOP && !init_ready)))
         fail("command other than initialization while disabled");
       if (rd_done_valid) read_done(done_id, rd_done_result);
       if (merge_done_valid) merge_seen(int'(merge_done_qidx));
     end
     cycle <= cycle + 1;
+  end
+
+  logic enable_q;
+  logic rd_credit_q;
+  logic fwd_credit_q;
+
+  // a read that attaches while the write's first burst is chosen or in the register
+  int   attach_undone = 0;
+  int   attach_undone_late = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_txq.attach_cancel) attach_undone++;
+    if (rst_n && u_txq.attach_late) attach_undone_late++;
+  end
+
+  always @(posedge clk) begin
+    enable_q     <= enable;
+    rd_credit_q  <= rd_credit_ok;
+    fwd_credit_q <= fwd_credit_ok;
   end
 
   function automatic void check_row(row_cmd_t r);
@@ -1179,12 +1232,17 @@ module tb_sched;
             ref_cmd   <= '{op: ROW_REFPB, bank: MAX_BANK_W'(ref_bank_next), row: '0, par: 1'b0};
           end
         end
+        // like the refresh engine, ask for the PRE again while the bank shows open, because
+        // an ACT chosen before the hold reaches the tracker a cycle later
         REF_ISSUE: begin
           if (ref_gnt) begin
             ref_state <= REF_IDLE;
             ref_valid <= 1'b0;
             ref_hold <= '0;
             ref_bank_next <= (ref_bank_next + 1) % NUM_BANKS;
+          end else if (bank_open[ref_bank_next]) begin
+            ref_state <= REF_CLOSE;
+            ref_cmd   <= '{op: ROW_PRE, bank: MAX_BANK_W'(ref_bank_next), row: '0, par: 1'b0};
           end
         end
         REF_ALL_CLOSE: begin
@@ -1226,9 +1284,15 @@ module tb_sched;
   int       weak_idle_grants;
   int       weak_pre_hits;
   int       weak_missed_events;
+  // the grant and the command come from the scheduler's register, so they answer the request
+  // of the previous cycle, and the one before it holds the banks for a host ACT
   bit       prev_wk_valid;
   row_cmd_t prev_wk_cmd;
   bit       prev_wk_urgent;
+  bit       prev_wk_high;
+  bit       prev2_wk_valid;
+  row_cmd_t prev2_wk_cmd;
+  bit       prev2_wk_urgent;
 
   assign ack_cmd = ack_pipe[ACK_LATENCY-1];
 
@@ -1273,20 +1337,20 @@ module tb_sched;
   function automatic void check_weak_grant();
     int b;
     b = int'(row_cmd.bank);
-    if (row_cmd != wk_cmd) fail("weak-row grant does not issue the requested command");
-    if (wk_urgent) weak_urgent_grants++;
-    else if (wk_high) weak_high_grants++;
+    if (row_cmd != prev_wk_cmd) fail("weak-row grant does not issue the requested command");
+    if (prev_wk_urgent) weak_urgent_grants++;
+    else if (prev_wk_high) weak_high_grants++;
     else weak_idle_grants++;
     if (row_cmd.op == ROW_PRE) begin
-      if (!prev_wk_valid || prev_wk_cmd.op != ROW_PRE || prev_wk_cmd.bank != row_cmd.bank)
+      if (!prev2_wk_valid || prev2_wk_cmd.op != ROW_PRE || prev2_wk_cmd.bank != row_cmd.bank)
         fail("weak-row PRE granted before it was shown for a cycle");
-      if (!wk_urgent && !wk_high) fail("weak-row PRE granted at normal priority");
+      if (!prev_wk_urgent && !prev_wk_high) fail("weak-row PRE granted at normal priority");
       // the tracker still shows the row this PRE closes
       if (bank_open[b] && queued_row_hits(b, int'(open_row[b])) > 0) begin
         weak_pre_hits++;
-        if (!wk_urgent) fail("weak-row PRE closed a row with queued hits without urgency");
+        if (!prev_wk_urgent) fail("weak-row PRE closed a row with queued hits without urgency");
       end
-    end else if (!wk_urgent && !wk_high && bank_has_request(b)) begin
+    end else if (!prev_wk_urgent && !prev_wk_high && bank_has_request(b)) begin
       fail($sformatf("normal-priority weak-row ACT to bank %0d, which has host requests", b));
     end
   endfunction
@@ -1296,9 +1360,13 @@ module tb_sched;
       push_valid <= 1'b0;
       push_row   <= '0;
       foreach (ack_pipe[i]) ack_pipe[i] <= '0;
-      prev_wk_valid  <= 1'b0;
-      prev_wk_cmd    <= '0;
-      prev_wk_urgent <= 1'b0;
+      prev_wk_valid   <= 1'b0;
+      prev_wk_cmd     <= '0;
+      prev_wk_urgent  <= 1'b0;
+      prev_wk_high    <= 1'b0;
+      prev2_wk_valid  <= 1'b0;
+      prev2_wk_cmd    <= '0;
+      prev2_wk_urgent <= 1'b0;
     end else begin
       // a push is taken at the edge; a row open at that moment is served at once
       if (push_valid && push_ready) begin
@@ -1327,11 +1395,11 @@ module tb_sched;
       if (wk_gnt) check_weak_grant();
       if (row_cmd.op == ROW_ACT) begin
         weak_act_seen(int'(row_cmd.bank), int'(row_cmd.row));
-        if (!wk_gnt && prev_wk_valid && prev_wk_urgent && prev_wk_cmd.bank == row_cmd.bank)
+        if (!wk_gnt && prev2_wk_valid && prev2_wk_urgent && prev2_wk_cmd.bank == row_cmd.bank)
           fail("host ACT to a bank held by an urgent weak-row entry");
       end
-      if (wk_gnt && wk_cmd.op == ROW_PRE && col_issue.op != COL_NOP && col_issue.op != COL_FWD &&
-          col_issue.bank == wk_cmd.bank)
+      if (wk_gnt && prev_wk_cmd.op == ROW_PRE && col_issue.op != COL_NOP &&
+          col_issue.op != COL_FWD && col_issue.bank == prev_wk_cmd.bank)
         fail("column command to the bank of a weak-row PRE in the same cycle");
       foreach (weak_rows[k]) begin
         if (weak_rows[k].t_act == NONE && !weak_rows[k].late && cycle > weak_rows[k].deadline) begin
@@ -1342,9 +1410,13 @@ module tb_sched;
         end
       end
       if (dlq_missed) weak_missed_events++;
-      prev_wk_valid  <= wk_valid;
-      prev_wk_cmd    <= wk_cmd;
-      prev_wk_urgent <= wk_urgent;
+      prev_wk_valid   <= wk_valid;
+      prev_wk_cmd     <= wk_cmd;
+      prev_wk_urgent  <= wk_urgent;
+      prev_wk_high    <= wk_high;
+      prev2_wk_valid  <= prev_wk_valid;
+      prev2_wk_cmd    <= prev_wk_cmd;
+      prev2_wk_urgent <= prev_wk_urgent;
     end
   end
 
@@ -2082,6 +2154,8 @@ module tb_sched;
              ref_grants);
     $display("tb: %s %0d fills, %0d write-backs, %0d retries, %0d merges, %0d blocked cycles",
              name, fill_count, wb_count, retry_count, merge_count, blocked_cycles);
+    $display("tb: %s %0d attaches undone in the insert cycle, %0d in the cycle after", name,
+             attach_undone, attach_undone_late);
     if (weak_per_mille > 0) begin
       $display("tb: %s weak rows %0d, grants urgent %0d high %0d normal %0d", name,
                weak_rows.size(), weak_urgent_grants, weak_high_grants, weak_idle_grants);
