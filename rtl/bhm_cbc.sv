@@ -157,8 +157,8 @@ module bhm_cbc
   logic         [  CBC_IDX_W-1:0]                              last_alloc_d;
   check_burst_t [CBC_ENTRIES-1:0]                              data_q;
 
-  // The pick carries the entry index and the alloc bit from the registered
-  // lookup, so the pick cycle only decodes which entry to update.
+  // The pick comes from the scheduler's register, a cycle after its choice, and carries the
+  // entry index and the alloc bit from the registered lookup.
   logic                                                        pick_first;
   logic                                                        pick_read;
   logic                                                        pick_write;
@@ -236,8 +236,6 @@ module bhm_cbc
     end
   end
 
-  // The pick arrives late in the cycle, so everything that does not depend
-  // on it is formed first and the pick only selects among the results.
   byte_mask_t [CBC_ENTRIES-1:0]             valid_next;
   byte_mask_t [CBC_ENTRIES-1:0]             dep_entry_mask;
   logic       [CBC_ENTRIES-1:0][ PIN_W-1:0] pin_hold;
@@ -346,8 +344,9 @@ module bhm_cbc
   check_burst_t                   wb_burst;
   byte_mask_t                     wb_ben;
 
+  // the launch stage reads a write-back in the cycle its pick sets the mask
   assign wb_burst = data_q[wb_rd_idx_i];
-  assign wb_ben   = wb_mask_q[wb_rd_idx_i];
+  assign wb_ben   = wb_mask_d[wb_rd_idx_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,20 +363,15 @@ module bhm_cbc
   assign wb_rd_data_o = wb_rd_data_q;
   assign wb_rd_ben_o  = wb_rd_ben_q;
 
-  // Lookup by index. Each queue entry keeps the cache entry that holds its
-  // group, found by one tag compare at insert. An allocation is applied a
-  // cycle late from registers, by comparing its tag with every queue entry
-  // and dropping the entries that pointed at the evicted group, so the pick
-  // stays off this path. The stored index is as of the tags of the previous
-  // cycle, and the current lookup adds the previous cycle's allocation.
+  // Lookup by index. Each queue entry keeps the cache entry that holds its group, found by one
+  // tag compare at insert. The allocation of the registered pick is compared with every queue
+  // entry and with both inserts, and the entries that pointed at the evicted group lose their
+  // hit. The lookup registered now is used by the next choice, while the pick of this cycle's
+  // choice has not reached the cache, so it counts the registered pick as applied.
   logic [NUM_ENTRIES-1:0]                  look_hit_q;
   logic [NUM_ENTRIES-1:0]                  look_hit_d;
   logic [NUM_ENTRIES-1:0][  CBC_IDX_W-1:0] look_idx_q;
   logic [NUM_ENTRIES-1:0][  CBC_IDX_W-1:0] look_idx_d;
-  logic                                    alloc_q;
-  logic [     BANK_W-1:0]                  alloc_bank_q;
-  logic [   ROW_BITS-1:0]                  alloc_row_q;
-  logic [    GROUP_W-1:0]                  alloc_group_q;
 
   // tag compare of each insert with every cache entry
   logic [NUM_INSERTS-1:0][CBC_ENTRIES-1:0] ins_match;
@@ -394,6 +388,13 @@ module bhm_cbc
       end
       ins_hit[n]  = ins_match[n] != '0;
       ins_cidx[n] = encode(ins_match[n]);
+      if (pick_alloc && ins_hit[n] && ins_cidx[n] == pick_i.cidx) ins_hit[n] = 1'b0;
+      if (pick_alloc && pick_i.bank[BANK_W-1:0] == ins_bank_i[n][BANK_W-1:0] &&
+          pick_i.row[ROW_BITS-1:0] == ins_row_i[n][ROW_BITS-1:0] &&
+          pick_group == ins_slot_i[n][SLOT_W-1:GROUP_LSB]) begin
+        ins_hit[n]  = 1'b1;
+        ins_cidx[n] = pick_i.cidx;
+      end
       // host lines take the host entries, internal ones the rest
       for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
         ins_sel[n][i] = ins_valid_i[n] && ins_idx_i[n] == QIDX_W'(i) &&
@@ -410,12 +411,12 @@ module bhm_cbc
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       logic new_tag;
       logic evicted;
-      new_tag = alloc_q && alloc_bank_q == entries_i[i].bank[BANK_W-1:0] &&
-          alloc_row_q == entries_i[i].row[ROW_BITS-1:0] &&
-          alloc_group_q == entries_i[i].slot[SLOT_W-1:GROUP_LSB];
-      evicted = alloc_q && look_idx_q[i] == last_alloc_q;
+      new_tag = pick_alloc && pick_i.bank[BANK_W-1:0] == entries_i[i].bank[BANK_W-1:0] &&
+          pick_i.row[ROW_BITS-1:0] == entries_i[i].row[ROW_BITS-1:0] &&
+          pick_group == entries_i[i].slot[SLOT_W-1:GROUP_LSB];
+      evicted = pick_alloc && look_idx_q[i] == pick_i.cidx;
       cur_hit[i] = valid_i[i] && (new_tag || (look_hit_q[i] && !evicted));
-      cur_idx[i] = new_tag ? last_alloc_q : look_idx_q[i];
+      cur_idx[i] = new_tag ? pick_i.cidx : look_idx_q[i];
     end
   end
 
@@ -434,25 +435,21 @@ module bhm_cbc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      look_hit_q    <= '0;
-      look_idx_q    <= '0;
-      alloc_q       <= 1'b0;
-      alloc_bank_q  <= '0;
-      alloc_row_q   <= '0;
-      alloc_group_q <= '0;
+      look_hit_q <= '0;
+      look_idx_q <= '0;
     end else begin
-      look_hit_q    <= look_hit_d;
-      look_idx_q    <= look_idx_d;
-      alloc_q       <= pick_alloc;
-      alloc_bank_q  <= pick_i.bank[BANK_W-1:0];
-      alloc_row_q   <= pick_i.row[ROW_BITS-1:0];
-      alloc_group_q <= pick_group;
+      look_hit_q <= look_hit_d;
+      look_idx_q <= look_idx_d;
     end
   end
 
-  // replacement: a spare entry first, else round-robin among idle clean ones
+  // Replacement: a spare entry first, else round-robin among idle clean ones. The entry of the
+  // registered pick counts as pinned or allocated, so that no other line takes it before the
+  // pick reaches the state.
   logic [CBC_ENTRIES-1:0] spare;
   logic [CBC_ENTRIES-1:0] idle;
+  logic [CBC_ENTRIES-1:0] spare_now;
+  logic [CBC_ENTRIES-1:0] idle_now;
   logic [CBC_ENTRIES-1:0] idle_after;
   logic                   alloc_any;
   logic [  CBC_IDX_W-1:0] alloc_idx;
@@ -462,12 +459,14 @@ module bhm_cbc
       spare[c] = !tag_valid_q[c];
       idle[c] = tag_valid_q[c] && dirty_q[c] == '0 && !queued_q[c] && !in_flight_q[c] &&
           pin_q[c] == '0 && fill_pend_q[c] == '0;
-      idle_after[c] = idle[c] && CBC_IDX_W'(c) > last_alloc_q;
+      spare_now[c] = spare[c] && !alloc_sel[c];
+      idle_now[c] = idle[c] && !use_sel[c];
+      idle_after[c] = idle_now[c] && CBC_IDX_W'(c) > last_alloc_d;
     end
-    alloc_any = (spare | idle) != '0;
-    if (spare != '0) alloc_idx = lowest(spare);
+    alloc_any = (spare_now | idle_now) != '0;
+    if (spare_now != '0) alloc_idx = lowest(spare_now);
     else if (idle_after != '0) alloc_idx = lowest(idle_after);
-    else alloc_idx = lowest(idle);
+    else alloc_idx = lowest(idle_now);
   end
 
   // lookup per queue entry
@@ -477,7 +476,8 @@ module bhm_cbc
   logic [NUM_ENTRIES-1:0]                      block;
   logic [NUM_ENTRIES-1:0][      CBC_IDX_W-1:0] idx;
 
-  // a line is covered when each byte is valid or a pending fill will write it
+  // A line is covered when each byte is valid or a pending fill will write it. The fill of the
+  // registered pick covers its whole entry, and an entry that a write allocates starts empty.
   always_comb begin
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
       for (int unsigned l = 0; l < LINES_PER_GROUP; l++) begin
@@ -485,15 +485,20 @@ module bhm_cbc
         for (int unsigned b = l * WORDS_PER_LINE; b < (l + 1) * WORDS_PER_LINE; b++) begin
           if (!byte_valid_q[c][b] && skip_q[c][b] >= fill_pend_q[c]) covered[c][l] = 1'b0;
         end
+        if (fill_pick_sel[c]) covered[c][l] = 1'b1;
+        else if (alloc_sel[c]) covered[c][l] = 1'b0;
       end
     end
   end
 
+  // the registered pick's fill counts, a returning fill does not yet
   logic [CBC_ENTRIES-1:0] pend_full;
+  logic [CBC_ENTRIES-1:0] pend_block;
 
   always_comb begin
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
-      pend_full[c] = fill_pend_q[c] == PEND_MAX;
+      pend_full[c]  = fill_pend_q[c] == PEND_MAX;
+      pend_block[c] = pend_full[c] || (fill_pick_sel[c] && fill_pend_q[c] == PEND_MAX - 1'b1);
     end
   end
 
@@ -510,7 +515,7 @@ module bhm_cbc
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       line_ok[i] = cur_hit[i] && covered[cur_idx[i]][entries_i[i].slot[GROUP_LSB-1:0]];
-      fill_held[i] = cur_hit[i] && pend_full[cur_idx[i]];
+      fill_held[i] = cur_hit[i] && pend_block[cur_idx[i]];
       read_dir[i] = !entries_i[i].write && !entries_i[i].fwd &&
           entries_i[i].etype != ENTRY_CHECK_WB;
       live[i] = valid_i[i] && !entries_i[i].fwd && entries_i[i].phase != BURST_DONE &&
@@ -525,8 +530,8 @@ module bhm_cbc
     end
   end
 
-  // Every pick that allocates issues at least two bursts, so the next pick
-  // comes two cycles later and sees the allocation in these registers.
+  // Every pick that allocates or pins issues at least two bursts, so the next pick comes two
+  // cycles later and sees it in these registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hit_o   <= '0;
@@ -624,9 +629,10 @@ module bhm_cbc
   assign dep_close = dep_valid_i && dep_unpin_i;
   assign wr_open_d = wr_open_q + PIN_W'(pick_write && !pick_i.check) - PIN_W'(dep_close);
 
+  // a write whose first burst is in the command register counts as open
   always_comb begin
-    drained = write_wait == '0 && wr_open_q == '0 && !wb_valid_q && queued_q == '0 &&
-        in_flight_q == '0;
+    drained = write_wait == '0 && wr_open_q == '0 && !(pick_write && !pick_i.check) &&
+        !wb_valid_q && queued_q == '0 && in_flight_q == '0;
     for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
       if (dirty_q[c] != '0) drained = 1'b0;
     end
@@ -694,9 +700,9 @@ module bhm_cbc
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       tag_hit[i] = 1'b0;
       for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
-        if (valid_i[i] && tag_valid_q[c] && tag_bank_q[c] == entries_i[i].bank[BANK_W-1:0] &&
-            tag_row_q[c] == entries_i[i].row[ROW_BITS-1:0] &&
-            tag_group_q[c] == entries_i[i].slot[SLOT_W-1:GROUP_LSB])
+        if (valid_i[i] && tag_valid_d[c] && tag_bank_d[c] == entries_i[i].bank[BANK_W-1:0] &&
+            tag_row_d[c] == entries_i[i].row[ROW_BITS-1:0] &&
+            tag_group_d[c] == entries_i[i].slot[SLOT_W-1:GROUP_LSB])
           tag_hit[i] = 1'b1;
       end
     end
@@ -767,12 +773,13 @@ module bhm_cbc
     `BHM_ASSERT(CheckWbHits,
                 valid_i[i] && entries_i[i].etype == ENTRY_CHECK_WB &&
                 entries_i[i].phase != BURST_DONE |-> cur_hit[i])
+    // the lookup counts the registered pick, so it matches the tags of the next state
     `BHM_ASSERT(LookupHitsTag, cur_hit[i] == tag_hit[i])
     `BHM_ASSERT(LookupIndexTag,
-                cur_hit[i] |-> tag_valid_q[cur_idx[i]] &&
-                tag_bank_q[cur_idx[i]] == entries_i[i].bank[BANK_W-1:0] &&
-                tag_row_q[cur_idx[i]] == entries_i[i].row[ROW_BITS-1:0] &&
-                tag_group_q[cur_idx[i]] == entries_i[i].slot[SLOT_W-1:GROUP_LSB])
+                cur_hit[i] |-> tag_valid_d[cur_idx[i]] &&
+                tag_bank_d[cur_idx[i]] == entries_i[i].bank[BANK_W-1:0] &&
+                tag_row_d[cur_idx[i]] == entries_i[i].row[ROW_BITS-1:0] &&
+                tag_group_d[cur_idx[i]] == entries_i[i].slot[SLOT_W-1:GROUP_LSB])
     `BHM_ASSERT(InsertIntoFree, ins_sel[0][i] || ins_sel[1][i] |-> !valid_i[i])
     `BHM_ASSERT(InsertAnnounced,
                 valid_i[i] && !$past(valid_i[i]) |-> $past(ins_sel[0][i] || ins_sel[1][i]))

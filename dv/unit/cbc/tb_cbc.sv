@@ -68,6 +68,18 @@ module tb_cbc #(
   logic                                             stats_clear;
   cbc_stats_t                                       stats;
 
+  // the pick reaches the cache from the scheduler's command register, a cycle after its choice
+  col_issue_t                                       pick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_q    <= '0;
+      pick_q.op <= COL_NOP;
+    end else begin
+      pick_q <= pick;
+    end
+  end
+
   bhm_cbc #(
       .NUM_BANKS  (NUM_BANKS),
       .ROW_BITS   (ROW_BITS),
@@ -87,7 +99,7 @@ module tb_cbc #(
       .block_o       (cbc_block),
       .idx_o         (cbc_idx),
       .stall_o       (cbc_stall),
-      .pick_i        (pick),
+      .pick_i        (pick_q),
       .wb_valid_o    (wb_valid),
       .wb_req_o      (wb_req),
       .wb_ready_i    (wb_ready),
@@ -855,13 +867,6 @@ module tb_cbc #(
           if (fill_skip[k].size() > fill_pend_max) fill_pend_max = fill_skip[k].size();
           fills_since_reset++;
         end
-      end else begin
-        if (dep_valid && dep_idx == pick.cidx) wb_pick_with_dep++;
-        model[k].back   = model[k].dirty;
-        model[k].dirty  = '0;
-        model[k].flight = 1'b1;
-        model[k].queued = 1'b0;
-        wbs_since_reset++;
       end
     end
     if (fill_valid) begin
@@ -891,6 +896,19 @@ module tb_cbc #(
       if (dep_unpin) writes_open--;
       if (model[k].pins < 0) fail($sformatf("entry %0d unpinned below zero", k));
     end
+    // The cache takes a write-back from the scheduler's register a cycle after its choice, so
+    // its mask holds the bytes deposited up to the cycle of the choice.
+    if (pick.op != COL_NOP && pick.first && pick.op inside {COL_WR, COL_WRA} && pick.check) begin
+      int k = int'(pick.cidx);
+      if (dep_valid && dep_idx == pick.cidx) wb_pick_with_dep++;
+      model[k].back = model[k].dirty;
+      model[k].dirty = '0;
+      model[k].flight = 1'b1;
+      model[k].queued = 1'b0;
+      devops[wb_op_index].mask = model[k].back;
+      unacked[wb_ack_index].op.mask = model[k].back;
+      wbs_since_reset++;
+    end
     if (inval_valid) begin
       int k = int'(inval_idx);
       for (int b = int'(inval_pos); b < int'(inval_pos) + 8; b++) begin
@@ -911,6 +929,9 @@ module tb_cbc #(
     end
     if (wb_take) model[take_idx].queued = 1'b1;
   endfunction
+
+  int wb_op_index;
+  int wb_ack_index;
 
   // one burst on the pick port and its consequences in the queue and the pipeline
   function automatic void issue_burst(col_issue_t b);
@@ -951,6 +972,8 @@ module tb_cbc #(
         unacked.push_back(
             '{due: longint'(cycle) + ALIGN_DELAY + 1 + longint'($urandom_range(ack_max, ack_min)),
             op: op});
+        wb_op_index  = devops.size() - 1;
+        wb_ack_index = unacked.size() - 1;
       end
       default: ;
     endcase
