@@ -364,9 +364,10 @@ module bhm_txq
 
   assign fwd_src_span = $bits(fwd_src_span)'(fwd_src_q);
 
-  // forwarding is settled a cycle after the column command: a write whose first
-  // burst went out in the cycle a read attached to it is no source, so the
-  // attach is undone and the read waits behind the write like any other
+  // Forwarding is settled from the registered commands. A write whose first burst reaches the
+  // queue in the cycle a read attaches to it, or in the cycle after, was chosen before the
+  // attach and is no source, so the attach is undone and the read waits behind the write like
+  // any other. The read is not offered to stage 1 before the second of these cycles ends.
   logic                   issue_q;
   logic                   issue_fwd_last_q;
   logic                   issue_write_first_q;
@@ -379,6 +380,7 @@ module bhm_txq
   logic                   fwd_release;
   logic [     QIDX_W-1:0] fwd_release_src;
   logic                   attach_cancel;
+  logic                   attach_late;
 
   // the read whose attach is undone, one-hot, settled before the register so that the
   // compare stays off the ready flags that the picks read
@@ -391,6 +393,8 @@ module bhm_txq
       issue_entry_q == attach_src_q;
   assign attach_undo_d = ins_attach && is_col && col_is_write && col_issue_i.first &&
       col_issue_i.qidx == last_write_idx;
+  assign attach_late = attach_q && is_col && col_is_write && col_issue_i.first &&
+      col_issue_i.qidx == attach_src_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -459,6 +463,8 @@ module bhm_txq
       if (fwd_release && 32'(fwd_release_src) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
       if (attach_cancel && 32'(attach_src_q) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
       if (attach_cancel && 32'(attach_entry_q) == i) entry_d[i].fwd = 1'b0;
+      if (attach_late && 32'(attach_src_q) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
+      if (attach_late && 32'(attach_entry_q) == i) entry_d[i].fwd = 1'b0;
       if (ins_attach && 32'(last_write_idx) == i) fwd_count_d[i] = fwd_count_d[i] + 1'b1;
 
       if (cam_fire && pred_onehot[i]) tail_d[i] = 1'b0;
@@ -690,7 +696,7 @@ module bhm_txq
       is_col |-> valid_q[issue_idx] && pending[issue_idx] && 32'(col_issue_i.qidx) < NUM_ENTRIES)
   `BHM_ASSERT(
       IssueNotBlocked,
-      is_col && col_issue_i.first |-> entries_o[issue_idx].ready && entry_q[issue_idx].phase == BURST_DATA0)
+      is_col && col_issue_i.first |-> (entries_o[issue_idx].ready || attach_late) && entry_q[issue_idx].phase == BURST_DATA0)
   `BHM_ASSERT(IssueDirection, is_col |-> entry_q[issue_idx].write == col_is_write)
   `BHM_ASSERT(
       WriteBackSingleBurst,
@@ -717,6 +723,7 @@ module bhm_txq
   `BHM_ASSERT(AttachUndoMatches,
               attach_undo_q == (attach_cancel ? NUM_ENTRIES'(1) << attach_entry_q : '0))
   `BHM_COVER(ForwardAttachUndone, attach_cancel)
+  `BHM_COVER(ForwardAttachUndoneLate, attach_late)
   `BHM_COVER(QueueFull, valid_q[QUEUE_DEPTH-1:0] == '1)
   `BHM_COVER(WriteBackWithHostLine, wb_fire && ins_fire)
   `BHM_COVER(ScrubBehindHostWrite, scrub_fire && last_write_onehot != '0)
