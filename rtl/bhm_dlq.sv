@@ -132,7 +132,21 @@ module bhm_dlq
   logic     [IDX_W-1:0] req_idx_q;
   logic                 issue;
 
-  assign issue = req_gnt_i && req_valid_q && req_cmd_q.op == ROW_ACT;
+  // the grant comes from the scheduler's register and names the request of the previous cycle
+  logic                 shown_act_q;
+  logic     [IDX_W-1:0] shown_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_act_q <= 1'b0;
+      shown_idx_q <= '0;
+    end else begin
+      shown_act_q <= req_valid_q && req_cmd_q.op == ROW_ACT;
+      shown_idx_q <= req_idx_q;
+    end
+  end
+
+  assign issue = req_gnt_i && shown_act_q;
 
   // the oldest pending entry frees the ring up to itself a cycle after older entries retire
   logic [  DEPTH-1:0] oldest_pick;
@@ -194,7 +208,7 @@ module bhm_dlq
     missed_d  = missed_q;
     tail_d    = tail_q;
     head_d    = oldest[IDX_W] ? {oldest_wrap, oldest[IDX_W-1:0]} : tail_q;
-    if (issue) issued_d[req_idx_q] = 1'b1;
+    if (issue) issued_d[shown_idx_q] = 1'b1;
     if (alloc) begin
       pending_d[tail_idx] = 1'b1;
       issued_d[tail_idx]  = 1'b0;
@@ -409,7 +423,7 @@ module bhm_dlq
 
   `BHM_ASSERT(CountInRange, count <= PTR_W'(DEPTH))
   `BHM_ASSERT(TailSlotFree, push_ready_o |-> !pending_q[tail_idx])
-  `BHM_ASSERT(GrantOnlyRequested, req_gnt_i |-> req_valid_o)
+  `BHM_ASSERT(GrantOnlyRequested, req_gnt_i |-> $past(req_valid_o))
   `BHM_ASSERT(IssuedNotOffered, req_valid_o |-> !issued_q[req_idx_q])
   `BHM_ASSERT(RequestPending, req_valid_o |-> pending_q[req_idx_q] || ($past(retire)
                               & (DEPTH'(1) << req_idx_q)) != '0)

@@ -511,14 +511,24 @@ module bhm_refresh
     end
   end
 
-  // a granted request is not repeated from the register
+  // The grant comes from the scheduler's register and names the request shown in the previous
+  // cycle, which is kept beside it. A granted request is not repeated from the register, and
+  // the tracker's mask for the command in flight keeps the request shown meanwhile from being
+  // granted again.
+  row_op_e              shown_op_q;
+  logic    [BANK_W-1:0] shown_bank_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_op_q   <= ROW_NOP;
-      req_bank_q <= '0;
+      req_op_q     <= ROW_NOP;
+      req_bank_q   <= '0;
+      shown_op_q   <= ROW_NOP;
+      shown_bank_q <= '0;
     end else begin
-      req_op_q   <= req_gnt_i ? ROW_NOP : next_op;
-      req_bank_q <= next_bank;
+      req_op_q     <= req_gnt_i ? ROW_NOP : next_op;
+      req_bank_q   <= next_bank;
+      shown_op_q   <= req_valid_o ? req_op_q : ROW_NOP;
+      shown_bank_q <= req_bank_q;
     end
   end
 
@@ -559,9 +569,9 @@ module bhm_refresh
   // urgent stays up while the request waits, so the scheduler can stop column commands to held
   // banks; otherwise a stream of reads keeps tRTP from ever being met
   assign req_urgent_o  = (urgent || paying_q) && (all_bank_want || per_bank_want);
-  assign refpb_granted = req_gnt_i && req_op_q == ROW_REFPB;
-  assign ref_granted   = req_gnt_i && req_op_q == ROW_REF;
-  assign granted_mask  = refpb_granted ? NUM_BANKS'(1) << req_bank_q : '0;
+  assign refpb_granted = req_gnt_i && shown_op_q == ROW_REFPB;
+  assign ref_granted   = req_gnt_i && shown_op_q == ROW_REF;
+  assign granted_mask  = refpb_granted ? NUM_BANKS'(1) << shown_bank_q : '0;
 
   // status counters, all saturating
   logic [COUNT16_W-1:0] ext_count_q;
@@ -642,9 +652,10 @@ module bhm_refresh
   end
 
   `BHM_ASSERT(OwedWithinLimit, owed_steady ##1 $stable(cfg_i.postpone_max) |-> owed_within)
-  `BHM_ASSERT(GrantNeedsRequest, req_gnt_i |-> req_valid_o)
-  `BHM_ASSERT(GrantMatchesChoice,
-              req_gnt_i |-> row_cmd_i.op == req_cmd_o.op && row_cmd_i.bank == req_cmd_o.bank)
+  `BHM_ASSERT(GrantNeedsRequest, req_gnt_i |-> shown_op_q != ROW_NOP)
+  `BHM_ASSERT(
+      GrantMatchesChoice,
+      req_gnt_i |-> row_cmd_i.op == shown_op_q && row_cmd_i.bank[BANK_W-1:0] == shown_bank_q)
   `BHM_ASSERT(RequestParityZero, req_cmd_o.par == 1'b0)
   `BHM_ASSERT(ClaimInRound, (claim_q & ~round_q) == '0)
   `BHM_ASSERT(ClaimsBounded, claim_count <= CLAIM_W'(URGENT_CLAIMS))

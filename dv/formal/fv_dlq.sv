@@ -45,11 +45,27 @@ module fv_dlq
     key_row_q  <= key_row_i;
   end
 
-  // the followed row stays the same, and only a request is granted
+  // The followed row stays the same, and only a request is granted. The grant comes from the
+  // scheduler's register and answers the request of the previous cycle, and the scheduler
+  // masks the ACT or PRE of a bank whose command is in flight, so a request of the same bank
+  // is not granted in the next cycle.
+  logic                  shown_q = 1'b0;
+  logic                  gnt_q = 1'b0;
+  logic [MAX_BANK_W-1:0] shown_bank_q = '0;
+  logic [MAX_BANK_W-1:0] gnt_bank_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    shown_q      <= rst_ni && req_valid_o;
+    shown_bank_q <= req_cmd_o.bank;
+    gnt_q        <= req_gnt_i;
+    gnt_bank_q   <= shown_bank_q;
+  end
+
   always_comb begin
     assume (rst_ni == started_q);
     if (started_q) assume (key_bank_i == key_bank_q && key_row_i == key_row_q);
-    assume (!req_gnt_i || req_valid_o);
+    assume (!req_gnt_i || shown_q);
+    assume (!(req_gnt_i && gnt_q && shown_bank_q == gnt_bank_q));
   end
 
   // a full queue is reachable

@@ -68,6 +68,24 @@ module tb_refresh;
   logic         [NUM_BANKS-1:0]               hold;
   ref_status_t                                status;
 
+  // The choice and the grant reach the tracker and the engine from the scheduler's register a
+  // cycle later, and the model follows the engine from there.
+  row_cmd_t                                   row_cmd_q;
+  col_cmd_t                                   col_cmd_q;
+  logic                                       req_gnt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_cmd_q <= '0;
+      col_cmd_q <= '0;
+      req_gnt_q <= 1'b0;
+    end else begin
+      row_cmd_q <= row_cmd;
+      col_cmd_q <= col_cmd;
+      req_gnt_q <= req_gnt;
+    end
+  end
+
   bhm_temp_filter u_filter (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -85,8 +103,8 @@ module tb_refresh;
       .cfg_i            (active),
       .busy_limit_i     (cfg_refresh.busy_limit),
       .dev_busy_i       (dev_busy),
-      .row_cmd_i        (row_cmd),
-      .col_cmd_i        (col_cmd),
+      .row_cmd_i        (row_cmd_q),
+      .col_cmd_i        (col_cmd_q),
       .bank_open_o      (bank_open),
       .open_row_o       (open_row),
       .act_ok_o         (act_ok),
@@ -134,11 +152,11 @@ module tb_refresh;
       .queued_hits_i    (queued_hits),
       .queued_any_i     (queued_any),
       .weak_pending_i   (1'b0),
-      .row_cmd_i        (row_cmd),
+      .row_cmd_i        (row_cmd_q),
       .req_valid_o      (req_valid),
       .req_cmd_o        (req_cmd),
       .req_urgent_o     (req_urgent),
-      .req_gnt_i        (req_gnt),
+      .req_gnt_i        (req_gnt_q),
       .hold_o           (hold),
       .busy_ext_valid_i (busy_ext_valid),
       .busy_ext_cycles_i(busy_ext_cycles),
@@ -330,6 +348,9 @@ module tb_refresh;
   logic [NUM_BANKS-1:0] snap_hits;
   logic [NUM_BANKS-1:0] snap_any;
   logic snap_urgent;
+  logic [NUM_BANKS-1:0] grant_hits;
+  logic [NUM_BANKS-1:0] grant_any;
+  logic grant_urgent;
   logic snap_ext_valid;
   logic [15:0] snap_ext_cycles;
   logic snap_timeout;
@@ -590,25 +611,26 @@ module tb_refresh;
     paying_next = urgent_now ||
         (paying && balance > 0 && balance > limit - PAY_DOWN_REFS * int'(NUM_BANKS));
 
-    // what the engine asked for and got
+    // what the engine asked for and got, as shown in the cycle of the choice
     urgent_floor = limit;
-    if (gnt && paying && !snap_urgent)
+    if (gnt && paying && !grant_urgent)
       fail($sformatf("cycle %0d: not urgent while paying down, balance %0d", now, balance));
     if (ref_all && paying && !urgent_now) paid_down++;
-    if (gnt && r.op == ROW_PRE && snap_hits[b]) begin
+    if (gnt && r.op == ROW_PRE && grant_hits[b]) begin
       forced_precharges++;
-      if (!snap_urgent) fail($sformatf("cycle %0d: PRE of bank %0d with hits, not urgent", now, b));
+      if (!grant_urgent)
+        fail($sformatf("cycle %0d: PRE of bank %0d with hits, not urgent", now, b));
     end
-    if (gnt && ((balance >= urgent_floor && !snap_urgent) ||
-                (snap_urgent && balance < urgent_floor - 1 && !paying)))
+    if (gnt && ((balance >= urgent_floor && !grant_urgent) ||
+                (grant_urgent && balance < urgent_floor - 1 && !paying)))
       fail($sformatf(
-           "cycle %0d: urgent %0b with balance %0d, limit %0d", now, snap_urgent, balance, limit));
+           "cycle %0d: urgent %0b with balance %0d, limit %0d", now, grant_urgent, balance, limit));
     if (own && commands_before <= 0) begin
       pulled_in_refreshes++;
-      if (snap_any != '0 && !snap_urgent)
+      if (grant_any != '0 && !grant_urgent)
         fail($sformatf("cycle %0d: pulled in with requests queued", now));
     end
-    if (ref_all && !model_per_bank && commands_before <= 0 && snap_any != '0 && !snap_urgent)
+    if (ref_all && !model_per_bank && commands_before <= 0 && grant_any != '0 && !grant_urgent)
       fail($sformatf("cycle %0d: all-bank REF not owed, not urgent and not idle", now));
     if (refpb && !model_per_bank) fail($sformatf("cycle %0d: REFpb in all-bank refresh", now));
     if (gnt && r.op == ROW_REFPB) begin
@@ -753,6 +775,8 @@ module tb_refresh;
     row_cmd_t r;
     col_cmd_t c;
     logic gnt;
+    row_cmd_t r_seen;
+    logic gnt_seen;
     for (int i = 0; i < cycles; i++) begin
       @(negedge clk);
       check_before();
@@ -764,6 +788,9 @@ module tb_refresh;
       row_cmd = r;
       col_cmd = c;
       req_gnt = gnt;
+      grant_hits = snap_hits;
+      grant_any = snap_any;
+      grant_urgent = snap_urgent;
       snap_hits = queued_hits;
       snap_any = queued_any;
       snap_urgent = req_urgent;
@@ -774,9 +801,11 @@ module tb_refresh;
       #0.1;
       if (req_gnt && !req_valid)
         fail($sformatf("cycle %0d: request withdrawn after its grant", now));
+      r_seen   = row_cmd_q;
+      gnt_seen = req_gnt_q;
       @(posedge clk);
       #0.1;
-      model_update(r, gnt);
+      model_update(r_seen, gnt_seen);
       apply_schedule(r, c);
       tim_commit = 1'b0;
       now++;
