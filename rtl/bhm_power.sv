@@ -88,6 +88,8 @@ module bhm_power
   row_cmd_t                              cmd_d;
   logic     [    NUM_PC-1:0]             taken_q;
   logic     [    NUM_PC-1:0]             taken_d;
+  logic                                  pause_q;
+  logic                                  pause_d;
   logic                                  to_sr_q;
   logic                                  to_sr_d;
   logic                                  scrub_hold_q;
@@ -190,7 +192,10 @@ module bhm_power
   assign window_done = window_q >= window_limit_q;
   assign interval_done = state_q != ST_INIT && interval_on_q && interval_q >= interval_limit_q;
 
-  // maintenance command offer, one command to both pseudo channels
+  // Maintenance command offer, one command to both pseudo channels. A scheduler reports its
+  // take from its command register, a cycle after the offer it took. An entry is therefore
+  // withdrawn only after a cycle without an offer, in which the takes of the last offer
+  // arrive, and once either pseudo channel has taken it the entry is completed on both.
   logic offering;
   logic [NUM_PC-1:0] take;
   logic all_taken;
@@ -198,8 +203,8 @@ module bhm_power
   logic withdraw;
 
   assign offering = state_q inside {ST_PDE, ST_PDX, ST_SR_PREA, ST_SRE, ST_SRX, ST_MRS_PREA, ST_MRS};
-  assign cmd_valid_o = offering ? ~taken_q : '0;
-  assign take = cmd_valid_o & cmd_ready_i;
+  assign take = cmd_ready_i;
+  assign cmd_valid_o = (offering && !pause_q) ? ~(taken_q | take) : '0;
   assign all_taken = &(taken_q | take);
   assign none_taken = taken_q == '0 && take == '0;
 
@@ -228,6 +233,7 @@ module bhm_power
     ctl_due_d      = ctl_due_q || interval_done;
     ctl_ack_seen_d = 1'b0;
     withdraw       = 1'b0;
+    pause_d        = 1'b0;
 
     unique case (state_q)
       ST_INIT: begin
@@ -263,8 +269,11 @@ module bhm_power
         if (all_taken) begin
           state_d = ST_PD;
         end else if (pd_wake && none_taken) begin
-          withdraw = 1'b1;
-          state_d  = ST_ACTIVE;
+          pause_d = !pause_q;
+          if (pause_q) begin
+            withdraw = 1'b1;
+            state_d  = ST_ACTIVE;
+          end
         end
       end
 
@@ -296,8 +305,11 @@ module bhm_power
           cmd_d   = make_cmd(ROW_SRE);
           state_d = ST_SRE;
         end else if ((sr_wake || !sr_ready) && none_taken) begin
-          withdraw = 1'b1;
-          state_d  = ST_ACTIVE;
+          pause_d = !pause_q;
+          if (pause_q) begin
+            withdraw = 1'b1;
+            state_d  = ST_ACTIVE;
+          end
         end
       end
 
@@ -305,8 +317,11 @@ module bhm_power
         if (all_taken) begin
           state_d = ST_SR;
         end else if ((sr_wake || !sr_ready) && none_taken) begin
-          withdraw = 1'b1;
-          state_d  = ST_ACTIVE;
+          pause_d = !pause_q;
+          if (pause_q) begin
+            withdraw = 1'b1;
+            state_d  = ST_ACTIVE;
+          end
         end
       end
 
@@ -447,6 +462,7 @@ module bhm_power
       drain_q        <= DRAIN_PHY;
       cmd_q          <= '0;
       taken_q        <= '0;
+      pause_q        <= 1'b0;
       to_sr_q        <= 1'b0;
       scrub_hold_q   <= 1'b0;
       self_refresh_q <= '0;
@@ -466,6 +482,7 @@ module bhm_power
       drain_q        <= drain_d;
       cmd_q          <= cmd_d;
       taken_q        <= taken_d;
+      pause_q        <= pause_d;
       to_sr_q        <= to_sr_d;
       scrub_hold_q   <= scrub_hold_d;
       self_refresh_q <= self_refresh_d;
@@ -513,7 +530,8 @@ module bhm_power
   `BHM_ASSERT(NoScheduleBeforeInit, !init_done_i |-> sched_enable_o == '0 && cmd_valid_o == '0)
   `BHM_ASSERT(OfferOnlyWhileDisabled, cmd_valid_o != '0 |-> sched_enable_o == '0)
   // before init done the ready of the shared path answers the initialization sequencer
-  `BHM_ASSERT(TakeOnlyOffered, init_done_i |-> (cmd_ready_i & ~cmd_valid_o) == '0)
+  `BHM_ASSERT(TakeOnlyOffered, init_done_i && $past(init_done_i) |-> (cmd_ready_i & ~$past
+                               (cmd_valid_o)) == '0)
   `BHM_ASSERT(AckOnlyStopped, phy_upd_ack_o || ctl_upd_req_o |-> sched_enable_o == '0)
   `BHM_ASSERT(AckStartsIdle, $rose(phy_upd_ack_o) || $rose(ctl_upd_req_o) |-> $past(&port_idle_i))
   `BHM_ASSERT(NotBothWindows, !(phy_upd_ack_o && ctl_upd_req_o))
@@ -532,7 +550,7 @@ module bhm_power
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_assert
     `BHM_ASSERT(
         ValidHeldUntilTaken,
-        cmd_valid_o[pc] && !cmd_ready_i[pc] && !withdraw |=> cmd_valid_o[pc] && $stable(cmd_o[pc]))
+        cmd_valid_o[pc] && !pause_d ##1 !cmd_ready_i[pc] |-> cmd_valid_o[pc] && $stable(cmd_o[pc]))
     `BHM_ASSERT(ClosedForSreAndMrs,
                 take[pc] && cmd_q.op inside {ROW_SRE, ROW_MRS} |-> banks_closed_i[pc])
     `BHM_ASSERT(SelfRefreshOnlyInEntry,
@@ -543,6 +561,7 @@ module bhm_power
   `BHM_COVER(PowerDown, state_q == ST_PD)
   `BHM_COVER(SelfRefresh, state_q == ST_SR)
   `BHM_COVER(EntryWithdrawn, withdraw)
+  `BHM_COVER(EntryCompletedAfterPause, pause_q && !none_taken)
   `BHM_COVER(EntryWaitsForScrubOffer, sr_pending && scrub_hold_q && !scrub_idle_i)
   `BHM_COVER(Overrun, overrun_q)
   `BHM_COVER(WindowClosedByRefresh, (phy_upd_ack_o || ctl_upd_req_o) && ref_urgent && !window_done)

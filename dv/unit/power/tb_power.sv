@@ -144,6 +144,8 @@ module tb_power;
   row_op_e                   m_op;
   logic         [       7:0] m_value;
   bit           [NUM_PC-1:0] m_taken;
+  bit                        m_pause;
+  int                        m_pause_kept;
   bit                        m_to_sr;
   bit           [NUM_PC-1:0] m_sr;
   bit                        m_resync;
@@ -168,6 +170,7 @@ module tb_power;
     m_op       = ROW_NOP;
     m_value    = '0;
     m_taken    = '0;
+    m_pause    = 1'b0;
     m_to_sr    = 1'b0;
     m_sr       = '0;
     m_resync   = 1'b0;
@@ -232,7 +235,7 @@ module tb_power;
     end
     for (int pc = 0; pc < NUM_PC; pc++) begin
       bit valid;
-      valid = m_offering() && !m_taken[pc];
+      valid = m_offering() && !m_pause && !m_taken[pc] && !cmd_ready_i[pc];
       if (cmd_valid_o[pc] !== valid) begin
         fail($sformatf(
              "pc%0d cmd_valid %b, model %0d in %s", pc, cmd_valid_o[pc], valid, m_state.name()));
@@ -266,8 +269,10 @@ module tb_power;
     bit                        urgent;
     longint                    window_max;
     model_state_e              next;
+    bit                        pause;
 
-    take = (m_offering() ? ~m_taken : '0) & cmd_ready_i;
+    // a take is reported a cycle after the offer it took
+    take = cmd_ready_i;
     all_taken = &(m_taken | take);
     none_taken = (m_taken == '0) && (take == '0);
     host_idle = &entries_empty;
@@ -309,6 +314,8 @@ module tb_power;
 
     next = m_state;
     m_taken |= take;
+    pause   = m_pause;
+    m_pause = 1'b0;
     case (m_state)
       M_INIT:  if (init_done_i) next = M_ACTIVE;
       M_ACTIVE: begin
@@ -334,9 +341,17 @@ module tb_power;
           end
         end
       end
+      // an entry is withdrawn after a cycle without an offer, unless a take then arrives
       M_PDE: begin
-        if (all_taken) next = M_PD;
-        else if (pd_wake && none_taken) next = M_ACTIVE;
+        if (all_taken) begin
+          next = M_PD;
+          if (pause) m_pause_kept++;
+        end else if (pd_wake && none_taken) begin
+          m_pause = !pause;
+          if (pause) next = M_ACTIVE;
+        end else if (pause) begin
+          m_pause_kept++;
+        end
       end
       M_PD: begin
         m_taken = '0;
@@ -367,7 +382,10 @@ module tb_power;
             next = M_SR;
           end
         end else if ((sr_wake || !dlq_idle || !quiet) && none_taken) begin
-          next = M_ACTIVE;
+          m_pause = !pause;
+          if (pause) next = M_ACTIVE;
+        end else if (pause) begin
+          m_pause_kept++;
         end
       end
       M_SR: begin
@@ -515,29 +533,34 @@ module tb_power;
   endfunction
 
   // environment
-  int p_ready        [NUM_PC];
-  bit auto_mrs_drop;
-  int ctl_ack_delay;
-  int ctl_ack_hold;
-  bit ctl_ack_never;
-  int ctl_req_seen;
-  int ctl_ack_timer;
-  int mrs_done_seen;
-  int overruns_seen;
-  int resyncs_seen;
-  int ack_rises;
-  int ctl_rises;
-  bit mrs_drop_next;
-  bit ack_prev;
-  bit ctl_prev;
-  int ack_high_run;
-  int ack_rise_cycle;
-  int ctl_rise_cycle [     $];
+  int              p_ready        [NUM_PC];
+  bit              auto_mrs_drop;
+  int              ctl_ack_delay;
+  int              ctl_ack_hold;
+  bit              ctl_ack_never;
+  int              ctl_req_seen;
+  int              ctl_ack_timer;
+  int              mrs_done_seen;
+  int              overruns_seen;
+  int              resyncs_seen;
+  int              ack_rises;
+  int              ctl_rises;
+  bit              mrs_drop_next;
+  bit              ack_prev;
+  bit              ctl_prev;
+  int              ack_high_run;
+  int              ack_rise_cycle;
+  int              ctl_rise_cycle [     $];
 
   // one cycle: check, drive this cycle's inputs, step the model
+  bit [NUM_PC-1:0] take_pending;
+
   task automatic cycle();
     bit [NUM_PC-1:0] take;
     @(negedge clk_i);
+    cmd_ready_i  = take_pending;
+    take_pending = '0;
+    #0.01;
     if (rst_ni) check_outputs();
 
     // retention unit drops its request the cycle after done
@@ -585,12 +608,13 @@ module tb_power;
     if (phy_upd_ack_o) ack_high_run++;
     ack_prev = phy_upd_ack_o;
 
-    // scheduler stand-in: takes an offered command at random, never while enabled
+    // Scheduler stand-in: takes an offered command at random, never while enabled, and
+    // reports the take from its command register in the next cycle.
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      cmd_ready_i[pc] = cmd_valid_o[pc] && !sched_enable_o[pc] && recovering_i[pc] == 1'b0 &&
+      take[pc] = cmd_valid_o[pc] && !sched_enable_o[pc] && recovering_i[pc] == 1'b0 &&
           ($urandom_range(99) < p_ready[pc]);
     end
-    take = cmd_valid_o & cmd_ready_i;
+    take_pending = take;
 
 
     for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -704,6 +728,7 @@ module tb_power;
     end
     ctl_upd_ack_i = 1'b0;
     cmd_ready_i   = '0;
+    take_pending  = '0;
     mrs_drop_next = 1'b0;
     rst_ni        = 1'b1;
   endtask
@@ -874,7 +899,7 @@ module tb_power;
     run(2);
     if (m_taken != '0) fail("PREA taken before the frame, so the entry cannot be abandoned");
     sb_idle_i[0] = 1'b0;
-    run(1);
+    run(2);
     if (m_state != M_ACTIVE) fail("entry not abandoned");
     sb_idle_i  = '1;
     p_ready[0] = 60;
@@ -1330,6 +1355,7 @@ module tb_power;
     for (int s = M_PDE; s <= M_MRS; s++) test_reset_in(model_state_e'(s));
     for (int i = 0; i < 6; i++) test_random(20000);
 
+    $display("FIGURE entries completed after a pause %0d", m_pause_kept);
     $display("FIGURE checks %0d pde %0d pdx %0d sre %0d srx %0d prea %0d mrs %0d", checks,
              pde_count[0] + pde_count[1], pdx_count[0] + pdx_count[1], sre_count[0] + sre_count[1],
              srx_count[0] + srx_count[1], prea_count[0] + prea_count[1],
