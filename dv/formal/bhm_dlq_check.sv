@@ -96,15 +96,16 @@ module bhm_dlq_check
       ack_row_cmd_i.row[ROW_BITS-1:0] == key_row;
   assign key_offer = key_valid && req_valid_o && req_cmd_o.op == ROW_ACT &&
       req_cmd_o.bank == MAX_BANK_W'(key_bank) && req_cmd_o.row == MAX_ROW_W'(key_row);
-  // the grant comes from the scheduler's register and answers the offer of the previous cycle
+  // The grant comes from the scheduler's register and answers the offer of the previous
+  // cycle, which names a retired entry when an acknowledgement came in that cycle or before.
   logic key_offer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) key_offer_q <= 1'b0;
-    else key_offer_q <= key_offer;
+    else key_offer_q <= key_offer && !key_ack_q && !key_ack;
   end
 
-  assign key_issue = key_offer_q && req_gnt_i && !key_ack_q;
+  assign key_issue = key_offer_q && req_gnt_i;
 
   // entries of the followed row that have not retired, and of those the ones issued
   logic [COUNT_W-1:0] live_q;
