@@ -1560,7 +1560,8 @@ burst is read first, against a target of RL + 14.
      - 1
    * - scheduler stages
      - 2
-   * - PHY port launch register, write-buffer read, output register
+   * - scheduler command register (the PHY port's launch stage), write-buffer read,
+       output register
      - 3
    * - check burst, when it is not cached
      - 1

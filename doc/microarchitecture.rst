@@ -42,9 +42,13 @@ pins, the registers and the rules seen from outside are specified in
       bhm_init offers initialization commands to both schedulers, and
       bhm_regs (APB4) drives the settings of all units and collects status.
 
-A command chosen by the scheduler in cycle *t* is seen by the tracker, the
-queue and the refresh engine in cycle *t*, so it shows in the readiness and the
-queue state at *t* + 1. The PHY command port puts it on the pins at *t* + 3.
+A command chosen by the scheduler in cycle *t* is held in the scheduler's
+command register in cycle *t* + 1, where the tracker, the queue, the check-burst
+cache, the refresh engine, the deadline queue and the PHY command port take it.
+It shows in the tracker's state at *t* + 2 and in the queue state at *t* + 2.
+The register is the PHY port's launch stage, so the command is on the pins at
+*t* + 3. No path runs from the tracker's readiness through a pick into another
+unit in one cycle.
 
 The shared modules are ``bhm_fifo`` (registered count, no push when full),
 ``bhm_rr_arb``, ``bhm_age_matrix``, ``bhm_sync`` and ``bhm_ram_1r1w``. The RAM
@@ -179,13 +183,16 @@ same compare on slot[4:2] sets the check-shared flag for the ECC datapath.
 A read attaches to the last write of its line when that write is full and has
 issued no burst. The read is ready at once, takes the buffer slot of the write
 and issues two forwarded bursts. The write counts its attached reads and is
-not ready until each has issued its last forwarded burst. The attach is
-settled a cycle after the insert, from registered commands. When the write
-issued its first burst in the cycle of the insert, the attach is undone and
-the read waits behind the write like any other. The compare with the write's
-first burst is made before the register, which holds the undone read one-hot,
-so the forward and ready flags that the picks read stay one gate from a flop.
-A read that meets any other write waits behind it.
+not ready until each has issued its last forwarded burst. The queue sees a
+burst a cycle after its choice, so the write may already have a burst chosen
+when the read attaches. The attach is therefore checked against the write's
+first burst in the command register in the cycle of the insert and in the
+cycle after it, which holds the burst chosen in the insert cycle. In either
+case the attach is undone and the read waits behind the write like any other.
+The first compare is made before a register that holds the undone read
+one-hot, so the forward and ready flags that the picks read stay one gate from
+a flop, and the second clears the read's forward flag before stage 1 first
+offers the read. A read that meets any other write waits behind it.
 
 An entry advances on each burst the scheduler itself issues (phase DATA1, or
 DONE on the last burst). RMW and SCRUB entries start in a read phase, which is
@@ -203,7 +210,7 @@ Result          Effect on the entry
 When the write buffer has taken the merged line, ``merge_done`` turns the
 entry into a write (``RMW_WRITE``, write set, phase DATA0), and it issues two
 write bursts. A write-direction entry (WRITE, CHECK_WB, or RMW and SCRUB in
-their write phase) retires in the cycle after its last burst is chosen. A READ
+their write phase) retires in the cycle after its last burst reaches the queue. A READ
 or SCRUB entry that is done retires once its predecessor has retired, so a
 later write to the line waits while a read of it is in flight. The pending
 write count follows the write-direction entries with a burst left: WRITE and
@@ -212,11 +219,12 @@ last write burst.
 
 The row-hit flag of an entry is set at insert from the open-row table when its
 bank is open on its row with no auto-precharge pending. After that it follows
-the chosen ACT, PRE, PREA, REF, RDA and WRA commands one cycle late, which
-keeps the update off the pick path. The stale cycle is harmless because a
-column command also needs the bank open with tRCD met in the tracker. The
-per-bank hit summary is patched for the lagging command, and stage 1 gives a
-bank activated in the previous cycle no PRE candidate.
+the ACT, PRE, PREA, REF, RDA and WRA commands of the command register one cycle
+late, which keeps the update off the path of the tracker's state. The stale
+cycles are harmless because a column command also needs the bank open with
+tRCD met in the tracker. The per-bank hit summary is patched for the lagging
+command, and stage 1 gives a bank activated in either of the two previous
+cycles no PRE candidate.
 
 A 12-bit saturating age counter marks an entry starving once it reaches
 ``age_cap``. A starving entry still yields the row slot to weak-row
@@ -232,8 +240,10 @@ Scheduler
 =========
 
 ``bhm_sched_stage1`` reads the registered queue state and registers candidate
-flags for stage 2. Only ready entries that have issued no burst take part, and
-an entry that the check-burst cache reports as blocked is left out too, so
+flags for stage 2. Only ready entries that have issued no burst take part. An
+entry whose burst is in the command register is left out, because the queue
+has not seen it yet, and so is an entry that the check-burst cache reports as
+blocked, so
 that its row hits cannot keep the write-back that would free an entry from
 opening its own row. The blocked flags arrive a cycle behind the queue state,
 which is harmless because the column pick checks them again. In each bank it
@@ -247,7 +257,10 @@ starving miss of the current direction is not blocked unless a hit of either
 direction is older. Counting only the hits of the current direction let a
 starving write and an older read of another row of one bank close and reopen
 the bank in turn while the direction changed every cycle, and no column command
-issued. Stage 1 also prepares the opcodes of both bursts of each entry, with
+issued. The open banks that stage 1 uses are the tracker's with the row
+command in the register applied, so a bank precharged in cycle *t* has an ACT
+candidate in cycle *t* + 2, at the minimum tRP. Stage 1 also prepares the
+opcodes of both bursts of each entry, with
 RDA or WRA when the entry may close its row, never for the read phase of an
 RMW or SCRUB entry or for a write-back. It marks the write-back entries,
 registers each entry's bank as a one-hot vector, and summarizes the banks with
@@ -388,6 +401,54 @@ between ``idle_min`` and ``idle_max``, and only banks whose limit is at
 ``idle_min`` use auto-precharge. The policy follows the chosen commands one
 cycle late, which keeps it off the pick path.
 
+Command register
+----------------
+
+The row command, the column choice with its one-hot queue entry, the grants of
+refresh and weak-row requests and the take of an initialization or power
+command are registered before any other unit sees them. While the replay unit
+is active, the register takes its commands instead of the scheduler's, so
+recovery, replay, initialization and power commands pass the same register and
+the same readiness correction. The refresh engine and the queue's burst and
+write-count updates take only the scheduler's own commands, so a replayed REF
+is not counted twice and a replayed burst does not advance its entry.
+
+The tracker counts a command in the cycle after its choice, while it is in the
+register, and its state shows it a cycle later. A pick therefore meets exactly
+one command of each slot in flight, the one in the register. The tracker masks
+its readiness outputs for it, so that the scheduler, the replay unit, the
+refresh engine and the deadline queue all read corrected readiness. A rule
+from the command in flight to one chosen now would be one cycle long, so only
+the rules of two cycles or more mask anything. A rule of one cycle, such as
+tCCD between consecutive bursts, never does, and streams keep a command in
+every cycle.
+
+========================  ==================================================
+Command in flight         Readiness masked in the cycle it is in flight
+========================  ==================================================
+ACT or REFpb, bank *b*    every command to bank *b*, ACT and REFpb to banks of
+                          its group when tRRD_L > 1 and to the other groups
+                          when tRRD_S > 1, every ACT and REFpb when the
+                          window of the fourth activation back is not done
+PRE, bank *b*             every command to bank *b*
+RD or RDA, bank *b*       RD to its group when tCCD_L > 1 and to the other
+                          groups when tCCD_S > 1, every WR when tRTW > 1, PRE
+                          of bank *b* when tRTP > 1
+WR or WRA, bank *b*       WR to its group when tCCD_L > 1 and to the other
+                          groups when tCCD_S > 1, every RD when WL + 1 + tWTR
+                          > 1, PRE of bank *b* when WL + 1 + tWR > 1
+RDA or WRA, bank *b*      also RD, WR and PRE of bank *b*
+PREA, REF, MRS, PDE,      every command
+PDX, SRE or SRX
+any command               PREA, REF, MRS, PDE, PDX, SRE and SRX
+========================  ==================================================
+
+The last row is stricter than the device rules. It costs at most one cycle
+before a channel command, because the column pick already leaves out every
+bank once a PREA or REF is requested. The banks of a row command in flight are
+also taken out of the idle and ACT-ready outputs that the refresh engine and
+the deadline queue use to choose their offers.
+
 Sideband receiver
 =================
 
@@ -461,9 +522,11 @@ readiness of the bank.
 While the queue is urgent, an offer that is not the oldest candidate (picked
 before the urgency reached the encoders) is dropped, and the urgency of a
 request is registered with it, so an urgent request always names the oldest
-candidate. A grant of an ACT sets the entry's issued flag. Because the
-registered offer is a cycle old, no request is shown in the cycle after a
-grant.
+candidate. The grant comes from the scheduler's command register and names the
+request of the previous cycle, whose index is kept for it. A grant of an ACT
+sets that entry's issued flag. Because the registered offer is a cycle old, no
+request is shown in the cycle after a grant arrives, and in the cycle between
+the choice and the grant the tracker masks the ACT of the entry's bank.
 
 ==================  ======  ==================================================
 Port                Dir     Description
@@ -489,24 +552,30 @@ Bank and timing tracker
 
 ``bhm_timing`` keeps the open-row table (open flag, row and a pending
 auto-precharge flag per bank) and all timing counters of the pseudo channel.
-From the commands chosen in the current cycle it produces per-bank readiness
-for ACT, PRE, RD, WR and REFpb, and per-PC readiness for PREA, REF, MRS, PDE,
-PDX, SRE and SRX. Forwarded bursts do not reach it.
+It takes the commands from the scheduler's register and produces per-bank
+readiness for ACT, PRE, RD, WR and REFpb, and per-PC readiness for PREA, REF,
+MRS, PDE, PDX, SRE and SRX, masked for the commands in flight as described for
+the command register. Forwarded bursts do not reach it.
 
-Each counter is a ``bhm_timing_timer``, a down counter that a command loads
-with its time minus one. When several commands load it in one cycle the
-largest value wins, and a load does not shorten the running count. The done
-flag is a register, and the timer also gives the value that the flag takes at
-the next edge.
+Each counter is a ``bhm_timing_timer``, a down counter. Every rule is timed
+from the cycle of choice, as the commands reach the pins a fixed three cycles
+later. A command arrives a cycle after its choice, so it loads its time minus
+two, and a rule of one or two cycles loads nothing. An auto-precharge fires in
+the tracker's own cycle, so it loads tRP minus one. When several commands load
+a timer in one cycle the largest value wins, and a load does not shorten the
+running count. The done flag is a register, and the timer also gives the value
+that the flag takes at the next edge.
 
 The per-bank readiness for ACT, PRE, RD and WR, which the scheduler's picks
 read, is itself a register. It is loaded with the same terms taken from the
 next state (the open and auto-precharge flags, the next done flags, the busy
 flags and the FAW pointer), so it equals the readiness of the current state,
 and an assertion checks that. The picks then start from flops, and the loop
-from a chosen command back to the next choice closes through the timers'
-next state instead of through their outputs. The other readiness signals are
-formed from the current state.
+from a command back to the next choice closes through the timers' next state
+instead of through their outputs. The other readiness signals are formed from
+the current state. The FAW slot after the one the next activation loads is
+registered the same way, because an activation in flight makes the fourth
+activation back the one loaded three activations before it.
 
 ========================  ==========================  ==================================
 Timer                     Instances                   Loaded by, with
@@ -528,7 +597,8 @@ no PRE or column command in between. The FAW check reads the timer that was
 loaded by the fourth ACT back.
 
 A REF marks the pseudo channel busy for tRFC, and a REFpb marks its bank busy
-for tRFCpb. A refresh becomes due one cycle before its time has passed and
+for tRFCpb, both counted from the choice. A refresh becomes due one cycle
+before its time has passed and
 ends at the next edge if ``dev_busy_i`` is low or its own extension has
 reached ``busy_limit`` cycles. The due flags are registers, loaded from the
 next count. The all-bank REF and every bank have an extension counter that
@@ -550,8 +620,9 @@ both the set of due refreshes and the set of those at the limit, and
 because the pin arrives late. The offset to the pins is taken off each count
 before the tree.
 
-The tracker is stricter than the device rules in two places. No command is
-ready during an all-bank REF, and PRE is ready only for an open bank.
+The tracker is stricter than the device rules in three places. No command is
+ready during an all-bank REF, PRE is ready only for an open bank, and no
+channel command is ready while any command is in flight.
 
 Refresh engine
 ==============
@@ -644,7 +715,11 @@ Tier  Bank of the round, not busy and not claimed, that is
 
 The next request is chosen from the readiness of the current cycle and shown
 from a register in the next cycle, where it is checked again against the live
-readiness. A granted request is not shown again.
+readiness. The grant comes from the scheduler's command register and names the
+request shown in the previous cycle, which the engine keeps beside it. A
+granted request is not shown again after the grant arrives, and while it is
+still shown the tracker's mask for the command in flight keeps it from being
+granted twice.
 
 ``bhm_temp_filter`` synchronizes ``temp_rate_i`` and accepts a new code once
 it has been stable for ``temp_stable`` cycles. It outputs a shift of 0, 1 or
@@ -654,8 +729,9 @@ PHY command port and read return
 ================================
 
 ``bhm_phy_port`` has three register stages after the choice. The launch
-register takes the choice before it addresses the write buffer, which keeps
-the RAM address off the pick path of the scheduler. A write-back (a WR of a
+stage is the scheduler's command register, which keeps the write buffer's RAM
+address off the pick path, and the port registers beside it whether the
+command came from replay or from the recovery. A write-back (a WR of a
 check column) reads its data and byte enables from the check-burst cache
 instead, also when it is replayed. Both reads are registered, so the alignment
 stage holds the commands level with the write data. The output stage registers
@@ -677,9 +753,10 @@ some of its enables set.
 =====================  ======================================================
 Cycle                  Action
 =====================  ======================================================
-*t*                    choice through the command mux, tracker and queue
-                       update
-*t* + 1                launch register, write buffer read
+*t*                    choice, replay or recovery command selected ahead of
+                       the command register
+*t* + 1                command register as the launch stage, tracker,
+                       queue and cache update, write buffer read
 *t* + 2                alignment register, write data ready, read-return tag
                        pushed
 *t* + 3                records with parity, write data and byte enables on
@@ -691,18 +768,18 @@ Cycle                  Action
                        the cache entry of a write-back released
 =====================  ======================================================
 
-Command mux
------------
+Recovery commands
+-----------------
 
-``bhm_pc`` places a mux between the scheduler and the units that follow it.
-While the port's replay unit is active, it selects the replay unit's row
-command and column choice, and the port's ``hold_o`` stops the scheduler. The
-tracker, the PHY port and the queue's row-hit tracking take the mux output.
-The refresh engine and the queue's burst and write-count updates take the
-scheduler's own choice, so a replayed REF is not counted twice and a replayed
-burst does not advance its entry. The deadline queue sees the replayed and
-recovery commands through the tracker's open-row state and the acknowledged
-row commands.
+While the port's replay unit is active, the scheduler's command register takes
+the replay unit's row command and column choice, and the port's ``hold_o``
+stops the scheduler. The tracker, the PHY port and the queue's row-hit
+tracking take every registered command. The deadline queue sees the replayed
+and recovery commands through the tracker's open-row state and the
+acknowledged row commands. Because the register is the launch stage, a command
+chosen in the cycle before ``hold_o`` rises is waited for by the drain, counted
+in the port's idle output and in the read-tag count, and held in the replay
+buffer like any other.
 
 Replay buffer
 -------------
@@ -755,8 +832,9 @@ REPLAY       issue the entry at the replay pointer when the tracker allows
              both its records, and move the pointer
 ===========  ================================================================
 
-The tracker's own power state is followed in two flops from every chosen
-command, because the tracker counts ignored commands as issued.
+The tracker's own power state is followed in two flops from every command of
+the launch stage, in step with the tracker, because the tracker counts ignored
+commands as issued.
 
 Read tags at a replay
 ---------------------
@@ -888,9 +966,12 @@ saturate. The thresholds are registered from the settings, one less than each
 setting, so a setting of 0 acts as 1 and a new setting takes effect a cycle
 later.
 
-A withdrawal is decided against the ready of the same cycle, so an offer that a
-scheduler takes in the cycle of an exit condition is completed. Withdrawal
-applies only to PDE and to the PREA and SRE of a self-refresh entry. The
+A scheduler reports its take from its command register, a cycle after the
+offer it took. On an exit condition with nothing taken, the offer is therefore
+paused for a cycle, in which the takes of the last offer arrive. The entry is
+withdrawn when none arrives, and otherwise it is completed on both pseudo
+channels and left by the usual exit. Withdrawal applies only to PDE and to the
+PREA and SRE of a self-refresh entry. The
 self-refresh entry also requires the sideband idle inputs of the two previous
 cycles, because a frame that has just ended reaches its deadline queue a cycle
 or two after its receiver turns idle.
@@ -1111,20 +1192,24 @@ are the ones to watch in synthesis at 2.5 ns.
 ===============================  ==============================================================
 Path                             Logic
 ===============================  ==============================================================
-launch register to write buffer  out of ``bhm_pc`` to the read port of the buffer copy in the
+command register to write buffer out of ``bhm_pc`` to the read port of the buffer copy in the
                                  host port, wire delay only
 write buffer to PHY port         RAM read data and half select in the host port, into the
                                  output register or the forward FIFO of the PHY port
-scheduler to tracker             chosen commands through the command mux into the timers and
-                                 the open-row table
-tracker to replay unit           readiness of the entry's banks into the replay command and the
-                                 command mux
-scheduler to queue               chosen commands and the one-hot entry of the column command
-                                 into burst phase, row hits and write count
+command register to tracker      registered commands into the timers, the open-row table and
+                                 the masks for commands in flight
+tracker to replay unit           masked readiness of the entry's banks into the replay command
+                                 and the command register
+command register to queue        registered commands and the one-hot entry of the column
+                                 command into burst phase, row hits, write count and the attach
+                                 check
 queue to scheduler               ready flags, formed from registered dependencies and the
                                  attach check, into the stage 2 column request
-scheduler to refresh engine      chosen REF into the active timing set, grant into the balance
-tracker to scheduler             live readiness qualifies the registered refresh request
+command register to refresh      registered REF into the active timing set, registered grant into
+engine                           the balance
+command register to cache        registered pick into the lookup of every queue entry and the
+                                 choice of the entry to replace
+tracker to scheduler             masked readiness qualifies the registered refresh request
 read return to scheduler         tag and forward credits into the column request
 insert FIFO to queue             same-line compare over all queue entries
 splitter to reorder buffer       map into the decode-error flag, ID into the 128-entry tail
@@ -1172,28 +1257,33 @@ for a write-back that is queued or in flight.
 
 The cache keeps, for every queue entry, whether its group is cached and in
 which entry. The queue reports the slots that its host and internal inserts
-take, and each insert is compared with the 16 tags in its cycle. An
-allocation is applied in the cycle after the pick from registers: its tag is
-compared with every queue entry, and the entries that pointed at the evicted
-group lose their hit. The stored index is therefore as of the previous
-cycle's tags, and the lookup adds the previous cycle's allocation to it. This
-costs one compare per insert port and one per queue entry instead of one per
-queue entry and tag, and it keeps the pick off the lookup. From the index the
-cache registers, per entry, whether its group is cached, whether it must
-issue a fill, whether it is blocked, and the entry index it uses (the hit, or
-the entry that an allocation would take). These bits are one cycle behind the
-queue, like the scheduler's stage 1. An entry pick that allocates
-is always followed by at least one continuation burst, so the next pick sees
-the allocation in the registered lookup. Only picks take entries away, so the
-registered lookup never names an entry that has gone.
+take, and each insert is compared with the 16 tags in its cycle. The cache
+takes the pick from the scheduler's command register, a cycle after its
+choice. The lookup registered in that cycle serves the next choice, so it
+counts the registered pick as already applied. Its allocation is compared with
+every queue entry and with both inserts, and the entries that pointed at the
+evicted group lose their hit. Its entry is not offered for replacement,
+because a hit pins it and an allocation takes it, and an allocated entry is
+covered only by the pick's own fill. This costs one compare per insert port
+and one per queue entry instead of one per queue entry and tag, and it keeps
+the pick off the lookup. From the index the cache registers, per entry,
+whether its group is cached, whether it must issue a fill, whether it is
+blocked, and the entry index it uses (the hit, or the entry that an allocation
+would take). These bits are one cycle behind the queue, like the scheduler's
+stage 1. An entry pick that allocates or pins is always followed by at least
+one continuation burst, so the next pick sees it in the registered lookup.
+Only picks take entries away, so the registered lookup never names an entry
+that has gone.
 
 The cache acts on the scheduler's first burst of each pick. A read pins its
 entry and, when the pick issues a fill, counts the fill. A write pins its
 entry until its last burst has deposited. A write-back moves the dirty bytes
 into its write-back mask and marks the entry in flight until the PHY port's
-acknowledgement. Each byte counts the pending fills that must skip it because
-it was dirty while they were in flight, and a fill writes only the bytes that
-are not valid and not skipped. Deposits come from the port's alignment stage, replays included, and
+acknowledgement. The launch stage reads a write-back in the cycle its pick
+reaches the cache, so the read takes the mask that the pick sets. Each byte
+counts the pending fills that must skip it because it was dirty while they
+were in flight, and a fill writes only the bytes that are not valid and not
+skipped. Deposits come from the port's alignment stage, replays included, and
 only the original write's last burst releases the pin.
 
 A write-back is requested for the lowest dirty entry that is neither queued nor
@@ -1209,8 +1299,8 @@ issues three bursts, so the next pick comes after the registered lookup has
 seen the count.
 
 A flush sets a busy flag that stays set until the cycle in which the queue
-shows no write entry with a burst left, a counter of write picks whose last
-deposit has not arrived is zero, no byte is dirty and no write-back is
+shows no write entry with a burst left, no write pick is in the command
+register, a counter of write picks whose last deposit has not arrived is zero, no byte is dirty and no write-back is
 offered, queued or in flight. The flush only watches the drain, so it adds no
 path to the scheduler. The hit, miss, fill and write-back counters register
 the pick's events first and count a cycle later.
