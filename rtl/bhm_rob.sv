@@ -76,8 +76,14 @@ module bhm_rob
   logic [NUM_PC:0][ROB_IDX_W-1:0] source_idx;
   logic [NUM_PC:0] source_head;
   logic [NUM_PC:0] source_tail;
+  logic [NUM_PC:0] source_linked;
+  logic [NUM_PC:0] source_single;
+  logic [NUM_PC:0][ROB_IDX_W-1:0] source_next;
   logic [ROB_DEPTH-1:0] wr_onehot;
   logic wr_is_head;
+  logic wr_linked;
+  logic wr_single;
+  logic [ROB_IDX_W-1:0] wr_next;
 
   // pick
   logic [ROB_DEPTH-1:0] candidate;
@@ -88,47 +94,32 @@ module bhm_rob
   logic [ROB_IDX_W-1:0] gnt_idx_tree;
   logic [ROB_IDX_W-1:0] gnt_next;
   logic gnt_linked;
-  logic [AXI_ID_W-1:0] gnt_id;
-  logic [BEATS_W-1:0] gnt_beats;
-  logic gnt_last;
   logic gnt_single;
-  logic gnt_decerr;
-  logic gnt_poison;
   logic take_gnt;
   logic bypass;
   logic pick_fire;
   logic [ROB_DEPTH-1:0] pick;
   logic [ROB_IDX_W-1:0] pick_next;
   logic pick_linked;
-  logic [AXI_ID_W-1:0] pick_id;
-  logic [BEATS_W-1:0] pick_beats;
-  logic pick_last;
   logic pick_single;
-  logic pick_decerr;
-  logic pick_poison;
 
   // output stage
   logic o_valid_q;
   logic o_valid_d;
   logic [ROB_DEPTH-1:0] o_entry_q;
   logic [ROB_DEPTH-1:0] o_entry_d;
-  logic [AXI_ID_W-1:0] o_id_q;
-  logic [AXI_ID_W-1:0] o_id_d;
-  logic [BEATS_W-1:0] o_beats_q;
-  logic [BEATS_W-1:0] o_beats_d;
+  logic [BEATS_W-1:0] o_beat_q;
+  logic [BEATS_W-1:0] o_beat_d;
   logic o_final_q;
   logic o_final_d;
-  logic o_last_q;
-  logic o_last_d;
-  axi_resp_e o_resp_q;
-  axi_resp_e o_resp_d;
-  logic o_poison_q;
-  logic o_poison_d;
-  logic o_zero_q;
-  logic o_zero_d;
   logic o_bypass_q;
   logic o_bypass_d;
   logic [LINE_W-1:0] o_data_q;
+  logic [AXI_ID_W-1:0] out_id;
+  logic [BEATS_W-1:0] out_beats;
+  logic out_last;
+  logic out_decerr;
+  logic out_poison;
   logic beat_fire;
   logic free_fire;
   logic [ROB_DEPTH-1:0] free_onehot;
@@ -213,15 +204,26 @@ module bhm_rob
     for (int unsigned s = 0; s <= NUM_PC; s++) begin
       source_head[s] = head_q[source_idx[s]] || succ_onehot_q[source_idx[s]];
       source_tail[s] = tail_match[source_idx[s]];
+      source_linked[s] = linked_q[source_idx[s]];
+      source_single[s] = single_q[source_idx[s]];
+      source_next[s] = next_q[source_idx[s]];
       wr_onehot = wr_onehot | (decode(source_idx[s]) & {ROB_DEPTH{wr_source[s]}});
     end
   end
 
-  assign wr_is_head = |(wr_source & source_head);
+  always_comb begin
+    wr_is_head = |(wr_source & source_head);
+    wr_linked  = |(wr_source & source_linked);
+    wr_single  = |(wr_source & source_single);
+    wr_next    = '0;
+    for (int unsigned s = 0; s <= NUM_PC; s++) begin
+      wr_next = wr_next | (source_next[s] & {ROB_IDX_W{wr_source[s]}});
+    end
+  end
 
   // pick among chain heads with data
   assign candidate = (head_q | succ_onehot_q) & present_q;
-  assign advance = !o_valid_q || (s_axi_rready_i && o_final_q);
+  assign advance   = !o_valid_q || (s_axi_rready_i && o_final_q);
 
   bhm_rr_arb #(
       .N(ROB_DEPTH)
@@ -235,26 +237,18 @@ module bhm_rob
       .valid_o  (gnt_valid)
   );
 
-  // stored line fields, by grant
+  // Only the chain link and the single-beat flag are taken by grant. The fields that go
+  // to R are read from the output entry in the next cycle, which keeps their select and its
+  // fan-out off the arbiter's path.
   always_comb begin
     gnt_next   = '0;
     gnt_linked = 1'b0;
-    gnt_id     = '0;
-    gnt_beats  = '0;
-    gnt_last   = 1'b0;
     gnt_single = 1'b0;
-    gnt_decerr = 1'b0;
-    gnt_poison = 1'b0;
     for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
       if (gnt[k]) begin
         gnt_next   = gnt_next | next_q[k];
         gnt_linked = gnt_linked | linked_q[k];
-        gnt_id     = gnt_id | id_q[k];
-        gnt_beats  = gnt_beats | beats_q[k];
-        gnt_last   = gnt_last | last_q[k];
         gnt_single = gnt_single | single_q[k];
-        gnt_decerr = gnt_decerr | decerr_q[k];
-        gnt_poison = gnt_poison | poison_q[k];
       end
     end
   end
@@ -267,14 +261,9 @@ module bhm_rob
   assign bypass = advance && !gnt_valid && wr_is_head;
   assign pick_fire = take_gnt || bypass;
   assign pick = (gnt & {ROB_DEPTH{take_gnt}}) | (wr_onehot & {ROB_DEPTH{bypass}});
-  assign pick_next = gnt_valid ? gnt_next : next_q[wr_line.rob_idx];
-  assign pick_linked = gnt_valid ? gnt_linked : linked_q[wr_line.rob_idx];
-  assign pick_id = gnt_valid ? gnt_id : id_q[wr_line.rob_idx];
-  assign pick_beats = gnt_valid ? gnt_beats : beats_q[wr_line.rob_idx];
-  assign pick_last = gnt_valid ? gnt_last : last_q[wr_line.rob_idx];
-  assign pick_single = gnt_valid ? gnt_single : single_q[wr_line.rob_idx];
-  assign pick_decerr = gnt_valid && gnt_decerr;
-  assign pick_poison = gnt_valid ? gnt_poison : wr_line.poison;
+  assign pick_next = gnt_valid ? gnt_next : wr_next;
+  assign pick_linked = gnt_valid ? gnt_linked : wr_linked;
+  assign pick_single = gnt_valid ? gnt_single : wr_single;
 
   // the successor is a candidate in the next cycle and a plain head after that
   assign succ_valid_d = pick_fire && pick_linked;
@@ -353,40 +342,25 @@ module bhm_rob
   );
 
   // The output entry is kept one-hot, which takes the grant's index encode and the decode of
-  // the free off the path from the arbiter.
+  // the free off the path from the arbiter. The beat index counts up from the pick, so the
+  // entry's beat count is needed only after it is registered.
   always_comb begin
     o_valid_d  = o_valid_q;
     o_entry_d  = o_entry_q;
-    o_id_d     = o_id_q;
-    o_beats_d  = o_beats_q;
+    o_beat_d   = o_beat_q;
     o_final_d  = o_final_q;
-    o_last_d   = o_last_q;
-    o_resp_d   = o_resp_q;
-    o_poison_d = o_poison_q;
-    o_zero_d   = o_zero_q;
     o_bypass_d = o_bypass_q;
     if (pick_fire) begin
       o_valid_d  = 1'b1;
       o_entry_d  = pick;
-      o_id_d     = pick_id;
-      o_beats_d  = pick_beats;
+      o_beat_d   = '0;
       o_final_d  = pick_single;
-      o_last_d   = pick_last;
-      o_poison_d = pick_poison;
-      o_zero_d   = pick_decerr;
       o_bypass_d = bypass;
-      if (pick_decerr) begin
-        o_resp_d = AXI_RESP_DECERR;
-      end else if (o_poison_d) begin
-        o_resp_d = AXI_RESP_SLVERR;
-      end else begin
-        o_resp_d = AXI_RESP_OKAY;
-      end
     end else if (advance) begin
       o_valid_d = 1'b0;
     end else if (beat_fire) begin
-      o_beats_d = o_beats_q - BEATS_W'(1);
-      o_final_d = (o_beats_q == BEATS_W'(2));
+      o_beat_d  = o_beat_q + BEATS_W'(1);
+      o_final_d = (o_beat_q + BEATS_W'(2) == out_beats);
     end
   end
 
@@ -394,24 +368,14 @@ module bhm_rob
     if (!rst_ni) begin
       o_valid_q  <= 1'b0;
       o_entry_q  <= '0;
-      o_id_q     <= '0;
-      o_beats_q  <= '0;
+      o_beat_q   <= '0;
       o_final_q  <= 1'b0;
-      o_last_q   <= 1'b0;
-      o_resp_q   <= AXI_RESP_OKAY;
-      o_poison_q <= 1'b0;
-      o_zero_q   <= 1'b0;
       o_bypass_q <= 1'b0;
     end else begin
       o_valid_q  <= o_valid_d;
       o_entry_q  <= o_entry_d;
-      o_id_q     <= o_id_d;
-      o_beats_q  <= o_beats_d;
+      o_beat_q   <= o_beat_d;
       o_final_q  <= o_final_d;
-      o_last_q   <= o_last_d;
-      o_resp_q   <= o_resp_d;
-      o_poison_q <= o_poison_d;
-      o_zero_q   <= o_zero_d;
       o_bypass_q <= o_bypass_d;
     end
   end
@@ -420,14 +384,33 @@ module bhm_rob
     if (bypass) o_data_q <= wr_line.data;
   end
 
+  // An entry's fields hold from its allocation to its free, and a bypassed line writes its
+  // poison flag in the cycle the entry is picked, so the output entry selects them directly.
+  always_comb begin
+    out_id     = '0;
+    out_beats  = '0;
+    out_last   = 1'b0;
+    out_decerr = 1'b0;
+    out_poison = 1'b0;
+    for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
+      if (o_entry_q[k]) begin
+        out_id     = out_id | id_q[k];
+        out_beats  = out_beats | beats_q[k];
+        out_last   = out_last | last_q[k];
+        out_decerr = out_decerr | decerr_q[k];
+        out_poison = out_poison | poison_q[k];
+      end
+    end
+  end
+
   // R channel
   assign s_axi_rvalid_o = o_valid_q;
-  assign s_axi_rid_o = o_id_q;
+  assign s_axi_rid_o = out_id;
   assign s_axi_rdata_o = ({LINE_W{o_bypass_q}} & o_data_q) |
-      ({LINE_W{!o_bypass_q && !o_zero_q}} & ram_rd_data);
-  assign s_axi_rresp_o = o_resp_q;
-  assign s_axi_rlast_o = o_last_q && o_final_q;
-  assign s_axi_ruser_o = o_poison_q;
+      ({LINE_W{!o_bypass_q && !out_decerr}} & ram_rd_data);
+  assign s_axi_rresp_o = out_decerr ? AXI_RESP_DECERR : out_poison ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign s_axi_rlast_o = out_last && o_final_q;
+  assign s_axi_ruser_o = out_poison;
 
   // R handshake
 `ifndef SYNTHESIS
