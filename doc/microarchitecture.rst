@@ -148,6 +148,15 @@ stalls. The output stage repeats the line on each of its beats, sets RLAST on
 the last beat of the last line, and answers DECERR with zero data for a decode
 error and SLVERR when the poison flag is set. The final beat frees the entry.
 
+The output register holds the picked entry as a one-hot vector, a beat index
+that counts up from the pick, and a final-beat flag. Only the successor link
+and the single-beat flag are selected by the grant. The ID, the beat count and
+the last, decode-error and poison flags are read from the output entry after
+the register, which keeps a 128-way select and its fan-out off the path from
+the arbiter. This is safe because an entry's fields do not change between its
+allocation and its free, and a bypassed line writes its poison flag in the
+cycle it is picked.
+
 Transaction queue
 =================
 
