@@ -237,9 +237,8 @@ module bhm_rob
       .valid_o  (gnt_valid)
   );
 
-  // Only the chain link and the single-beat flag are taken by grant. The fields that go
-  // to R are read from the output entry in the next cycle, which keeps their select and its
-  // fan-out off the arbiter's path.
+  // Only the chain link and the single-beat flag are taken by grant. The R fields are read
+  // from the output entry after the register, to keep a wide select off the arbiter's path.
   always_comb begin
     gnt_next   = '0;
     gnt_linked = 1'b0;
@@ -449,6 +448,8 @@ module bhm_rob
   `BHM_ASSERT(SuccessorIsLive, (succ_onehot_q & ~valid_q) == '0 && (succ_onehot_q & head_q) == '0)
   `BHM_ASSERT(PickIsOneHot, $onehot0(pick))
   `BHM_ASSERT(OutputEntryOneHot, o_valid_q |-> $onehot(o_entry_q))
+  `BHM_ASSERT(OutputBeatInRange, o_valid_q |-> o_beat_q < out_beats)
+  `BHM_ASSERT(OutputFinalAgrees, o_valid_q |-> o_final_q == (o_beat_q + BEATS_W'(1) == out_beats))
   `BHM_ASSERT(OutputEntryLive,
               o_valid_q |-> (o_entry_q & ~valid_q) == '0 && (o_entry_q & head_q) == '0)
 
