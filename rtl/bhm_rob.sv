@@ -64,6 +64,9 @@ module bhm_rob
   logic [ROB_DEPTH-1:0] tail_match;
   logic [ROB_DEPTH-1:0] link;
   logic alloc_head;
+  logic tail_hit;
+  logic tail_granted;
+  logic tail_arriving;
 
   // line write port
   logic wr_valid;
@@ -72,6 +75,7 @@ module bhm_rob
   logic [ROB_IDX_W-1:0] skid_idx;
   logic [NUM_PC:0][ROB_IDX_W-1:0] source_idx;
   logic [NUM_PC:0] source_head;
+  logic [NUM_PC:0] source_tail;
   logic [NUM_PC:0] source_linked;
   logic [NUM_PC:0] source_single;
   logic [NUM_PC:0][ROB_IDX_W-1:0] source_next;
@@ -172,8 +176,11 @@ module bhm_rob
 
   // a tail picked in this cycle has already read its link, so the new entry starts a chain
   // and the link written into the picked tail is dropped with its linked bit
+  assign tail_hit = |tail_match;
+  assign tail_granted = |(tail_match & gnt);
+  assign tail_arriving = |(wr_source & source_tail);
   assign link = tail_match & {ROB_DEPTH{alloc_fire}};
-  assign alloc_head = !(|(tail_match & ~pick));
+  assign alloc_head = !tail_hit || (take_gnt && tail_granted) || (bypass && tail_arriving);
 
   // line write port
   bhm_rob_wr u_wr (
@@ -196,6 +203,7 @@ module bhm_rob
     wr_onehot = '0;
     for (int unsigned s = 0; s <= NUM_PC; s++) begin
       source_head[s] = head_q[source_idx[s]] || succ_onehot_q[source_idx[s]];
+      source_tail[s] = tail_match[source_idx[s]];
       source_linked[s] = linked_q[source_idx[s]];
       source_single[s] = single_q[source_idx[s]];
       source_next[s] = next_q[source_idx[s]];
