@@ -7,10 +7,10 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review of the plan added the
 cases RC-1 to RC-5. A review of a plan to register the scheduler's chosen
 commands before any other unit sees them added DR-15 to DR-19, which every
-such design must survive. That change has not been made, so their fix is
-pending, and their tests pass on the present design, in which every unit sees
-a pick in its own cycle. The protocol models added the cases MC-1 and MC-2, and
-top-level runs the cases SC-1 and SC-2. Each row gives the failing case, its
+such design must survive. The change was made with the fixes below, and the
+tests of these cases were written before it and pass on both designs. The
+protocol models added the cases MC-1 and MC-2, and top-level runs the cases
+SC-1 and SC-2. Each row gives the failing case, its
 severity, the fix, and the tests and runs that cover it now. A test is named
 as its row in ``dv/tests.txt``, where the group tells whether ``make test`` or
 ``make soak`` runs it, and a unit test's phase or step is named where only
@@ -171,7 +171,8 @@ every case also names a test or a proof.
        another group misses and allocates and refills the same entry, so the
        first read decodes against the other group's check bytes.
      - high
-     - Registered command issue with in-flight correction (pending).
+     - The cache's lookup and allocation count the pick in the command register
+       as applied, so its pin is seen in the cycle after the choice.
      - ``top_pipe_cbc_realloc_s1`` (a single-bit flip in the hit line, the
        miss swept 0 to 24 cycles behind it with the cache full and the hit
        entry the oldest, one hit and 17 misses per round counted by the cache)
@@ -180,7 +181,8 @@ every case also names a test or a proof.
        full-line write to that line is picked, forwards from the write's
        buffer slot, and the slot has already been given to another write.
      - high
-     - Registered command issue with in-flight correction (pending).
+     - The forwarding attach is undone against the write burst in the command
+       register as well as against the pick of the insert cycle.
      - ``top_pipe_fwd_after_pick_s1`` (write buffer kept full, the AR swept
        over 14 cycles from the ACT of the written row, across the write's
        pick)
@@ -189,7 +191,8 @@ every case also names a test or a proof.
        arrives on the other, so one lane stays in the low-power state while
        the other runs.
      - high
-     - Registered command issue with in-flight correction (pending).
+     - The power unit decides from the registered takes, and once either pseudo
+       channel has taken an entry it completes it on both and then exits.
      - ``top_pipe_power_take_s1`` (a read, or for self-refresh also a
        sideband frame, swept around the entry on each lane)
    * - DR-18
@@ -198,7 +201,8 @@ every case also names a test or a proof.
        the frozen unacknowledged set, so it is neither acknowledged nor
        replayed.
      - high
-     - Registered command issue with in-flight correction (pending).
+     - The command register is the PHY port's launch stage, so it counts in the
+       drain, in idle, in the read-tag count and in the replay buffer's depth.
      - ``top_pipe_parity_hold_s1`` (32 reports swept across traffic, every
        ignored cycle replayed in order with its records together, no executed
        write sent again)
@@ -206,7 +210,9 @@ every case also names a test or a proof.
      - Readiness corrected for commands in flight is one cycle conservative,
        or one cycle early, on a timing rule.
      - high
-     - Registered command issue with in-flight correction (pending).
+     - The tracker times every rule from the choice and masks its readiness for
+       the command in the register (``doc/microarchitecture.rst``, Command
+       register).
      - ``top_pipe_exact_gaps_s1`` (the smallest gap on the pins equals the
        programmed value for every rule that host traffic drives to its limit),
        every top-level test under the device checker (no gap too small)
