@@ -1051,8 +1051,10 @@ task automatic test_ecc_dr5();
     read_line(ecc_id(), addr_of(line));
     wait_idle();
     reg_write(REG_SCHED_WM, 32'h0008_0818);
-    for (int d = 0; d < 4; d++) begin
-      wait_cycles($urandom_range(60));
+
+    // reads close together while the write-backs trickle out
+    for (int d = 0; d < 8; d++) begin
+      wait_cycles($urandom_range(20));
       read_line(ecc_id(), addr_of(line));
     end
     ecc_drain();
@@ -1110,6 +1112,19 @@ task automatic test_ecc_mc1();
   expect_counts(0, 0, "no decode against bytes never filled");
 endtask
 
+// read and write latency, with tRTW to match
+task automatic latency_timing(int unsigned rl, int unsigned wl, int unsigned wtr);
+  cfg_timing_t timing;
+  timing = TIMING_DEFAULT;
+  timing.rl = 8'(rl);
+  timing.wl = 8'(wl);
+  timing.trtw = 8'(rl - wl + 2);
+  timing.twtr = 8'(wtr);
+  timing.txp = 8'(rl + 2);
+  program_timing(timing);
+  commit_timing(timing, $sformatf("read latency %0d", rl));
+endtask
+
 // MC-2: a fill issued before a write-back's write must not bring back the old bytes
 task automatic test_ecc_mc2();
   ecc_line_t line;
@@ -1120,6 +1135,11 @@ task automatic test_ecc_mc2();
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 64;
   cache_probes = 1'b1;
   ecc_start();
+
+  // The cache takes picks from the command register, so at the default tRTW the first
+  // write-back after a fill reaches it a cycle after the fill returns. A write latency of 6
+  // shortens tRTW to 4 and brings the write-back inside the fill.
+  latency_timing(TIMING_DEFAULT.rl, 6, TIMING_DEFAULT.twtr);
   wb_picks_over_fill = '{default: 0};
   for (int round = 0; round < int'(rounds); round++) begin
     line = fresh_line(round % 2);
@@ -2244,7 +2264,9 @@ endtask
 // double flip, then a read of a line never written, whose fill draws a parity report, so that
 // the write-back and the retry's fill are chosen before the report and the first fill stays
 // pending until the replay. Reads of another cached group go first, so that the written
-// line's check bytes are in the cache when its read is chosen.
+// line's check bytes are in the cache when its read is chosen. The line's first write is
+// written back before the others are sent, because a second write to a line is ready only
+// after the queue shows the first, and the reads would otherwise pass it.
 task automatic fill_pair_round(int unsigned pc, int unsigned spacers, int unsigned error_read);
   ecc_line_t line;
   ecc_line_t other;
@@ -2271,12 +2293,12 @@ task automatic fill_pair_round(int unsigned pc, int unsigned spacers, int unsign
     spacer_data.push_back(spare_data);
   end
   if (spacers != 0) ecc_read_expect(spacer[0], spacer_data[0], 1'b0, "fill pair prefill");
-  ecc_drain();
-  flip_data(pc, line.bank, line.row, line.slot, $urandom_range(7), 5, 40, 1'b0);
   new_data = random_data();
   strb = word_strobes(8'h80);
   ecc_write(line, new_data, strb);
   data = merge_line(data, new_data, strb);
+  ecc_drain();
+  flip_data(pc, line.bank, line.row, line.slot, $urandom_range(7), 5, 40, 1'b0);
   new_data = random_data();
   strb = word_strobes(8'h01);
   ecc_write(other, new_data, strb);
@@ -2294,19 +2316,6 @@ task automatic fill_pair_round(int unsigned pc, int unsigned spacers, int unsign
   ecc_read_expect(line, data, 1'b0, "fill pair read back");
   ecc_read_expect(other, other_data, 1'b0, "fill pair read back");
   foreach (spacer[n]) ecc_read_expect(spacer[n], spacer_data[n], 1'b0, "fill pair read back");
-endtask
-
-// read latency for a phase of the fill chain, with tRTW to match
-task automatic fill_chain_timing(int unsigned rl, int unsigned wl, int unsigned wtr);
-  cfg_timing_t timing;
-  timing = TIMING_DEFAULT;
-  timing.rl = 8'(rl);
-  timing.wl = 8'(wl);
-  timing.trtw = 8'(rl - wl + 2);
-  timing.twtr = 8'(wtr);
-  timing.txp = 8'(rl + 2);
-  program_timing(timing);
-  commit_timing(timing, $sformatf("read latency %0d", rl));
 endtask
 
 // The chain rounds space the picks at a long read latency, and the replay rounds report a
@@ -2334,7 +2343,7 @@ task automatic test_ecc_fill_chain();
 
   // a drain starts at four writes and runs to none, and a direction may turn after every pick
   reg_write(REG_SCHED_WM, 32'h0001_0004);
-  fill_chain_timing(24, 22, TIMING_DEFAULT.twtr);
+  latency_timing(24, 22, TIMING_DEFAULT.twtr);
   ecc_start();
   applied = transient_flips_applied();
   for (int round = 0; round < int'(rounds); round++) begin
@@ -2343,7 +2352,7 @@ task automatic test_ecc_fill_chain();
   $display("ecc_fill_chain: chain rounds, most fills pending on one entry %0d and %0d",
            fill_pending_max[0], fill_pending_max[1]);
 
-  fill_chain_timing(4, 3, TIMING_DEFAULT.twtr);
+  latency_timing(4, 3, TIMING_DEFAULT.twtr);
   for (int round = 0; round < int'(rounds); round++) begin
     int unsigned pc;
     pc = round % NUM_PC;
@@ -2360,7 +2369,7 @@ task automatic test_ecc_fill_chain();
   // the report at most PAR_LAT cycles after the first fill, RL 2 and tWTR 1 leave room for it.
   // Two writes make the drain, so that the reads wait for both.
   reg_write(REG_SCHED_WM, 32'h0001_0002);
-  fill_chain_timing(2, 1, 1);
+  latency_timing(2, 1, 1);
   fill_pending_max = '{default: 0};
   for (int round = 0; round < int'(rounds); round++) begin
     int unsigned pc;
