@@ -1081,12 +1081,24 @@ the fourth line holds the write-back until after that fill. Six rounds at RL
 4 add a bare parity report on one of the first reads, so reads and fills are
 replayed. Six pair rounds at RL 2 and tWTR 1 write one line whole with two
 writes, read it with a flip behind reads of another group, and then read a
-line of the group that was never filled. The parity report falls on that
-line's fill, and the retry's fill is chosen before the report, so two fills
-are pending on one entry until the replay. Every read must return the written
-data, no error may be logged, every flip must be read, every report must start
-one replay, and the pair rounds must leave two fills pending on one entry. In
-its last run at most two fills were pending on any entry in either simulator,
-and ``FillCountFull`` was not hit in its Verilator run. The hold-back of an
-eighth fill is therefore checked only by the unit's model and the assertion
-``FillHeldBack``.
+line of the group that was never filled. The first write is written back
+before the second is sent, because a second write to one line is ready only
+once the queue shows the first, and in the meantime the reads pass it. The
+parity report falls on that line's fill, and the retry's fill is chosen before
+the report, so two fills are pending on one entry until the replay. Every read
+must return the written data, no error may be logged, every flip must be read,
+every report must start one replay, and the pair rounds must leave two fills
+pending on one entry. In its last run, in the event-driven simulator, at most
+two fills were pending on any entry, and ``FillCountFull`` was not hit in an
+earlier run in Verilator. The hold-back of an eighth fill is therefore checked
+only by the unit's model and the assertion ``FillHeldBack``.
+
+The write-back probe samples the cache's pick input, which is the command
+register, together with the entry's fill count and write-back flags in the
+same cycle. A write-back chosen in the cycle its entry's fill returns reaches
+the cache after the return and is not counted, because it is no overlap for
+the cache. At the default tRTW of 7 the first write-back after a fill is
+usually chosen in that cycle, so ``top_ecc_mc2_*`` run at a write latency of
+6. There tRTW is 4, and the write-back reaches the cache two cycles before the
+fill returns. ``top_ecc_dr5_*`` read the written line eight times, at most 20
+cycles apart, while the write-backs go out after the pressure.
