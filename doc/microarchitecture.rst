@@ -641,13 +641,19 @@ overlapping REFpb that became due later keeps its bank busy.
 
 The refresh engine receives one report for each cycle in which refreshes end.
 It holds the longest extension among them and a timeout flag that is set when
-any of them ended at the limit with busy still high. The longest extension is
-found by a balanced tree of compares split over two register stages, so the
-report and the timeout follow the end by two cycles. The first stage reduces
-both the set of due refreshes and the set of those at the limit, and
-``dev_busy_i`` is registered beside them and picks one in the second stage,
-because the pin arrives late. The offset to the pins is taken off each count
-before the tree.
+any of them ended at the limit with busy still high. The report and the
+timeout follow the end by two cycles.
+
+The longest extension is found without comparing counts. Every counter runs
+by one a cycle from its last restart and saturates, so two counters never
+change order while both run. A matrix of one bit per pair of counters records
+which restarted first, with the lower index taken as first when both restart
+in the same cycle. The longest count of a set is the one of its oldest member,
+which a one-hot pick over the matrix finds, and an AND-OR of the picked count
+gives the value. The first stage picks from both the set of due refreshes and
+the set of those at the limit, and ``dev_busy_i`` is registered beside them
+and selects one in the second stage, because the pin arrives late. The offset
+to the pins is taken off each count before the pick.
 
 The tracker is stricter than the device rules in three places. No command is
 ready during an all-bank REF, PRE is ready only for an open bank, and no

@@ -491,8 +491,6 @@ module bhm_timing
   // refresh timing with the busy extension
   localparam int unsigned NUM_REFRESH = NUM_BANKS + 1;
   localparam int unsigned ALL_BANK = NUM_BANKS;
-  localparam int unsigned EXT_SLOTS = 2 ** $clog2(NUM_REFRESH);
-  localparam int unsigned EXT_STAGE_SLOTS = EXT_SLOTS / 4;
 
   logic                              ref_busy_q;
   logic [      RFC_W-1:0]            rfc_q;
@@ -507,8 +505,7 @@ module bhm_timing
   logic [NUM_REFRESH-1:0][EXT_W-1:0] ext_over_q;
 
   // A refresh is due one cycle ahead, so that it ends exactly at tRFC when busy is low. The
-  // flag is a register loaded from the next count, which keeps the compare off the report
-  // tree.
+  // flag is a register loaded from the next count, which keeps the compare off the report.
   logic [NUM_REFRESH-1:0]            due_now;
   logic [NUM_REFRESH-1:0]            due_q;
 
@@ -535,7 +532,7 @@ module bhm_timing
 
   // Every refresh counts its own extension, so an overlapping REFpb that became due later
   // never ends early when an older one reaches the limit. The limit is compared on the next
-  // count and registered, to keep the compare out of the report tree.
+  // count and registered, to keep the compare out of the report.
   for (genvar r = 0; r < NUM_REFRESH; r++) begin : g_ext
     logic [EXT_W-1:0] ext_d;
 
@@ -547,7 +544,7 @@ module bhm_timing
       else ext_d = ext_q[r];
     end
 
-    // the count less the offset to the pins, for the report tree
+    // the count less the offset to the pins, for the report
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ext_q[r]      <= '0;
@@ -590,64 +587,88 @@ module bhm_timing
   end
 
   // extension report, one per cycle in which refreshes end
-  typedef logic [EXT_SLOTS-1:0][EXT_W-1:0] ext_slots_t;
-  typedef logic [EXT_STAGE_SLOTS-1:0][EXT_W-1:0] ext_stage_t;
+  logic [      EXT_W-1:0]                  stage_due_q;
+  logic [      EXT_W-1:0]                  stage_limit_q;
+  logic                                    stage_busy_q;
+  logic                                    any_end;
+  logic                                    any_timeout;
+  logic                                    stage_valid_q;
+  logic                                    stage_timeout_q;
+  logic                                    ext_valid_q;
+  logic [      EXT_W-1:0]                  ext_cycles_q;
+  logic                                    timeout_q;
 
-  ext_slots_t             due_ext;
-  ext_slots_t             limit_ext;
-  ext_stage_t             stage_due_q;
-  ext_stage_t             stage_limit_q;
-  logic                   stage_busy_q;
-  logic       [EXT_W-1:0] longest_ext;
-  logic                   any_end;
-  logic                   any_timeout;
-  logic                   stage_valid_q;
-  logic                   stage_timeout_q;
-  logic                   ext_valid_q;
-  logic       [EXT_W-1:0] ext_cycles_q;
-  logic                   timeout_q;
+  // Every count climbs by one a cycle from its last restart and saturates, so counts never
+  // change order while they run. The order is kept as a matrix of pairs instead of comparing
+  // counts, and the longest of a set is the oldest member, read by a one-hot pick. Counts that
+  // restart together are ordered by index.
+  logic [NUM_REFRESH-1:0]                  restart;
+  logic [NUM_REFRESH-1:0][NUM_REFRESH-1:0] older;
 
-  function automatic ext_stage_t first_levels(ext_slots_t slots);
-    for (int width = EXT_SLOTS / 2; width >= EXT_STAGE_SLOTS; width /= 2) begin
-      for (int i = 0; i < width; i++) begin
-        slots[i] = (slots[2*i] > slots[2*i+1]) ? slots[2*i] : slots[2*i+1];
+  for (genvar r = 0; r < NUM_REFRESH; r++) begin : g_restart
+    assign restart[r] = !due[r] || refresh_end[r];
+  end
+
+  // upper triangle only, the lower half is its complement
+  for (genvar i = 0; i < NUM_REFRESH; i++) begin : g_order_row
+    for (genvar j = 0; j < NUM_REFRESH; j++) begin : g_order_col
+      if (i < j) begin : g_upper
+        logic older_q;
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) older_q <= 1'b1;
+          else if (restart[j]) older_q <= 1'b1;
+          else if (restart[i]) older_q <= 1'b0;
+        end
+        assign older[i][j] = older_q;
+      end else if (i > j) begin : g_lower
+        assign older[i][j] = !older[j][i];
+      end else begin : g_diag
+        assign older[i][j] = 1'b0;
       end
     end
-    return slots[EXT_STAGE_SLOTS-1:0];
-  endfunction
+  end
 
-  // The longest of the extensions that end together is taken by a balanced tree split over
-  // two cycles to meet the clock, so the report and the timeout trail the end by two cycles.
-  // Both possible sets of ends are reduced and registered, and dev_busy_i is registered beside
-  // them to pick one in the second cycle. It comes straight from the pin, and synthesis
-  // otherwise folds the pick into the first compares. The tree takes each count less the
-  // offset to the pins, which gives the same longest value.
+  logic [NUM_REFRESH-1:0] limit_set;
+  logic [NUM_REFRESH-1:0] due_pick;
+  logic [NUM_REFRESH-1:0] limit_pick;
+  logic [      EXT_W-1:0] longest_due;
+  logic [      EXT_W-1:0] longest_limit;
+
+  assign limit_set = due & limit_hit;
+
   always_comb begin
-    due_ext   = '0;
-    limit_ext = '0;
     for (int r = 0; r < NUM_REFRESH; r++) begin
-      if (due[r]) due_ext[r] = ext_over_q[r];
-      if (due[r] && limit_hit[r]) limit_ext[r] = ext_over_q[r];
+      logic due_beaten;
+      logic limit_beaten;
+      due_beaten   = 1'b0;
+      limit_beaten = 1'b0;
+      for (int x = 0; x < NUM_REFRESH; x++) begin
+        due_beaten |= due[x] && older[x][r];
+        limit_beaten |= limit_set[x] && older[x][r];
+      end
+      due_pick[r]   = due[r] && !due_beaten;
+      limit_pick[r] = limit_set[r] && !limit_beaten;
     end
   end
-
-  // an extension is reported when any slot is above zero, which the longest then is too
-  ext_stage_t ext_chosen;
-  logic       ext_any;
-
-  assign ext_chosen = stage_busy_q ? stage_limit_q : stage_due_q;
-  assign ext_any    = ext_chosen != '0;
 
   always_comb begin
-    ext_stage_t tree;
-    tree = ext_chosen;
-    for (int width = EXT_STAGE_SLOTS / 2; width >= 1; width /= 2) begin
-      for (int i = 0; i < width; i++) begin
-        tree[i] = (tree[2*i] > tree[2*i+1]) ? tree[2*i] : tree[2*i+1];
-      end
+    longest_due   = '0;
+    longest_limit = '0;
+    for (int r = 0; r < NUM_REFRESH; r++) begin
+      if (due_pick[r]) longest_due |= ext_over_q[r];
+      if (limit_pick[r]) longest_limit |= ext_over_q[r];
     end
-    longest_ext = tree[0];
   end
+
+  // The report and the timeout trail the end by two cycles. Both possible sets of ends are
+  // reduced and registered, and dev_busy_i is registered beside them to pick one in the second
+  // cycle, because it comes straight from the pin. Each count is taken less the offset to the
+  // pins, which gives the same longest value.
+  logic [EXT_W-1:0] ext_chosen;
+  logic             ext_any;
+
+  assign ext_chosen  = stage_busy_q ? stage_limit_q : stage_due_q;
+  assign ext_any     = ext_chosen != '0;
 
   assign any_end     = refresh_end != '0;
   assign any_timeout = (refresh_end & limit_hit) != '0 && dev_busy_i;
@@ -665,11 +686,11 @@ module bhm_timing
     end else begin
       stage_valid_q   <= any_end;
       stage_timeout_q <= any_timeout;
-      stage_due_q     <= first_levels(due_ext);
-      stage_limit_q   <= first_levels(limit_ext);
+      stage_due_q     <= longest_due;
+      stage_limit_q   <= longest_limit;
       stage_busy_q    <= dev_busy_i;
       ext_valid_q     <= stage_valid_q && ext_any;
-      if (stage_valid_q) ext_cycles_q <= longest_ext;
+      if (stage_valid_q) ext_cycles_q <= ext_chosen;
       timeout_q <= stage_timeout_q;
     end
   end
@@ -970,6 +991,15 @@ module bhm_timing
         ExtOverFollowsCount,
         ext_over_q[r] == ((ext_q[r] > EXT_W'(EXT_OFFSET)) ? ext_q[r] - EXT_W'(EXT_OFFSET) : '0))
   end
+  for (genvar i = 0; i < NUM_REFRESH; i++) begin : g_order_check
+    for (genvar j = i + 1; j < NUM_REFRESH; j++) begin : g_pair
+      `BHM_ASSERT(OrderFollowsCounts, older[i][j] ? ext_q[i] >= ext_q[j] : ext_q[j] >= ext_q[i])
+    end
+    `BHM_ASSERT(LongestDueCovers, due[i] |-> longest_due >= ext_over_q[i])
+    `BHM_ASSERT(LongestLimitCovers, limit_set[i] |-> longest_limit >= ext_over_q[i])
+  end
+  `BHM_ASSERT(DuePickOneHot, $onehot0(due_pick) && (due_pick != '0) == (due != '0))
+  `BHM_ASSERT(LimitPickOneHot, $onehot0(limit_pick) && (limit_pick != '0) == (limit_set != '0))
   `BHM_ASSERT(
       ReadinessFromNextState,
       act_ok_q == act_ok_now && pre_ok_q == pre_ok_now && rd_ok_q == rd_ok_now && wr_ok_q == wr_ok_now)
