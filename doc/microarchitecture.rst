@@ -593,7 +593,10 @@ two, and a rule of one or two cycles loads nothing. An auto-precharge fires in
 the tracker's own cycle, so it loads tRP minus one. When several commands load
 a timer in one cycle the largest value wins, and a load does not shorten the
 running count. The done flag is a register, and the timer also gives the value
-that the flag takes at the next edge.
+that the flag takes at the next edge. The sums WL + 1 + tWR, WL + 1 + tWTR,
+RL + 1 and WL + 1 are registered from the active set. A new set is loaded
+only with an all-bank REF and every bank closed, so no RD or WR loads a timer
+before the registers follow.
 
 The per-bank readiness for ACT, PRE, RD and WR, which the scheduler's picks
 read, is itself a register. It is loaded with the same terms taken from the

@@ -105,11 +105,32 @@ module bhm_timing
   logic [SUM_W-1:0] wr_to_rd;
   logic [SUM_W-1:0] rd_flight;
   logic [SUM_W-1:0] wr_flight;
+  logic [SUM_W-1:0] wr_to_pre_q;
+  logic [SUM_W-1:0] wr_to_rd_q;
+  logic [SUM_W-1:0] rd_flight_q;
+  logic [SUM_W-1:0] wr_flight_q;
 
   assign wr_to_pre = SUM_W'(cfg_i.wl) + SUM_W'(1) + SUM_W'(cfg_i.twr);
   assign wr_to_rd  = SUM_W'(cfg_i.wl) + SUM_W'(1) + SUM_W'(cfg_i.twtr);
   assign rd_flight = SUM_W'(cfg_i.rl) + SUM_W'(1);
   assign wr_flight = SUM_W'(cfg_i.wl) + SUM_W'(1);
+
+  // The sums reach the timers a cycle after a new set, which keeps the adders off the timer
+  // loads. A set is loaded only with an all-bank REF and every bank closed, so no RD or WR can
+  // load a timer before the registers follow.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_to_pre_q <= '0;
+      wr_to_rd_q  <= '0;
+      rd_flight_q <= '0;
+      wr_flight_q <= '0;
+    end else begin
+      wr_to_pre_q <= wr_to_pre;
+      wr_to_rd_q  <= wr_to_rd;
+      rd_flight_q <= rd_flight;
+      wr_flight_q <= wr_flight;
+    end
+  end
 
   // bank state
   logic [NUM_BANKS-1:0] open_q, open_d;
@@ -213,7 +234,7 @@ module bhm_timing
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .load_i  ({is_act && row_hit[b], is_rd && col_hit[b], is_wr && col_hit[b]}),
-        .cycles_i({SUM_W'(cfg_i.tras), SUM_W'(cfg_i.trtp), wr_to_pre}),
+        .cycles_i({SUM_W'(cfg_i.tras), SUM_W'(cfg_i.trtp), wr_to_pre_q}),
         .done_o  (pre_done[b]),
         .done_next_o(pre_done_next[b])
     );
@@ -376,7 +397,7 @@ module bhm_timing
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .load_i  (is_wr),
-      .cycles_i(wr_to_rd),
+      .cycles_i(wr_to_rd_q),
       .done_o  (wtr_done),
       .done_next_o(wtr_done_next)
   );
@@ -415,7 +436,7 @@ module bhm_timing
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .load_i  ({is_rd, is_wr}),
-      .cycles_i({rd_flight, wr_flight}),
+      .cycles_i({rd_flight_q, wr_flight_q}),
       .done_o  (flight_done),
       .done_next_o(flight_done_next)
   );
@@ -981,6 +1002,9 @@ module bhm_timing
   end
   `BHM_ASSERT(RowColSameBank,
               (is_act || is_pre || is_refpb) && (is_rd || is_wr) |-> row_bank != col_bank)
+  `BHM_ASSERT(
+      SumsSettled,
+      (is_rd || is_wr) |-> wr_to_pre_q == wr_to_pre && wr_to_rd_q == wr_to_rd && rd_flight_q == rd_flight && wr_flight_q == wr_flight)
   `BHM_ASSERT(RefreshLongEnough, is_ref |-> cfg_i.trfc >= RFC_W'(2))
   `BHM_ASSERT(RefpbLongEnough, is_refpb |-> cfg_i.trfcpb >= RFC_W'(2))
 
