@@ -38,6 +38,13 @@ module bhm_rob
   logic [ROB_DEPTH-1:0] linked_d;
   logic [ROB_DEPTH-1:0] present_q;
   logic [ROB_DEPTH-1:0] present_d;
+  logic [ROB_DEPTH-1:0] head_now;
+
+  // entry allocated in the last cycle, whose ID is written a cycle late
+  logic [ROB_DEPTH-1:0] new_entry_q;
+  logic new_head_q;
+  logic [AXI_ID_W-1:0] new_id_q;
+  logic [ROB_DEPTH-1:0][AXI_ID_W-1:0] id_now;
 
   // entry payload
   logic [ROB_DEPTH-1:0][AXI_ID_W-1:0] id_q;
@@ -64,9 +71,7 @@ module bhm_rob
   logic [ROB_DEPTH-1:0] tail_match;
   logic [ROB_DEPTH-1:0] link;
   logic alloc_head;
-  logic tail_hit;
-  logic tail_granted;
-  logic tail_arriving;
+  logic [ROB_DEPTH-1:0] tail_kept;
 
   // line write port
   logic wr_valid;
@@ -75,15 +80,18 @@ module bhm_rob
   logic [ROB_IDX_W-1:0] skid_idx;
   logic [NUM_PC:0][ROB_IDX_W-1:0] source_idx;
   logic [NUM_PC:0] source_head;
-  logic [NUM_PC:0] source_tail;
   logic [NUM_PC:0] source_linked;
   logic [NUM_PC:0] source_single;
   logic [NUM_PC:0][ROB_IDX_W-1:0] source_next;
+  logic [NUM_PC:0][AXI_ID_W-1:0] source_id;
+  logic [NUM_PC:0] source_last;
   logic [ROB_DEPTH-1:0] wr_onehot;
   logic wr_is_head;
   logic wr_linked;
   logic wr_single;
   logic [ROB_IDX_W-1:0] wr_next;
+  logic [AXI_ID_W-1:0] wr_id;
+  logic wr_last;
 
   // pick
   logic [ROB_DEPTH-1:0] candidate;
@@ -95,6 +103,10 @@ module bhm_rob
   logic [ROB_IDX_W-1:0] gnt_next;
   logic gnt_linked;
   logic gnt_single;
+  logic [AXI_ID_W-1:0] gnt_id;
+  logic gnt_last;
+  logic gnt_decerr;
+  logic gnt_poison;
   logic take_gnt;
   logic bypass;
   logic pick_fire;
@@ -102,6 +114,10 @@ module bhm_rob
   logic [ROB_IDX_W-1:0] pick_next;
   logic pick_linked;
   logic pick_single;
+  logic [AXI_ID_W-1:0] pick_id;
+  logic pick_last;
+  logic pick_decerr;
+  logic pick_poison;
 
   // output stage
   logic o_valid_q;
@@ -115,11 +131,11 @@ module bhm_rob
   logic o_bypass_q;
   logic o_bypass_d;
   logic [LINE_W-1:0] o_data_q;
-  logic [AXI_ID_W-1:0] out_id;
+  logic [AXI_ID_W-1:0] o_id_q;
+  logic o_last_q;
+  logic o_decerr_q;
+  logic o_poison_q;
   logic [BEATS_W-1:0] out_beats;
-  logic out_last;
-  logic out_decerr;
-  logic out_poison;
   logic beat_fire;
   logic free_fire;
   logic [ROB_DEPTH-1:0] free_onehot;
@@ -167,20 +183,28 @@ module bhm_rob
     free_idx_d   = alloc_fire ? onehot_index(first_rest) : onehot_index(first_all);
   end
 
-  // chain tail lookup on the live tails
+  // The ID is stored from a register a cycle after the allocation. This leaves alloc_id_i
+  // with the tail compares alone, so the hold buffers of the short path to the ID store
+  // stay off the compares.
   always_comb begin
     for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
-      tail_match[k] = tail_q[k] && (id_q[k] == alloc_id_i);
+      id_now[k] = new_entry_q[k] ? new_id_q : id_q[k];
     end
   end
 
-  // a tail picked in this cycle has already read its link, so the new entry starts a chain
-  // and the link written into the picked tail is dropped with its linked bit
-  assign tail_hit = |tail_match;
-  assign tail_granted = |(tail_match & gnt);
-  assign tail_arriving = |(wr_source & source_tail);
+  // chain tail lookup on the live tails
+  always_comb begin
+    for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
+      tail_match[k] = tail_q[k] && (id_now[k] == alloc_id_i);
+    end
+  end
+
+  // A tail picked in this cycle has already read its link, so the new entry starts a chain
+  // and the link written into the picked tail is dropped with its linked bit. The pick is
+  // applied per entry ahead of the OR, to keep the line's index lookup off this path.
+  assign tail_kept = tail_match & ~pick;
   assign link = tail_match & {ROB_DEPTH{alloc_fire}};
-  assign alloc_head = !tail_hit || (take_gnt && tail_granted) || (bypass && tail_arriving);
+  assign alloc_head = tail_kept == '0;
 
   // line write port
   bhm_rob_wr u_wr (
@@ -202,11 +226,12 @@ module bhm_rob
     end
     wr_onehot = '0;
     for (int unsigned s = 0; s <= NUM_PC; s++) begin
-      source_head[s] = head_q[source_idx[s]] || succ_onehot_q[source_idx[s]];
-      source_tail[s] = tail_match[source_idx[s]];
+      source_head[s] = head_now[source_idx[s]] || succ_onehot_q[source_idx[s]];
       source_linked[s] = linked_q[source_idx[s]];
       source_single[s] = single_q[source_idx[s]];
       source_next[s] = next_q[source_idx[s]];
+      source_id[s] = id_now[source_idx[s]];
+      source_last[s] = last_q[source_idx[s]];
       wr_onehot = wr_onehot | (decode(source_idx[s]) & {ROB_DEPTH{wr_source[s]}});
     end
   end
@@ -215,14 +240,17 @@ module bhm_rob
     wr_is_head = |(wr_source & source_head);
     wr_linked  = |(wr_source & source_linked);
     wr_single  = |(wr_source & source_single);
+    wr_last    = |(wr_source & source_last);
     wr_next    = '0;
+    wr_id      = '0;
     for (int unsigned s = 0; s <= NUM_PC; s++) begin
       wr_next = wr_next | (source_next[s] & {ROB_IDX_W{wr_source[s]}});
+      wr_id   = wr_id | (source_id[s] & {AXI_ID_W{wr_source[s]}});
     end
   end
 
   // pick among chain heads with data
-  assign candidate = (head_q | succ_onehot_q) & present_q;
+  assign candidate = (head_now | succ_onehot_q) & present_q;
   assign advance   = !o_valid_q || (s_axi_rready_i && o_final_q);
 
   bhm_rr_arb #(
@@ -237,17 +265,24 @@ module bhm_rob
       .valid_o  (gnt_valid)
   );
 
-  // Only the chain link and the single-beat flag are taken by grant. The R fields are read
-  // from the output entry after the register, to keep a wide select off the arbiter's path.
+  // granted entry's fields
   always_comb begin
     gnt_next   = '0;
     gnt_linked = 1'b0;
     gnt_single = 1'b0;
+    gnt_id     = '0;
+    gnt_last   = 1'b0;
+    gnt_decerr = 1'b0;
+    gnt_poison = 1'b0;
     for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
       if (gnt[k]) begin
         gnt_next   = gnt_next | next_q[k];
         gnt_linked = gnt_linked | linked_q[k];
         gnt_single = gnt_single | single_q[k];
+        gnt_id     = gnt_id | id_now[k];
+        gnt_last   = gnt_last | last_q[k];
+        gnt_decerr = gnt_decerr | decerr_q[k];
+        gnt_poison = gnt_poison | poison_q[k];
       end
     end
   end
@@ -264,6 +299,13 @@ module bhm_rob
   assign pick_linked = gnt_valid ? gnt_linked : wr_linked;
   assign pick_single = gnt_valid ? gnt_single : wr_single;
 
+  // A bypassed line writes its poison flag in this cycle, so the flag is taken from the line.
+  // A decode error entry never receives a line, so it is never bypassed.
+  assign pick_id = gnt_valid ? gnt_id : wr_id;
+  assign pick_last = gnt_valid ? gnt_last : wr_last;
+  assign pick_decerr = gnt_valid && gnt_decerr;
+  assign pick_poison = gnt_valid ? gnt_poison : wr_line.poison;
+
   // the successor is a candidate in the next cycle and a plain head after that
   assign succ_valid_d = pick_fire && pick_linked;
   assign succ_idx_d = pick_next;
@@ -273,10 +315,14 @@ module bhm_rob
   assign free_fire = beat_fire && o_final_q;
   assign free_onehot = o_entry_q & {ROB_DEPTH{free_fire}};
 
+  // The new entry's head flag is held on its own for a cycle and merged into head_q after
+  // that, to keep the tail lookup's wide OR off the fanout to every head flag.
+  assign head_now = head_q | (new_entry_q & {ROB_DEPTH{new_head_q}});
+
   always_comb begin
     for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
       valid_d[k] = (valid_q[k] && !free_onehot[k]) || alloc_onehot[k];
-      head_d[k] = ((head_q[k] || succ_onehot_q[k]) && !pick[k]) || (alloc_onehot[k] && alloc_head);
+      head_d[k] = (head_now[k] || succ_onehot_q[k]) && !pick[k];
       tail_d[k] = (tail_q[k] && !pick[k] && !link[k]) || alloc_onehot[k];
       linked_d[k] = (linked_q[k] || link[k]) && !pick[k] && !alloc_onehot[k];
       present_d[k] = ((present_q[k] || wr_onehot[k]) && !free_onehot[k] && !alloc_onehot[k]) ||
@@ -291,6 +337,8 @@ module bhm_rob
       tail_q        <= '0;
       linked_q      <= '0;
       present_q     <= '0;
+      new_entry_q   <= '0;
+      new_head_q    <= 1'b0;
       succ_onehot_q <= '0;
       free_valid_q  <= 1'b1;
       free_idx_q    <= '0;
@@ -300,6 +348,8 @@ module bhm_rob
       tail_q        <= tail_d;
       linked_q      <= linked_d;
       present_q     <= present_d;
+      new_entry_q   <= alloc_onehot;
+      new_head_q    <= alloc_head;
       succ_onehot_q <= decode(succ_idx_d) & {ROB_DEPTH{succ_valid_d}};
       free_valid_q  <= free_valid_d;
       free_idx_q    <= free_idx_d;
@@ -308,7 +358,6 @@ module bhm_rob
 
   always_ff @(posedge clk_i) begin
     if (alloc_fire) begin
-      id_q[free_idx_q]     <= alloc_id_i;
       beats_q[free_idx_q]  <= alloc_beats_i;
       last_q[free_idx_q]   <= alloc_last_i;
       single_q[free_idx_q] <= (alloc_beats_i == BEATS_W'(1));
@@ -320,7 +369,9 @@ module bhm_rob
     end
     for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
       if (link[k]) next_q[k] <= free_idx_q;
+      if (new_entry_q[k]) id_q[k] <= new_id_q;
     end
+    new_id_q <= alloc_id_i;
   end
 
   // line data
@@ -342,7 +393,8 @@ module bhm_rob
 
   // The output entry is kept one-hot, which takes the grant's index encode and the decode of
   // the free off the path from the arbiter. The beat index counts up from the pick, so the
-  // entry's beat count is needed only after it is registered.
+  // entry's beat count is needed only after it is registered. The R sideband fields are
+  // copied at the pick to keep the output entry's select off the R ports.
   always_comb begin
     o_valid_d  = o_valid_q;
     o_entry_d  = o_entry_q;
@@ -379,37 +431,41 @@ module bhm_rob
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      o_id_q     <= '0;
+      o_last_q   <= 1'b0;
+      o_decerr_q <= 1'b0;
+      o_poison_q <= 1'b0;
+    end else if (pick_fire) begin
+      o_id_q     <= pick_id;
+      o_last_q   <= pick_last;
+      o_decerr_q <= pick_decerr;
+      o_poison_q <= pick_poison;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (bypass) o_data_q <= wr_line.data;
   end
 
-  // An entry's fields hold from its allocation to its free, and a bypassed line writes its
-  // poison flag in the cycle the entry is picked, so the output entry selects them directly.
+  // beat count of the output entry
   always_comb begin
-    out_id     = '0;
-    out_beats  = '0;
-    out_last   = 1'b0;
-    out_decerr = 1'b0;
-    out_poison = 1'b0;
+    out_beats = '0;
     for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
-      if (o_entry_q[k]) begin
-        out_id     = out_id | id_q[k];
-        out_beats  = out_beats | beats_q[k];
-        out_last   = out_last | last_q[k];
-        out_decerr = out_decerr | decerr_q[k];
-        out_poison = out_poison | poison_q[k];
-      end
+      if (o_entry_q[k]) out_beats = out_beats | beats_q[k];
     end
   end
 
   // R channel
   assign s_axi_rvalid_o = o_valid_q;
-  assign s_axi_rid_o = out_id;
+  assign s_axi_rid_o = o_id_q;
   assign s_axi_rdata_o = ({LINE_W{o_bypass_q}} & o_data_q) |
-      ({LINE_W{!o_bypass_q && !out_decerr}} & ram_rd_data);
-  assign s_axi_rresp_o = out_decerr ? AXI_RESP_DECERR : out_poison ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-  assign s_axi_rlast_o = out_last && o_final_q;
-  assign s_axi_ruser_o = out_poison;
+      ({LINE_W{!o_bypass_q && !o_decerr_q}} & ram_rd_data);
+  assign s_axi_rresp_o = o_decerr_q ? AXI_RESP_DECERR :
+      o_poison_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign s_axi_rlast_o = o_last_q && o_final_q;
+  assign s_axi_ruser_o = o_poison_q;
 
   // R handshake
 `ifndef SYNTHESIS
@@ -444,14 +500,15 @@ module bhm_rob
   // chain invariants
   `BHM_ASSERT(HeadIsLive, (head_q & ~valid_q) == '0)
   `BHM_ASSERT(TailIsLive, (tail_q & ~valid_q) == '0)
+  `BHM_ASSERT(NewEntryOneHot, $onehot0(new_entry_q) && (new_entry_q & head_q) == '0)
   `BHM_ASSERT(SuccessorOneHot, $onehot0(succ_onehot_q))
-  `BHM_ASSERT(SuccessorIsLive, (succ_onehot_q & ~valid_q) == '0 && (succ_onehot_q & head_q) == '0)
+  `BHM_ASSERT(SuccessorIsLive, (succ_onehot_q & ~valid_q) == '0 && (succ_onehot_q & head_now) == '0)
   `BHM_ASSERT(PickIsOneHot, $onehot0(pick))
   `BHM_ASSERT(OutputEntryOneHot, o_valid_q |-> $onehot(o_entry_q))
   `BHM_ASSERT(OutputBeatInRange, o_valid_q |-> o_beat_q < out_beats)
   `BHM_ASSERT(OutputFinalAgrees, o_valid_q |-> o_final_q == (o_beat_q + BEATS_W'(1) == out_beats))
   `BHM_ASSERT(OutputEntryLive,
-              o_valid_q |-> (o_entry_q & ~valid_q) == '0 && (o_entry_q & head_q) == '0)
+              o_valid_q |-> (o_entry_q & ~valid_q) == '0 && (o_entry_q & head_now) == '0)
 
 `ifndef SYNTHESIS
   // per-ID order
@@ -462,8 +519,21 @@ module bhm_rob
       if (valid_q[m] && linked_q[m]) has_waiting_pred[next_q[m]] = 1'b1;
     end
   end
-  `BHM_ASSERT(HeadHasNoPredecessor, (has_waiting_pred & (head_q | succ_onehot_q)) == '0)
+  `BHM_ASSERT(HeadHasNoPredecessor, (has_waiting_pred & (head_now | succ_onehot_q)) == '0)
   `BHM_ASSERT(PickHasNoPredecessor, (has_waiting_pred & pick) == '0)
+
+  // R sideband copies against the output entry
+  logic [AXI_ID_W+3-1:0] entry_sideband;
+  always_comb begin
+    entry_sideband = '0;
+    for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
+      if (o_entry_q[k]) begin
+        entry_sideband = entry_sideband | {id_q[k], last_q[k], decerr_q[k], poison_q[k]};
+      end
+    end
+  end
+  `BHM_ASSERT(SidebandCopyAgrees,
+              o_valid_q |-> {o_id_q, o_last_q, o_decerr_q, o_poison_q} == entry_sideband)
 `endif
 
   `BHM_COVER(BypassTaken, bypass)
