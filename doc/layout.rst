@@ -181,9 +181,9 @@ The table gives the last run of each unit with the settings in ``pnr/``, on
 RTL that has not changed since, except that the deadline queue's lowest-bit
 search has since moved into a package function of the same logic. Every figure in a row was measured by
 ``make pnr-NAME`` of that unit on a shared machine of 8 cores, with
-``PNR_CORES`` at 1 for the initialization sequencer, the refresh engine, the
-register block and the reorder buffer, at 2 for the retention unit, and at 3
-for the others. Where that target stopped
+``PNR_CORES`` at 1 for the initialization sequencer, the refresh engine and
+the register block, at 2 for the retention unit and the reorder buffer, and at
+3 for the others. Where that target stopped
 at a failed check, the proof was run by ``make pnr-equiv-NAME``. Cells are the
 placed standard cells without fill, including tap cells, buffers and hold
 buffers. Slacks are in picoseconds, and the total negative slack was 0
@@ -345,15 +345,15 @@ the load of the machine.
      - proved
      - 3:45
    * - ``bhm_rob``
-     - 36,681 / 78,266 and 8 macros
-     - 25,991
-     - +31.7
-     - +90.8
-     - +520.9
-     - +19.3
+     - 37,926 / 70,768 and 8 macros
+     - 26,675
+     - +125.1
+     - +53.2
+     - +537.1
+     - +18.1
      - 0, 0
      - proved
-     - 10:57
+     - 3:55
    * - ``bhm_cbc``
      - 45,227 / 66,263
      - 14,300
@@ -367,8 +367,8 @@ the load of the machine.
 
 ``make pnr-bhm_sched`` stops at the failed check, so its run time leaves
 out the proof. ``make pnr-equiv-bhm_sched`` proved its netlist in 50 s.
-Fifteen of the sixteen layouts pass every check. The scheduler is described
-below, with every attempt that was run.
+Fifteen of the sixteen layouts pass every check. The scheduler alone misses,
+and it is described below with every attempt that was run.
 
 ``bhm_sched`` misses setup at WC by 114.9 ps on the final RTL. Its latest
 path runs from stage 1's registered precharge wants through the column bank

@@ -131,6 +131,14 @@ chain. At allocation a lookup of the chain tails by ID links the new entry
 behind the tail of its ID. The entry becomes a new head when there is no such
 tail or the tail is picked in the same cycle.
 
+The allocated ID goes only to the tail compares and to one register, from
+which it is written into the entry in the next cycle. Until then the lookup
+and the pick read the ID from that register. The new entry's head flag is likewise
+held in a register of its own for one cycle and then merged into the head
+flags. Otherwise the hold buffers on the short path from ``alloc_id_i`` to
+the ID store, and the fan-out of one head decision to 128 flags, would fall
+on the path through the tail lookup.
+
 ``bhm_rob_wr`` merges the decoded lines of both pseudo channels into one write
 port. The oldest of two skid entries and the two arriving lines is written,
 and the rest go to the skid in order. A pseudo channel delivers at most one
@@ -149,13 +157,13 @@ the last beat of the last line, and answers DECERR with zero data for a decode
 error and SLVERR when the poison flag is set. The final beat frees the entry.
 
 The output register holds the picked entry as a one-hot vector, a beat index
-that counts up from the pick, and a final-beat flag. Only the successor link
-and the single-beat flag are selected by the grant. The ID, the beat count and
-the last, decode-error and poison flags are read from the output entry after
-the register, which keeps a 128-way select and its fan-out off the path from
-the arbiter. This is safe because an entry's fields do not change between its
-allocation and its free, and a bypassed line writes its poison flag in the
-cycle it is picked.
+that counts up from the pick, and a final-beat flag. The ID and the last,
+decode-error and poison flags are copied into registers of their own at the
+pick, so R's sideband leaves the unit straight from flops. A bypassed line
+gives its own poison flag, and a decode-error entry never receives a line, so
+it is never bypassed. The beat count is needed only for the final-beat flag
+and is read from the output entry after the register. This is safe because an
+entry's fields do not change between its allocation and its free.
 
 Transaction queue
 =================
