@@ -408,8 +408,10 @@ Top-level tests
        writes go to both pseudo channels with separate IDs. The held
        channel's open lines are capped at ``QUEUE_DEPTH`` + 1, and it gets
        writes (at most 8 open) only while fewer than half of them are open,
-       so its queue fills and one more read waits behind it.
-       In a window of the hold the free channel must issue at least 75 % of
+       so its queue fills and one more read waits behind it. Traffic stops
+       and both lanes settle their refreshes before the hold, so that the
+       free lane does not pay in the held window the refreshes it postponed
+       in the unheld one. In a window of the hold the free channel must issue at least 75 % of
        the column commands it issued in an equal window of the same traffic
        without the hold, and the held lane must issue no command. The 25 %
        allows for the buffers that the held lines occupy and for refreshes

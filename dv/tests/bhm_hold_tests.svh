@@ -56,18 +56,22 @@ task automatic hold_wait_ref(int unsigned pc, output longint ref_cycle);
   test_fail($sformatf("hold: no REF on pc%0d in %0d cycles", pc, cycle - start));
 endtask
 
-// the lane drains and pays or pulls in its refreshes, so that a hold starts with nothing owed
-task automatic hold_wait_quiet(int unsigned pc);
+// Both lanes drain and pay or pull in their refreshes, so that a hold starts with nothing owed on
+// either. The free lane must settle too, because it would otherwise carry into the held window the
+// refreshes it postponed under load in the unheld one and pay them there.
+task automatic hold_wait_quiet();
   longint start;
   longint last_ref;
   start = cycle;
-  while (hold_open_lines(pc) != 0 && cycle - start < 4000) @(posedge clk);
+  wait_idle();
   last_ref = cycle;
   while (cycle - last_ref < 300 && cycle - start < 3 * longint'(TIMING_DEFAULT.trefi)) begin
     @(posedge clk);
-    if (phy_row_cmd[pc].op == ROW_REF) last_ref = cycle;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (phy_row_cmd[pc].op == ROW_REF) last_ref = cycle;
+    end
   end
-  if (cycle - last_ref < 300) test_fail($sformatf("hold: pc%0d did not settle", pc));
+  if (cycle - last_ref < 300) test_fail("hold: the lanes did not settle");
 endtask
 
 // stream ids carry their channel in bit 7, so R of one channel never waits behind the other
@@ -105,7 +109,7 @@ end
 // for it
 bit hold_stream_on = 1'b0;
 bit hold_stream_done = 1'b0;
-bit hold_capped_paused = 1'b0;
+bit hold_stream_paused = 1'b0;
 int unsigned hold_capped;
 longint hold_reads_pushed[NUM_PC];
 longint hold_writes_pushed[NUM_PC];
@@ -179,10 +183,14 @@ task automatic hold_stream();
   int unsigned pc;
   bit full;
   while (hold_stream_on) begin
+    if (hold_stream_paused) begin
+      @(posedge clk);
+      continue;
+    end
     throttle(12);
     pc   = $urandom_range(1);
     full = hold_open_lines(hold_capped) >= longint'(QUEUE_DEPTH) + 1;
-    if (pc == hold_capped && (hold_capped_paused || full)) pc = 1 - pc;
+    if (pc == hold_capped && full) pc = 1 - pc;
     hold_issue(pc);
   end
   hold_stream_done = 1'b1;
@@ -275,12 +283,12 @@ task automatic test_hold_free_channel(bit perf);
   wait_cycles(1000);
   hold_window("unheld", free, held, window, free_unheld, held_unheld, accepted_unheld);
 
-  // the next REF of the settled lane is held busy
-  hold_capped_paused = 1'b1;
-  hold_wait_quiet(held);
+  // the next REF of the held lane is held busy, once both lanes have settled
+  hold_stream_paused = 1'b1;
+  hold_wait_quiet();
   device_extend_busy(held, int'(hold));
   hold_wait_ref(held, ref_cycle);
-  hold_capped_paused = 1'b0;
+  hold_stream_paused = 1'b0;
   if (ref_cycle < 0) begin
     hold_stream_stop();
     return;
