@@ -353,9 +353,10 @@ which the host port absorbs four read lines and four complete write lines. The
 read splitter stops at the fifth read line for that channel and W at the fifth
 write line for it, so the lines of the other channel that follow in split
 order wait as well. Once W stops, AW stops when four more write lines wait for
-their data. Because B is returned in AW order, AW also stops when 16 write
-bursts are open. Lines of the other channel ahead of these points are inserted
-at one line per cycle.
+their data. AW also stops when 16 write bursts are open. A burst with a line
+that waits for the held channel stays open, and so does every later burst of
+its ID, but bursts of other IDs are answered and close. Lines of the other
+channel ahead of these points are inserted at one line per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -410,10 +411,12 @@ at one line per cycle.
        parity error on that REF does not undo it
 
 Responses are ordered per ID: R returns the lines of each ID in AR order, and
-different IDs interleave at line granularity. B is returned in AW order, once
-every line of the burst is in a queue, has been dropped as a hole or has been
-completed as an empty line (see Inline ECC, Writes), in whatever order the
-lines reached their queues. That is the global visibility point of the write.
+different IDs interleave at line granularity. B is returned in AW order per
+ID, once every line of the burst is in a queue, has been dropped as a hole or
+has been completed as an empty line (see Inline ECC, Writes), in whatever order
+the lines reached their queues. That is the global visibility point of the
+write. B responses of different IDs have no order between them, so a burst can
+be answered before an older burst of another ID.
 
 Responses
 ---------
@@ -1016,7 +1019,7 @@ are known only at its last, so it waits for a free slot like any other. When
 its last beat has arrived the slot is free again from the next cycle, and the
 line enters no queue. It issues no command, reads and changes no check byte and
 takes no entry of the check-burst cache. It retires at its last beat without
-waiting for a queue, B stays in AW order, and a burst is answered OKAY unless
+waiting for a queue, B stays in AW order per ID, and a burst is answered OKAY unless
 another of its lines is a hole or out of range.
 An empty line changes nothing, so it needs no place in the order of requests to
 its line, and a later read returns the data of the writes to the line that came

@@ -130,23 +130,36 @@ read splitter stops when its next line goes to a channel with a full read
 FIFO, so a held channel absorbs four read lines. W stops when the line at the
 head of the write-line FIFO goes to a channel with a full write FIFO, so a held
 channel absorbs four complete write lines, and AW stops once four more lines
-wait for their data. Write responses stay in AW order, so every burst after a
-held write line keeps its entry of the response table, and AW also stops once
-16 bursts are open. Up to those limits, and whenever the lines of a direction
+wait for their data. Write responses stay in AW order per ID, so a burst with
+a held write line keeps its entry of the response table, and so does every
+later burst of its ID. AW also stops once 16 bursts are open. Up to those
+limits, and whenever the lines of a direction
 do not alternate between the channels, the other channel keeps its rate of
 one line per cycle.
 
-``bhm_bresp`` opens an entry at each AW handshake and holds
-``s_axi_awready_o`` low while 16 bursts are open. A write line takes the entry
-index of its burst as a tag when it leaves the splitter. Each entry counts the
-lines of its burst that have left the splitter and not yet retired, and it
-records that the last line has been split and whether a line was dropped. A
-line retires when its queue takes it, or in the cycle after its last beat when
-it is dropped or empty. Up to three lines retire in one cycle, one per channel
-and one dropped or empty line, from any bursts and in any order. The oldest
-entry is answered once its last line has been split and its count is zero, so
-B stays in AW order although the lines of a burst can reach the two queues in
-either order. The response is DECERR when any line of the burst was dropped.
+``bhm_bresp`` opens the lowest free entry at each AW handshake and holds
+``s_axi_awready_o`` low while all 16 entries are open. The entry index is
+queued in AW order, and a write line takes the index at the head of that queue
+as its tag when it leaves the splitter. The head moves on at the last line of
+the burst. Each entry counts the lines of its burst that have left the
+splitter and not yet retired, and it records that the last line has been split
+and whether a line was dropped. A line retires when its queue takes it, or in
+the cycle after its last beat when it is dropped or empty. Up to three lines
+retire in one cycle, one per channel and one dropped or empty line, from any
+bursts and in any order. A burst is finished once its last line has been split
+and its count is zero.
+
+Each entry also takes its ID at the AW handshake, with a mask of the open
+entries of the same ID, which are the older bursts of that ID. A response
+clears its entry's bit in every mask. A finished entry whose mask is clear may
+answer, and a round-robin arbiter over the entries picks one of them into the
+response register, so B is in AW order per ID although the lines of a burst
+can reach the two queues in either order, and bursts of different IDs answer
+in any order. The register holds the response until ``s_axi_bready_i``, and
+the next pick is formed meanwhile with the shown entry left out and removed
+from the masks, so a later burst of the same ID can follow in the next cycle.
+``s_axi_bready_i`` only selects whether the pick is loaded. The response is
+DECERR when any line of the burst was dropped.
 At most 13 lines of a burst are between the splitter and retirement (four in
 the write-line FIFO, four in each write FIFO and one dropped or empty line), so
 the count has four bits.
@@ -1102,9 +1115,10 @@ RL + 11  line written to the reorder buffer and bypassed
 RL + 12  first R beat
 =======  ==============================================================
 
-A write whose W data is waiting gets its B in cycle 4 after the AW handshake.
-It is split in cycle 1, its W beat is taken in cycle 2, and it is inserted from
-the write FIFO of its channel in cycle 3.
+A write whose W data is waiting gets its B in cycle 5 after the AW handshake.
+It is split in cycle 1, its W beat is taken in cycle 2, it is inserted from
+the write FIFO of its channel in cycle 3, and its entry is finished in cycle 4
+and picked into the response register.
 
 Storage
 =======

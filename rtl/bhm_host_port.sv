@@ -490,10 +490,9 @@ module bhm_host_port
   );
 
 `ifndef SYNTHESIS
-  // Reference counts for the order and retirement assertions. Every read
-  // line is numbered at its reorder-buffer allocation and every write line
-  // at its last beat, and each channel must insert both kinds in rising
-  // number. Lines are also counted per burst tag.
+  // Reference counts for the order assertions. Every read line is numbered
+  // at its reorder-buffer allocation and every write line at its last beat,
+  // and each channel must insert both kinds in rising number.
   localparam int unsigned ROB_ENTRIES = 2 ** ROB_IDX_W;
   localparam int unsigned SLOTS = 2 ** WDB_IDX_W;
 
@@ -504,10 +503,6 @@ module bhm_host_port
   int unsigned last_read_q[NUM_PC];
   int unsigned last_write_q[NUM_PC];
   int unsigned lines_open_q;
-  int unsigned tag_lines_q[B_DEPTH];
-  int unsigned bursts_split_q;
-  int unsigned bursts_answered_q;
-  logic [TAG_W-1:0] b_tag_q;
   logic [NUM_PC-1:0] ins_in_order;
   int unsigned retired_now;
   int unsigned lines_buffered;
@@ -525,15 +520,11 @@ module bhm_host_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_number_q     <= 1;
-      write_number_q    <= 1;
-      last_read_q       <= '{default: 0};
-      last_write_q      <= '{default: 0};
-      lines_open_q      <= 0;
-      tag_lines_q       <= '{default: 0};
-      bursts_split_q    <= 0;
-      bursts_answered_q <= 0;
-      b_tag_q           <= '0;
+      read_number_q  <= 1;
+      write_number_q <= 1;
+      last_read_q    <= '{default: 0};
+      last_write_q   <= '{default: 0};
+      lines_open_q   <= 0;
     end else begin
       if (read_push != '0) begin
         read_number_of[rob_alloc_idx_i] <= read_number_q;
@@ -548,20 +539,6 @@ module bhm_host_port
         if (ins_fire[p] && !pick_write[p]) last_read_q[p] <= read_number_of[ins_req_o[p].rob_idx];
       end
       lines_open_q <= lines_open_q + 32'(aw_split_fire) - retired_now;
-      for (int unsigned t = 0; t < B_DEPTH; t++) begin
-        int unsigned lines;
-        lines = tag_lines_q[t];
-        if (aw_split_fire && split_tag == TAG_W'(t)) lines++;
-        for (int unsigned k = 0; k < RETIRE_PORTS; k++) begin
-          if (retire_valid[k] && retire_tag[k] == TAG_W'(t)) lines--;
-        end
-        tag_lines_q[t] <= lines;
-      end
-      if (aw_split_fire && aw_line_last) bursts_split_q <= bursts_split_q + 1;
-      if (s_axi_bvalid_o && s_axi_bready_i) begin
-        bursts_answered_q <= bursts_answered_q + 1;
-        b_tag_q <= b_tag_q + 1'b1;
-      end
     end
   end
 
@@ -570,8 +547,6 @@ module bhm_host_port
   end
 
   `BHM_ASSERT(NoLineLostOrDoubled, lines_open_q == lines_buffered)
-  `BHM_ASSERT(BOnceBurstRetired,
-              s_axi_bvalid_o == (bursts_split_q > bursts_answered_q && tag_lines_q[b_tag_q] == 0))
 `endif
 
   // handshakes

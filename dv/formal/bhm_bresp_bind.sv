@@ -17,6 +17,5 @@ bind bhm_bresp bhm_bresp_check #(
     .b_id_o        (b_id_o),
     .b_resp_o      (b_resp_o),
     .b_valid_o     (b_valid_o),
-    .b_ready_i     (b_ready_i),
-    .track_i       (1'b1)
+    .b_ready_i     (b_ready_i)
 );

@@ -4,9 +4,10 @@ d8
 
 [options]
 mode prove
+depth 10
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 d4: read_slang --no-synthesis-define -I . bhm_pkg.sv fv_bresp_unit.sv bhm_bresp_check.sv fv_bresp.sv --top fv_bresp -G DEPTH=4 -G PENDING_W=2
@@ -16,6 +17,7 @@ prep -top fv_bresp
 [files]
 include/bhm_assert.svh
 rtl/bhm_pkg.sv
+rtl/bhm_rr_arb.sv
 rtl/bhm_bresp.sv
 dv/formal/bhm_bresp_check.sv
 dv/formal/fv_bresp_unit.sv

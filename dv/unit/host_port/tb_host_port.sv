@@ -184,7 +184,6 @@ module tb_host_port
     int                  seq;
     int                  lines;
     int                  w_index;
-    int                  lines_through[NUM_PC];
   } b_exp_t;
 
   typedef struct {
@@ -230,6 +229,7 @@ module tb_host_port
   rd_line_t                    exp_rd_ins         [   NUM_PC] [     $];
   wr_line_t                    exp_wr             [   NUM_PC] [     $];
   b_exp_t                      exp_b              [        $];
+  int                          b_through          [int]       [NUM_PC];
   readback_t                   readback_q         [   NUM_PC] [     $];
   free_t                       free_q             [   NUM_PC] [     $];
   free_t                       held_free          [        $];
@@ -465,7 +465,7 @@ module tb_host_port
     b.lines = 0;
     for (int p = 0; p < NUM_PC; p++) b.lines += wr_lines_pc[p] - lines_before[p];
     b.w_index = int'(write_bursts++);
-    b.lines_through = wr_lines_pc;
+    b_through[b.w_index] = wr_lines_pc;
     exp_b.push_back(b);
   endtask
 
@@ -614,28 +614,32 @@ module tb_host_port
       bready <= 1'b0;
     end else begin
       if (bvalid && bready) begin
+        int b_index;
         last_b_hs <= cycle;
-        if (exp_b.size() == 0) begin
-          tb_error("unexpected B");
+        b_index = -1;
+        foreach (exp_b[i]) begin
+          if (b_index < 0 && exp_b[i].id == bid) b_index = i;
+        end
+        if (b_index < 0) begin
+          tb_error($sformatf("unexpected B id %h", bid));
         end else begin
-          if (bid !== exp_b[0].id || bresp !== exp_b[0].resp) begin
-            tb_error(
-                $sformatf(
-                "B id %h resp %0d, expected id %h resp %0d", bid, bresp, exp_b[0].id, exp_b[0].resp
-                ));
+          b_exp_t b;
+          b = exp_b[b_index];
+          if (bresp !== b.resp) begin
+            tb_error($sformatf("B id %h resp %0d, expected resp %0d", bid, bresp, b.resp));
           end
-          if (!ins_of_seq.exists(exp_b[0].seq)) ins_of_seq[exp_b[0].seq] = 0;
-          if (ins_of_seq[exp_b[0].seq] != exp_b[0].lines) begin
+          if (!ins_of_seq.exists(b.seq)) ins_of_seq[b.seq] = 0;
+          if (ins_of_seq[b.seq] != b.lines) begin
             tb_error($sformatf(
-                     "B before its lines were queued (%0d of %0d)",
-                     ins_of_seq[exp_b[0].seq],
-                     exp_b[0].lines
-                     ));
+                     "B before its lines were queued (%0d of %0d)", ins_of_seq[b.seq], b.lines));
           end
-          if (w_bursts_done <= exp_b[0].w_index) tb_error("B before the last W beat of its burst");
-          ins_of_seq.delete(exp_b[0].seq);
-          b_lines_done <= exp_b[0].lines_through;
-          void'(exp_b.pop_front());
+          if (w_bursts_done <= b.w_index) tb_error("B before the last W beat of its burst");
+          ins_of_seq.delete(b.seq);
+          exp_b.delete(b_index);
+
+          // lines of the bursts answered so far without a gap in AW order
+          if (exp_b.size() == 0) b_lines_done <= b_through[write_bursts-1];
+          else if (exp_b[0].w_index > 0) b_lines_done <= b_through[exp_b[0].w_index-1];
         end
       end
       bready <= chance(b_ready_pct);
@@ -965,6 +969,7 @@ module tb_host_port
     write_bursts  = 0;
     w_bursts_done = 0;
     exp_b.delete();
+    b_through.delete();
     held_free.delete();
     rob_release.delete();
     ar_snapshot.delete();
@@ -1116,7 +1121,7 @@ module tb_host_port
 
     queue_write(make_ax(16'h4, 40'h0000_0040, 0, 6, AXI_BURST_INCR));
     drain("write latency");
-    if (last_b_hs != last_aw_hs + 4)
+    if (last_b_hs != last_aw_hs + 5)
       tb_error($sformatf("B %0d cycles after AW", last_b_hs - last_aw_hs));
 
     w_beat_count = 0;
@@ -1223,7 +1228,7 @@ module tb_host_port
   endtask
 
   // Lines without strobes give their slots back at once: with the queue holding every
-  // slot it took, they still complete and answer B in AW order, mixed with full and
+  // slot it took, they still complete and answer B in AW order per ID, mixed with full and
   // partial lines in one burst.
   task automatic phase_empty_lines();
     int unsigned writes_before;
@@ -1474,16 +1479,15 @@ module tb_host_port
                  ));
       end
 
-      // B stays in AW order behind the held writes
+      // only the held writes' own ID waits for B
       while (cycle - start < HOLD_CYCLES) @(posedge clk);
       if (rd_ins_pc[held] != rd_held || wr_ins_pc[held] != wr_held) begin
         tb_error($sformatf("pc %0d inserted while held", held));
       end
       b_left = exp_b.size();
-      if (b_left != HELD_WRITES + 8) begin
+      if (b_left != HELD_WRITES) begin
         tb_error($sformatf(
-                 "%0d responses left behind the held writes, expected %0d", b_left, HELD_WRITES + 8
-                 ));
+                 "%0d responses left behind the held writes, expected %0d", b_left, HELD_WRITES));
       end
       hold_pc[held] = 0;
       drain("channel hold");
