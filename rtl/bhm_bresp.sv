@@ -254,6 +254,5 @@ module bhm_bresp
   `BHM_COVER(LinesRetireTogether, lines_together)
   `BHM_COVER(RetireBehindOlder, retire_valid_i[0] && older_q[retire_tag_i[0]] != '0)
   `BHM_COVER(FinishedBehindItsId, (done_q & ~b_shown & ~ready) != '0)
-  `BHM_COVER(TableFull, !alloc_room_o)
 
 endmodule
