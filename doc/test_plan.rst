@@ -62,11 +62,12 @@ Unit tests
    * - ``unit_host_port_*``
      - host port
      - every burst type and size, narrow and unaligned beats, the map with XOR
-       folding, holes and out-of-range lines, write-buffer contents, B order,
-       backpressure on every channel, full write buffer, reads flowing while W
-       is withheld (copy engine), lines without strobes that complete through
-       the last free slot and are never queued, one pseudo channel's queue held
-       for 3,000 cycles while the other takes a line per cycle, the lines a
+       folding, holes and out-of-range lines, write-buffer contents, B order
+       per ID, backpressure on every channel, full write buffer, reads flowing
+       while W is withheld (copy engine), lines without strobes that complete
+       through the last free slot and are never queued, one pseudo channel's
+       queue held for 3,000 cycles while the other takes a line per cycle and
+       the bursts of other IDs are answered past the held writes, the lines a
        held channel absorbs before the splitters stop, write lines and their
        B passing reads that wait for a reorder-buffer entry, per-channel
        insert order, reads after the B of a write to their line, reset under
@@ -430,6 +431,15 @@ Top-level tests
        accepted and more bursts waiting), then 24 write bursts of one to
        eight lines to other pages. Every B must return within 2,000 cycles
        while the reads still wait, in two rounds.
+   * - ``top_hold_b_order_s*``
+     - a lane held by a busy REF for 3,000 cycles, its queue and two entries
+       of its read FIFO filled with reads, then a one-line write to the held
+       lane, a write of the same ID to a hole and a write of another ID to
+       the free lane. The write of the other ID must be answered during the
+       hold and no B of the held write's ID may come before the hold ends.
+       The scoreboard then takes each B as the oldest complete write of its
+       ID, so a DECERR answered ahead of the held write fails its response
+       check.
    * - ``top_hold_busy_postpone1_s1``
      - the free-channel test at POSTPONE_MAX 1 without pull-in, where the
        busy REF lets the owed count pass the limit, as the specification
@@ -713,16 +723,19 @@ sources of the maintenance command.
      - N 4 and 8
      - pass, 2 s and 4 s
    * - ``bhm_bresp``
-     - There is room while fewer than DEPTH bursts are open, and a split line
-       carries the index of the burst being split. No response is valid with
-       no burst open. Lines retire through three ports in any order. The
-       followed burst answers in AW order, exactly when its last line has
-       been split and every one of its lines has retired, with its ID, and
-       with DECERR exactly when one of its lines was dropped. A response
-       holds until it is taken.
+     - There is room while fewer than DEPTH bursts are open. The first line
+       of a burst carries a tag that no open burst holds, and its other lines
+       carry the same tag. Lines retire through three ports in any order. A
+       response answers the oldest open burst of its ID, only once its last
+       line has been split and every one of its lines has retired, and with
+       DECERR exactly when one of its lines was dropped. A burst that may
+       answer is shown in the next cycle, also in the cycle after another
+       response is taken. A response holds until it is taken. The harness
+       also proves that the table's entries, masks and split queue match the
+       checker's model, which closes the induction.
      - proof
-     - DEPTH 4, 2-bit line counts
-     - pass, 264 s
+     - DEPTH 4, 2-bit line counts, four IDs
+     - pass, 21 s, k-induction at 10 cycles
    * - ``bhm_dlq``
      - The count stays within DEPTH, ready is high below DEPTH and empty is
        high at zero. The count rises by at most one, and only after an
@@ -962,7 +975,7 @@ count to ``build/coverage/cover_points.txt``, followed by the number hit.
    * - Unit
      - Cover properties
    * - ``bhm_bresp``
-     - ``LinesRetireTogether``, ``RetireBeforeOlder``
+     - ``FinishedBehindItsId``, ``LinesRetireTogether``, ``RetireBehindOlder``
    * - ``bhm_cbc``
      - ``FillCountFull``, ``FlushDone``
    * - ``bhm_dlq``

@@ -162,21 +162,28 @@ module bhm_scoreboard
     end
   endfunction
 
+  // B follows AW order per ID, so it answers the oldest complete write of its ID. W data
+  // follows AW order, so no older write of that ID can still wait for its data.
   function automatic void take_response(logic [AXI_ID_W-1:0] id, logic [1:0] resp);
     write_t wr;
     logic [1:0] expected;
-    if (wait_resp.size() == 0) begin
+    int index;
+    index = -1;
+    foreach (wait_resp[i]) begin
+      if (index < 0 && wait_resp[i].cmd.id == id) index = i;
+    end
+    if (index < 0) begin
       fail($sformatf(
-           "B id %h with no write whose data is complete (%0d waiting for W)", id, wait_data.size()
+           "B id %h with no write of its ID whose data is complete (%0d complete, %0d waiting for W)",
+           id,
+           wait_resp.size(),
+           wait_data.size()
            ));
       return;
     end
-    wr = wait_resp.pop_front();
+    wr = wait_resp[index];
+    wait_resp.delete(index);
     expected = wr.dropped ? AXI_RESP_DECERR : AXI_RESP_OKAY;
-    if (id != wr.cmd.id) begin
-      fail($sformatf("B id %h out of AW order, expected id %h (addr %h)", id, wr.cmd.id, wr.cmd.addr
-           ));
-    end
     if (resp != expected) begin
       fail($sformatf("B id %h addr %h resp %0d expected %0d", id, wr.cmd.addr, resp, expected));
     end

@@ -105,8 +105,8 @@ end
 
 // single-line traffic per channel; the capped channel gets full-line writes only, so that its
 // open writes can be counted from its data bursts, and only while its queue is less than half
-// full, so that the line left waiting behind a full queue is a read and no B in AW order waits
-// for it
+// full, so that the line left waiting behind a full queue is a read, which holds back neither W
+// nor a B
 bit hold_stream_on = 1'b0;
 bit hold_stream_done = 1'b0;
 bit hold_stream_paused = 1'b0;
@@ -673,6 +673,68 @@ task automatic test_hold_rob_full();
   hold_watch_end("hold_rob_full");
 endtask
 
+// ids of the B order test
+localparam logic [AXI_ID_W-1:0] HOLD_HELD_ID = 16'h0b01;
+localparam logic [AXI_ID_W-1:0] HOLD_FREE_ID = 16'h0b02;
+localparam logic [AXI_ID_W-1:0] HOLD_FILL_ID = 16'h0b03;
+
+// A write line of one ID waits behind the full queue of a held lane. A later DECERR burst of
+// that ID must wait for it, while a burst of another ID on the free lane is answered in the hold.
+// The scoreboard takes B as the oldest write of its ID, so a DECERR ahead of the held write fails
+// its response check.
+task automatic test_hold_b_order();
+  int unsigned held;
+  int unsigned free;
+  int unsigned hold;
+  int unsigned bank;
+  int unsigned row;
+  longint ref_cycle;
+  longint free_b_cycle;
+  longint held_b_cycle;
+  longint filled;
+  hold = 3000;
+  held = $urandom_range(1);
+  free = 1 - held;
+  hold_setup(hold + 1000);
+  wait_init();
+  u_axi.set_gaps(0, 0, 0, 0, 0);
+  device_extend_busy(held, hold);
+  hold_wait_ref(held, ref_cycle);
+  if (ref_cycle < 0) return;
+
+  // the held queue and two entries of its read FIFO fill with reads
+  bank = $urandom_range(NUM_BANKS - 1);
+  row  = $urandom_range((1 << ROW_BITS) - 1);
+  for (int i = 0; i < int'(QUEUE_DEPTH) + 2; i++) begin
+    read_line(HOLD_FILL_ID, line_addr(
+              held, bank, (row + i / DATA_SLOTS) % (1 << ROW_BITS), i % DATA_SLOTS));
+  end
+  filled = cycle;
+  while (u_axi.pending() != 0 && cycle - filled < 1000) @(posedge clk);
+  repeat (20) @(posedge clk);
+
+  // held write, then a dropped burst of its ID and a write of another ID on the free lane
+  write_line(HOLD_HELD_ID, line_addr(held, bank ^ 1, row, 0));
+  write_line(HOLD_HELD_ID, hole_addr());
+  write_line(HOLD_FREE_ID, line_addr(free, bank, row, 0));
+
+  free_b_cycle = -1;
+  held_b_cycle = -1;
+  while (cycle < ref_cycle + hold - 100) begin
+    @(posedge clk);
+    if (bvalid && bready && bid == HOLD_FREE_ID && free_b_cycle < 0) free_b_cycle = cycle;
+    if (bvalid && bready && bid == HOLD_HELD_ID && held_b_cycle < 0) held_b_cycle = cycle;
+  end
+  $display(
+      "hold_b_order: pc%0d held from cycle %0d for %0d cycles, B of the free ID at %0d, first B of the held ID at %0d",
+      held, ref_cycle, hold, free_b_cycle, held_b_cycle);
+  if (free_b_cycle < 0)
+    test_fail("hold_b_order: the write of another ID was not answered in the hold");
+  if (held_b_cycle >= 0)
+    test_fail("hold_b_order: a burst of the held write's ID was answered in the hold");
+  wait_idle();
+endtask
+
 task automatic run_hold_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -681,6 +743,7 @@ task automatic run_hold_test(string name, output bit found);
     "perf_hold_free_channel": fork begin test_random_start(); test_hold_free_channel(1'b1); end join
     "hold_order": fork begin test_random_start(); test_hold_order(); end join
     "hold_rob_full": fork begin test_random_start(); test_hold_rob_full(); end join
+    "hold_b_order": fork begin test_random_start(); test_hold_b_order(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase
