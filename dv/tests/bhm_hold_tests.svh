@@ -56,18 +56,22 @@ task automatic hold_wait_ref(int unsigned pc, output longint ref_cycle);
   test_fail($sformatf("hold: no REF on pc%0d in %0d cycles", pc, cycle - start));
 endtask
 
-// the lane drains and pays or pulls in its refreshes, so that a hold starts with nothing owed
-task automatic hold_wait_quiet(int unsigned pc);
+// Both lanes drain and pay or pull in their refreshes, so that a hold starts with nothing owed on
+// either. The free lane must settle too, because it would otherwise carry into the held window the
+// refreshes it postponed under load in the unheld one and pay them there.
+task automatic hold_wait_quiet();
   longint start;
   longint last_ref;
   start = cycle;
-  while (hold_open_lines(pc) != 0 && cycle - start < 4000) @(posedge clk);
+  wait_idle();
   last_ref = cycle;
   while (cycle - last_ref < 300 && cycle - start < 3 * longint'(TIMING_DEFAULT.trefi)) begin
     @(posedge clk);
-    if (phy_row_cmd[pc].op == ROW_REF) last_ref = cycle;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (phy_row_cmd[pc].op == ROW_REF) last_ref = cycle;
+    end
   end
-  if (cycle - last_ref < 300) test_fail($sformatf("hold: pc%0d did not settle", pc));
+  if (cycle - last_ref < 300) test_fail("hold: the lanes did not settle");
 endtask
 
 // stream ids carry their channel in bit 7, so R of one channel never waits behind the other
@@ -101,11 +105,11 @@ end
 
 // single-line traffic per channel; the capped channel gets full-line writes only, so that its
 // open writes can be counted from its data bursts, and only while its queue is less than half
-// full, so that the line left waiting behind a full queue is a read and no B in AW order waits
-// for it
+// full, so that the line left waiting behind a full queue is a read, which holds back neither W
+// nor a B
 bit hold_stream_on = 1'b0;
 bit hold_stream_done = 1'b0;
-bit hold_capped_paused = 1'b0;
+bit hold_stream_paused = 1'b0;
 int unsigned hold_capped;
 longint hold_reads_pushed[NUM_PC];
 longint hold_writes_pushed[NUM_PC];
@@ -179,10 +183,14 @@ task automatic hold_stream();
   int unsigned pc;
   bit full;
   while (hold_stream_on) begin
+    if (hold_stream_paused) begin
+      @(posedge clk);
+      continue;
+    end
     throttle(12);
     pc   = $urandom_range(1);
     full = hold_open_lines(hold_capped) >= longint'(QUEUE_DEPTH) + 1;
-    if (pc == hold_capped && (hold_capped_paused || full)) pc = 1 - pc;
+    if (pc == hold_capped && full) pc = 1 - pc;
     hold_issue(pc);
   end
   hold_stream_done = 1'b1;
@@ -275,12 +283,12 @@ task automatic test_hold_free_channel(bit perf);
   wait_cycles(1000);
   hold_window("unheld", free, held, window, free_unheld, held_unheld, accepted_unheld);
 
-  // the next REF of the settled lane is held busy
-  hold_capped_paused = 1'b1;
-  hold_wait_quiet(held);
+  // the next REF of the held lane is held busy, once both lanes have settled
+  hold_stream_paused = 1'b1;
+  hold_wait_quiet();
   device_extend_busy(held, int'(hold));
   hold_wait_ref(held, ref_cycle);
-  hold_capped_paused = 1'b0;
+  hold_stream_paused = 1'b0;
   if (ref_cycle < 0) begin
     hold_stream_stop();
     return;
@@ -665,6 +673,68 @@ task automatic test_hold_rob_full();
   hold_watch_end("hold_rob_full");
 endtask
 
+// ids of the B order test
+localparam logic [AXI_ID_W-1:0] HOLD_HELD_ID = 16'h0b01;
+localparam logic [AXI_ID_W-1:0] HOLD_FREE_ID = 16'h0b02;
+localparam logic [AXI_ID_W-1:0] HOLD_FILL_ID = 16'h0b03;
+
+// A write line of one ID waits behind the full queue of a held lane. A later DECERR burst of
+// that ID must wait for it, while a burst of another ID on the free lane is answered in the hold.
+// The scoreboard takes B as the oldest write of its ID, so a DECERR ahead of the held write fails
+// its response check.
+task automatic test_hold_b_order();
+  int unsigned held;
+  int unsigned free;
+  int unsigned hold;
+  int unsigned bank;
+  int unsigned row;
+  longint ref_cycle;
+  longint free_b_cycle;
+  longint held_b_cycle;
+  longint filled;
+  hold = 3000;
+  held = $urandom_range(1);
+  free = 1 - held;
+  hold_setup(hold + 1000);
+  wait_init();
+  u_axi.set_gaps(0, 0, 0, 0, 0);
+  device_extend_busy(held, hold);
+  hold_wait_ref(held, ref_cycle);
+  if (ref_cycle < 0) return;
+
+  // the held queue and two entries of its read FIFO fill with reads
+  bank = $urandom_range(NUM_BANKS - 1);
+  row  = $urandom_range((1 << ROW_BITS) - 1);
+  for (int i = 0; i < int'(QUEUE_DEPTH) + 2; i++) begin
+    read_line(HOLD_FILL_ID, line_addr(
+              held, bank, (row + i / DATA_SLOTS) % (1 << ROW_BITS), i % DATA_SLOTS));
+  end
+  filled = cycle;
+  while (u_axi.pending() != 0 && cycle - filled < 1000) @(posedge clk);
+  repeat (20) @(posedge clk);
+
+  // held write, then a dropped burst of its ID and a write of another ID on the free lane
+  write_line(HOLD_HELD_ID, line_addr(held, bank ^ 1, row, 0));
+  write_line(HOLD_HELD_ID, hole_addr());
+  write_line(HOLD_FREE_ID, line_addr(free, bank, row, 0));
+
+  free_b_cycle = -1;
+  held_b_cycle = -1;
+  while (cycle < ref_cycle + hold - 100) begin
+    @(posedge clk);
+    if (bvalid && bready && bid == HOLD_FREE_ID && free_b_cycle < 0) free_b_cycle = cycle;
+    if (bvalid && bready && bid == HOLD_HELD_ID && held_b_cycle < 0) held_b_cycle = cycle;
+  end
+  $display(
+      "hold_b_order: pc%0d held from cycle %0d for %0d cycles, B of the free ID at %0d, first B of the held ID at %0d",
+      held, ref_cycle, hold, free_b_cycle, held_b_cycle);
+  if (free_b_cycle < 0)
+    test_fail("hold_b_order: the write of another ID was not answered in the hold");
+  if (held_b_cycle >= 0)
+    test_fail("hold_b_order: a burst of the held write's ID was answered in the hold");
+  wait_idle();
+endtask
+
 task automatic run_hold_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -673,6 +743,7 @@ task automatic run_hold_test(string name, output bit found);
     "perf_hold_free_channel": fork begin test_random_start(); test_hold_free_channel(1'b1); end join
     "hold_order": fork begin test_random_start(); test_hold_order(); end join
     "hold_rob_full": fork begin test_random_start(); test_hold_rob_full(); end join
+    "hold_b_order": fork begin test_random_start(); test_hold_b_order(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase
