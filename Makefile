@@ -114,7 +114,7 @@ elab:
 
 # mutants
 
-MUTANT_UNITS ?= host_port,regs,phy_port,init,refresh,rob,sched,retention,retention_ctrl,power,replay,cbc,errlog,ecc,regs_ecc,common,channel,sched_dir,addr_map,axi_split,bresp,age_matrix,ram_1r1w,ram_sp,ecc_regs,status_regs,sweep_timer,sync,temp_filter,pkg,host_insert,bresp_lines,timing_flight,sched_flight
+MUTANT_UNITS ?= host_port,regs,phy_port,init,refresh,rob,sched,retention,retention_ctrl,power,replay,cbc,errlog,ecc,regs_ecc,common,channel,sched_dir,addr_map,axi_split,bresp,age_matrix,ram_1r1w,ram_sp,ecc_regs,status_regs,sweep_timer,sync,temp_filter,pkg,host_insert,bresp_lines,timing_flight,sched_flight,bresp_id
 
 mutants:
 	python3 scripts/mutants.py run --enable "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_FLAGS)
