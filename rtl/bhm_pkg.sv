@@ -571,15 +571,20 @@ package bhm_pkg;
       upd_interval: 32'd0
   };
 
-  // Lowest set bit as a one-hot vector, from an OR of the bits below in log steps, because
-  // the borrow chain of x & -x is built as a ripple. Narrower vectors are widened to call it.
+  // Bits above the lowest set bit, and the lowest set bit as a one-hot vector, from an OR in
+  // log steps, because the borrow chain of x & -x is built as a ripple. Narrower vectors are
+  // widened to call them.
   localparam int unsigned LOWEST_W = 128;
 
+  function automatic logic [LOWEST_W-1:0] above_lowest(logic [LOWEST_W-1:0] mask);
+    logic [LOWEST_W-1:0] above;
+    above = mask << 1;
+    for (int unsigned step = 1; step < LOWEST_W; step *= 2) above = above | (above << step);
+    return above;
+  endfunction
+
   function automatic logic [LOWEST_W-1:0] lowest_onehot(logic [LOWEST_W-1:0] mask);
-    logic [LOWEST_W-1:0] below;
-    below = mask << 1;
-    for (int unsigned step = 1; step < LOWEST_W; step *= 2) below = below | (below << step);
-    return mask & ~below;
+    return mask & ~above_lowest(mask);
   endfunction
 
   function automatic logic row_parity(row_cmd_t cmd);

@@ -18,10 +18,15 @@ module bhm_rr_arb
   // mask of requesters above the last grant
   logic [N-1:0] mask_q, mask_d;
   logic [N-1:0] masked_req;
+  logic [N-1:0] pick_masked;
+  logic [N-1:0] pick_all;
 
-  assign masked_req = req_i & mask_q;
-  assign gnt_o = N'(lowest_onehot(LOWEST_W'((masked_req != '0) ? masked_req : req_i)));
-  assign valid_o = req_i != '0;
+  // both picks are formed side by side so that the select comes last
+  assign masked_req  = req_i & mask_q;
+  assign pick_masked = N'(lowest_onehot(LOWEST_W'(masked_req)));
+  assign pick_all    = N'(lowest_onehot(LOWEST_W'(req_i)));
+  assign gnt_o       = (masked_req != '0) ? pick_masked : pick_all;
+  assign valid_o     = req_i != '0;
 
   // the grant is one-hot, so an OR of the granted indices encodes it
   always_comb begin
@@ -34,7 +39,7 @@ module bhm_rr_arb
   always_comb begin
     mask_d = mask_q;
     if (advance_i && valid_o) begin
-      for (int unsigned i = 0; i < N; i++) mask_d[i] = IDX_W'(i) > gnt_idx_o;
+      mask_d = N'(above_lowest(LOWEST_W'(gnt_o)));
     end
   end
 
