@@ -315,15 +315,15 @@ the load of the machine.
      - proved
      - 4:29
    * - ``bhm_sched``
-     - 23,319 / 33,293
-     - 7,050
-     - -114.9 (total -8,824.0)
-     - +37.6
-     - +362.0
-     - +20.3
+     - not recorded / 33,131
+     - 6,656
+     - +38.7
+     - +32.1
+     - +503.0
+     - +18.8
      - 0, 0
      - proved
-     - 20:19
+     - under 2 min
    * - ``bhm_host_port``
      - 26,589 / 57,902 and 18 macros
      - 29,410
@@ -365,34 +365,22 @@ the load of the machine.
      - proved
      - 7:15
 
-``make pnr-bhm_sched`` stops at the failed check, so its run time leaves
-out the proof. ``make pnr-equiv-bhm_sched`` proved its netlist in 50 s.
-Fifteen of the sixteen layouts pass every check. The scheduler alone misses,
-and it is described below with every attempt that was run.
+Every one of the sixteen layouts passes every check on the RTL it was run
+on. The layouts of the host port, the tracker, the refresh engine, the
+power unit, the deadline queue, the queue, the check-burst cache and the
+PHY port were taken before the scheduler's command register and the insert
+paths per pseudo channel changed those units, and were not run again.
 
-``bhm_sched`` misses setup at WC by 114.9 ps on the final RTL. Its latest
-path runs from stage 1's registered precharge wants through the column bank
-mask, the age compare and the command mux to ``col_issue_o``, and arrives
-1,065 ps after the edge where 950 ps are allowed. The row pick reaches
-``row_cmd_o`` 109 ps late, and the queue state reaches stage 1 67 ps late.
-Registering the other sources of the bank mask, the bank of the waiting
-bursts and the activation hold, and forming both column directions ahead of
-the direction select, took the miss from 178.2 ps to 114.9 ps with no change
-of behaviour. A first step with the mask, the bank of the waiting bursts and
-the row slot alone gave -161.0 ps. Gating the command by the shared enable
-behind the mux gave -121.3 ps and was not kept. Synthesized at the default
-effort, the unit before these changes missed by 239.7 ps. The column path
-still runs through about fifteen gate levels with a high fan-out. Ordering
-the picks per bank would remove some of them, at a cost in gates that grows
-with the banks times the square of the entries (some 15,000 at the reduced
-sizes and over 80,000 per scheduler at the default sizes), which was not
-tried. A budget of its own for the pick outputs
-would need a maximum output delay of 1,350 ps (54 %), so the receiving units
-would take these inputs at 1,650 ps, 150 ps later than now. The tracker, the
-cache and the deadline queue have that much slack, while the queue (+100.4),
-the PHY port (+90.7) and the refresh engine (+52.8) would have to be laid out
-again to show it, and the paths from the queue state into stage 1 (-67 ps)
-and from ``wr_ok_i`` (-38 ps) would still miss. No such budget is applied.
+``bhm_sched`` met setup at WC with 38.7 ps to spare once its commands left it
+from the command register (``doc/microarchitecture.rst``, Command register),
+with 33,131 cells placed on a die of 6,656 µm², and ``make pnr-equiv-bhm_sched``
+proved the routed netlist equal to its RTL. The run took less than two
+minutes with ``PNR_CORES`` at 3. Before the register, with the column pick
+driving ``col_issue_o`` from the age compare and the command mux, it missed
+setup at WC by 114.9 ps on a path that arrived 1,065 ps after the edge where
+950 ps are allowed, after registering the other sources of the bank mask,
+the bank of the waiting bursts and the activation hold had taken the miss
+from 178.2 ps.
 
 ``bhm_retention`` missed setup at WC by 8.9 ps on the path from the write
 tracker's pointer through the table-length compare into ``dlq_push_valid_o``.
