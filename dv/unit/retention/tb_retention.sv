@@ -31,6 +31,7 @@ module tb_retention;
   logic        [ NUM_BANKS-1:0][ROW_BITS-1:0] open_row;
   row_cmd_t                                   ack_cmd;
   logic                                       gnt;
+  row_cmd_t                                   gnt_cmd;
 
   // design outputs
   logic                                       frame_valid;
@@ -299,6 +300,7 @@ module tb_retention;
   function automatic void check_request();
     int b;
     int found;
+    bit urgent_seen;
     if (!req_valid) begin
       expect_eq(req_urgent, 0, "req_urgent_o without a request");
       expect_eq(req_high, 0, "req_high_o without a request");
@@ -337,7 +339,11 @@ module tb_retention;
     end
     expect_eq(req_high, q.size() > DLQ_DEPTH / 2, "req_high_o");
     checks++;
-    if (!in_bits(urgent_hist, req_urgent)) fail("req_urgent_o disagrees with the oldest slack");
+    // The urgency is registered with the request from flags that hold through the retire cycle
+    // of their entry, so it may be one cycle older than the soon flag.
+    urgent_seen = 0;
+    for (int i = 0; i <= LAG; i++) if (urgent_wide[i] == req_urgent) urgent_seen = 1;
+    if (!urgent_seen) fail("req_urgent_o disagrees with the oldest slack");
     if (req_urgent) n_urgent_req++;
   endfunction
 
@@ -407,11 +413,11 @@ module tb_retention;
     while (q.size() > 0 && q[0].retired && q[0].retire_edge < m_now) void'(q.pop_front());
 
     // grant of an ACT marks the entry issued
-    if (gnt && req_valid && req_cmd.op == ROW_ACT) begin
+    if (gnt && gnt_cmd.op == ROW_ACT) begin
       k = NONE;
       foreach (q[j]) begin
-        if (!q[j].retired && !q[j].issued && q[j].bank == int'(req_cmd.bank) &&
-            q[j].row == int'(req_cmd.row)) begin
+        if (!q[j].retired && !q[j].issued && q[j].bank == int'(gnt_cmd.bank) &&
+            q[j].row == int'(gnt_cmd.row)) begin
           k = j;
           break;
         end
@@ -600,7 +606,7 @@ module tb_retention;
     end else begin
       chosen = '0;
       if (gnt) begin
-        chosen = req_cmd;
+        chosen = gnt_cmd;
       end else if (force_pending) begin
         chosen = force_q;
         force_pending = 0;
@@ -642,16 +648,28 @@ module tb_retention;
     end
   end
 
-  // the grant is decided in the cycle of the request, as the scheduler does; with queued hits
-  // in every open bank, the scheduler takes a weak-row PRE only when it is urgent
+  // The choice is made in the cycle of the request and the grant follows a cycle later from the
+  // scheduler's command register, naming the request of the choice cycle. Nothing is chosen
+  // while a grant is in the register, as the tracker's mask for the command in flight does.
+  // With queued hits in every open bank, the scheduler takes a weak-row PRE only when it is
+  // urgent.
   bit       hits_everywhere;
   row_cmd_t granted         [$];
+  bit       choice;
+  row_cmd_t choice_cmd;
 
   always @(negedge clk) begin
-    if (rst_n) begin
-      gnt = req_valid && $urandom_range(0, 99) < gnt_pct &&
+    if (!rst_n) begin
+      gnt = 1'b0;
+      choice = 1'b0;
+      gnt_cmd = '0;
+    end else begin
+      gnt = choice;
+      gnt_cmd = choice_cmd;
+      choice = !gnt && req_valid && $urandom_range(0, 99) < gnt_pct &&
           !(hits_everywhere && req_cmd.op == ROW_PRE && !req_urgent);
-      if (gnt) granted.push_back(req_cmd);
+      choice_cmd = req_cmd;
+      if (choice) granted.push_back(req_cmd);
     end
   end
 
