@@ -80,12 +80,21 @@ the cache smaller, and it is laid out as it is.
      - reduced
      -
 
-The wrappers ``bhm_pc`` and ``bhm_top`` are not laid out. They hold the
-connections between the units and a few gates of their own, so a layout of
-their own would show little, and the whole design (553,554 cells in
-synthesis) has not been laid out in one piece. The paths between units are
-covered by the port budgets below, except for chains through more than one
-unit.
+The wrapper ``bhm_top`` is not laid out, and the whole design (561,528 cells
+in synthesis) has not been laid out in one piece. ``make pnr-bhm_pc`` lays out
+one pseudo channel whole at the default sizes (16 banks, queue depth 64), so
+that the paths between its queue, scheduler, tracker, cache, refresh engine,
+deadline queue and PHY port are timed with their real registers. Only its own
+ports take the unit budgets below. The other paths between units are covered
+by those budgets, except for chains through more than one unit.
+
+The one run of ``make pnr-bhm_pc`` (``PNR_CORES`` at 2, about 25 minutes)
+routed all 353,051 nets of 358,201 placed cells on a die of 68,294 µm² with no
+router DRC violation, and met hold at WC (+55.0 ps) and BC (+15.6 ps) and
+setup at BC (+234.1 ps). It missed setup at WC by 428.1 ps (total -1,928.5
+ps), on the path from a queue entry to the output ``ref_due_o``, which has
+30 % of the period at that port. The target stops at the failed check, so the
+routed netlist was not proved equal to its RTL. The path was not reworked.
 
 Constraints
 ===========
