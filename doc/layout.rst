@@ -92,9 +92,13 @@ The one run of ``make pnr-bhm_pc`` (``PNR_CORES`` at 2, about 25 minutes)
 routed all 353,051 nets of 358,201 placed cells on a die of 68,294 µm² with no
 router DRC violation, and met hold at WC (+55.0 ps) and BC (+15.6 ps) and
 setup at BC (+234.1 ps). It missed setup at WC by 428.1 ps (total -1,928.5
-ps), on the path from a queue entry to the output ``ref_due_o``, which has
-30 % of the period at that port. The target stops at the failed check, so the
-routed netlist was not proved equal to its RTL. The path was not reworked.
+ps). The two worst paths run from a queue entry through the refresh engine's
+urgent request to the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
+(-249.5 ps), which have 30 % of the period at those ports. Among the other
+paths that miss, the worst run between registers of the PHY port, the refresh
+engine, the tracker, the queue and the scheduler and miss by 20 to 36 ps.
+The target stops at the failed check, so the routed netlist was not proved
+equal to its RTL. None of these paths was reworked.
 
 Constraints
 ===========
