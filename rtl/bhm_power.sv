@@ -201,6 +201,7 @@ module bhm_power
   logic all_taken;
   logic none_taken;
   logic withdraw;
+  logic leave;
 
   assign offering = state_q inside {ST_PDE, ST_PDX, ST_SR_PREA, ST_SRE, ST_SRX, ST_MRS_PREA, ST_MRS};
   assign take = cmd_ready_i;
@@ -234,6 +235,7 @@ module bhm_power
     ctl_ack_seen_d = 1'b0;
     withdraw       = 1'b0;
     pause_d        = 1'b0;
+    leave          = 1'b0;
 
     unique case (state_q)
       ST_INIT: begin
@@ -269,11 +271,7 @@ module bhm_power
         if (all_taken) begin
           state_d = ST_PD;
         end else if (pd_wake && none_taken) begin
-          pause_d = !pause_q;
-          if (pause_q) begin
-            withdraw = 1'b1;
-            state_d  = ST_ACTIVE;
-          end
+          leave = 1'b1;
         end
       end
 
@@ -305,11 +303,7 @@ module bhm_power
           cmd_d   = make_cmd(ROW_SRE);
           state_d = ST_SRE;
         end else if ((sr_wake || !sr_ready) && none_taken) begin
-          pause_d = !pause_q;
-          if (pause_q) begin
-            withdraw = 1'b1;
-            state_d  = ST_ACTIVE;
-          end
+          leave = 1'b1;
         end
       end
 
@@ -317,11 +311,7 @@ module bhm_power
         if (all_taken) begin
           state_d = ST_SR;
         end else if ((sr_wake || !sr_ready) && none_taken) begin
-          pause_d = !pause_q;
-          if (pause_q) begin
-            withdraw = 1'b1;
-            state_d  = ST_ACTIVE;
-          end
+          leave = 1'b1;
         end
       end
 
@@ -410,6 +400,15 @@ module bhm_power
 
       default: state_d = ST_INIT;
     endcase
+
+    // an entry that nobody took is withdrawn after a cycle without an offer
+    if (leave) begin
+      pause_d = !pause_q;
+      if (pause_q) begin
+        withdraw = 1'b1;
+        state_d  = ST_ACTIVE;
+      end
+    end
 
     // an interval that ends during a controller update is merged into it
     if (drain_q == DRAIN_CTL && state_q inside {ST_DRAIN, ST_QUIESCE}) ctl_due_d = ctl_due_q;
