@@ -20,10 +20,10 @@ scheduler, the transaction queue and the check-burst cache pass 40,000 cells
 at the default sizes, so they are laid out at 8 banks, 13 row bits and a queue
 depth of 32, the smallest sizes the design allows.
 
-The check-burst cache still has 45,227 cells at these sizes. Its 16 entries
+The check-burst cache still has 46,699 cells at these sizes. Its 16 entries
 are fixed by the package, and each holds a check burst of 32 bytes with a
 valid, a dirty and a write-back bit and a 3-bit skip count per byte, which
-makes 7,168 of its 8,653 registers. The queue depth only sets how many queue
+makes 7,168 of its 8,634 registers. The queue depth only sets how many queue
 entries keep a cache index (40 at a depth of 32), so no size parameter makes
 the cache smaller, and it is laid out as it is.
 
@@ -190,19 +190,25 @@ three threads and within an hour. Only a proof passes.
 Results
 =======
 
-The table gives the last run of each unit with the settings in ``pnr/``, on
-RTL that has not changed since, except that the deadline queue's lowest-bit
-search has since moved into a package function of the same logic. Every figure in a row was measured by
-``make pnr-NAME`` of that unit on a shared machine of 8 cores, with
-``PNR_CORES`` at 1 for the initialization sequencer, the refresh engine and
-the register block, at 2 for the retention unit and the reorder buffer, and at
-3 for the others. Where that target stopped
-at a failed check, the proof was run by ``make pnr-equiv-NAME``. Cells are the
-placed standard cells without fill, including tap cells, buffers and hold
-buffers. Slacks are in picoseconds, and the total negative slack was 0
-wherever the worst slack is positive. The run time is the wall time of
-``make pnr-NAME`` from synthesis to the end of the proof, and it changed with
-the load of the machine.
+The table gives the last run of each unit with the settings in ``pnr/``.
+The rows of ``bhm_temp_filter``, ``bhm_scrub``, ``bhm_power``,
+``bhm_retention``, ``bhm_refresh``, ``bhm_errlog``, ``bhm_regs``,
+``bhm_timing``, ``bhm_dlq``, ``bhm_txq``, ``bhm_sched``, ``bhm_phy_port`` and
+``bhm_cbc`` were measured on one tree (commit 9f3fa41), one unit at a time, by
+``make pnr-NAME`` with ``PNR_CORES`` at 2 on a shared machine of 6 cores.
+Each of these runs went through to the end of its proof. The rows of
+``bhm_host_port``, ``bhm_rob`` and ``bhm_init`` are from earlier runs on a
+shared machine of 8 cores, with ``PNR_CORES`` at 3, 2 and 1. The host port's
+row was taken before the command register and the insert paths per pseudo
+channel changed that unit, and the reorder buffer's row while its arbiter
+still had its own bit search, which the RTL now takes from the package with
+the same logic. Where the target of an older row stopped at a failed check,
+the proof was run by ``make pnr-equiv-NAME``. Cells are the placed standard
+cells without fill, including tap cells, buffers and hold buffers. Slacks are
+in picoseconds, and the total negative slack was 0 wherever the worst slack
+is positive. The run time is the wall time of ``make pnr-NAME`` from
+synthesis to the end of the proof, and it changed with the load of the
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -226,7 +232,7 @@ the load of the machine.
      - +20.4
      - 0, 0
      - proved
-     - 0:52
+     - 0:25
    * - ``bhm_init``
      - 559 / 1,380
      - 259
@@ -246,17 +252,17 @@ the load of the machine.
      - +18.2
      - 0, 0
      - proved
-     - 0:57
+     - 0:28
    * - ``bhm_power``
-     - 1,192 / 1,818
-     - 503
-     - +246.2
-     - +25.9
-     - +608.7
-     - +18.1
+     - 1,196 / 1,836
+     - 505
+     - +335.8
+     - +30.7
+     - +652.4
+     - +19.8
      - 0, 0
      - proved
-     - 1:01
+     - 0:31
    * - ``bhm_retention``
      - 2,391 / 10,829 and 4 macros
      - 48,055
@@ -266,17 +272,17 @@ the load of the machine.
      - +19.8
      - 0, 0
      - proved
-     - 3:05
+     - 1:03
    * - ``bhm_refresh``
-     - 2,946 / 5,427
-     - 1,047
-     - +51.6
-     - +26.5
-     - +258.5
-     - +16.3
+     - 2,992 / 5,369
+     - 1,061
+     - +52.1
+     - +25.9
+     - +257.5
+     - +15.2
      - 0, 0
      - proved
-     - 1:58
+     - 0:34
    * - ``bhm_errlog``
      - 5,464 / 8,866
      - 1,993
@@ -286,7 +292,7 @@ the load of the machine.
      - +16.3
      - 0, 0
      - proved
-     - 1:11
+     - 0:51
    * - ``bhm_regs``
      - 6,442 / 14,983
      - 2,424
@@ -296,47 +302,47 @@ the load of the machine.
      - +16.9
      - 0, 0
      - proved
-     - 3:54
+     - 0:59
    * - ``bhm_timing``
-     - 13,286 / 17,452
-     - 4,263
-     - +198.1
-     - +42.4
-     - +595.0
-     - +8.3
+     - 13,351 / 17,471
+     - 4,323
+     - +320.8
+     - +33.3
+     - +592.9
+     - +13.4
      - 0, 0
      - proved
-     - 2:26
+     - 0:55
    * - ``bhm_dlq``
-     - 18,492 / 26,566
-     - 5,595
-     - +194.3
-     - +52.8
-     - +572.0
-     - +17.9
+     - 18,442 / 26,551
+     - 5,589
+     - +199.1
+     - +66.4
+     - +573.7
+     - +19.7
      - 0, 0
      - proved
-     - 2:50
+     - 0:53
    * - ``bhm_txq``
-     - 21,666 / 33,610
-     - 7,126
-     - +100.4
-     - +30.6
-     - +530.9
-     - +14.4
+     - 21,609 / 32,396
+     - 7,142
+     - +83.0
+     - +43.7
+     - +526.6
+     - +9.0
      - 0, 0
      - proved
-     - 4:29
+     - 1:18
    * - ``bhm_sched``
-     - not recorded / 33,131
-     - 6,656
-     - +38.7
-     - +32.1
-     - +503.0
-     - +18.8
+     - 21,982 / 32,999
+     - 6,683
+     - +42.3
+     - +38.5
+     - +501.6
+     - +20.2
      - 0, 0
      - proved
-     - under 2 min
+     - 5:11
    * - ``bhm_host_port``
      - 26,589 / 57,902 and 18 macros
      - 29,410
@@ -348,15 +354,15 @@ the load of the machine.
      - proved
      - 5:31
    * - ``bhm_phy_port``
-     - 28,342 / 49,901
-     - 9,203
-     - +90.7
-     - +39.2
-     - +486.8
-     - +9.4
+     - 28,230 / 49,594
+     - 9,138
+     - +85.1
+     - +40.1
+     - +470.0
+     - +10.7
      - 0, 0
      - proved
-     - 3:45
+     - 1:19
    * - ``bhm_rob``
      - 37,926 / 70,768 and 8 macros
      - 26,675
@@ -368,32 +374,27 @@ the load of the machine.
      - proved
      - 3:55
    * - ``bhm_cbc``
-     - 45,227 / 66,263
-     - 14,300
-     - +184.2
-     - +38.2
-     - +529.0
-     - +14.8
+     - 46,699 / 68,170
+     - 14,496
+     - +155.6
+     - +40.9
+     - +513.5
+     - +11.6
      - 0, 0
      - proved
-     - 7:15
+     - 1:58
 
 Every one of the sixteen layouts passes every check on the RTL it was run
-on. The layouts of the host port, the tracker, the refresh engine, the
-power unit, the deadline queue, the queue, the check-burst cache and the
-PHY port were taken before the scheduler's command register and the insert
-paths per pseudo channel changed those units, and were not run again.
+on. Of the units that the scheduler's command register and the insert paths
+per pseudo channel changed, only the host port has not been laid out again.
 
-``bhm_sched`` met setup at WC with 38.7 ps to spare once its commands left it
-from the command register (``doc/microarchitecture.rst``, Command register),
-with 33,131 cells placed on a die of 6,656 µm², and ``make pnr-equiv-bhm_sched``
-proved the routed netlist equal to its RTL. The run took less than two
-minutes with ``PNR_CORES`` at 3. Before the register, with the column pick
-driving ``col_issue_o`` from the age compare and the command mux, it missed
-setup at WC by 114.9 ps on a path that arrived 1,065 ps after the edge where
-950 ps are allowed, after registering the other sources of the bank mask,
-the bank of the waiting bursts and the activation hold had taken the miss
-from 178.2 ps.
+``bhm_sched`` meets setup at WC because its commands leave it from the
+command register (``doc/microarchitecture.rst``, Command register). Before
+the register, with the column pick driving ``col_issue_o`` from the age
+compare and the command mux, it missed setup at WC by 114.9 ps on a path that
+arrived 1,065 ps after the edge where 950 ps are allowed, after registering
+the other sources of the bank mask, the bank of the waiting bursts and the
+activation hold had taken the miss from 178.2 ps.
 
 ``bhm_retention`` missed setup at WC by 8.9 ps on the path from the write
 tracker's pointer through the table-length compare into ``dlq_push_valid_o``.
