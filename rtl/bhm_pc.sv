@@ -524,10 +524,27 @@ module bhm_pc
   assign dlq_empty_o = dlq_empty;
   assign queue_empty_o = txq_valid == '0;
   assign host_empty_o = txq_valid[QUEUE_DEPTH-1:0] == '0;
-  // a refresh is due while any is owed, also while a busy extension holds the request back;
-  // pull-ins are not, so they neither wake power-down nor stretch an update drain
-  assign ref_due_o = (ref_status_o.owed != '0) || (ref_req_valid && ref_req_urgent);
-  assign ref_urgent_o = ref_req_urgent;
+
+  // refresh state for the power unit
+  logic ref_urgent_q;
+  logic ref_urgent_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_urgent_q     <= 1'b0;
+      ref_urgent_req_q <= 1'b0;
+    end else begin
+      ref_urgent_q     <= ref_req_urgent;
+      ref_urgent_req_q <= ref_req_valid && ref_req_urgent;
+    end
+  end
+
+  // A refresh is due while any is owed, also while a busy extension holds the request back,
+  // but not for a pull-in. The urgent request is registered because it depends on the queue, so
+  // the power unit sees it a cycle late. The owed count is not delayed.
+  assign ref_due_o = (ref_status_o.owed != '0) || ref_urgent_req_q;
+  assign ref_urgent_o = ref_urgent_q;
+
   assign banks_closed_o = bank_open == '0;
 
   logic port_pipe_idle;
