@@ -17,6 +17,14 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 
+# Every input path of the whole pseudo channel is padded for hold, and the
+# padding is faster on global routes than on the routed wires by up to 60 ps,
+# so hold repair there keeps 80 ps of setup slack.
+ifeq ($(PNR_UNIT),bhm_pc)
+export SETUP_SLACK_MARGIN = 80
+export HOLD_REPAIR_SETUP_MARGIN = 80
+endif
+
 # setup at the slow corner, hold checked at both
 export CORNER = WC
 export CORNERS = WC BC
