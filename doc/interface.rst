@@ -1616,11 +1616,13 @@ With ``PWR_CTRL.PD_ENABLE`` set, the channel enters power-down after
 both pseudo channels, the transaction queue is empty, no refresh is owed, the
 deadline queue is empty, the PHY command port has no command in flight and no
 read outstanding, and no recovery runs, and when no update, mode-register write
-or wheel wake is pending. Scrub entries and check-burst write-backs are queue
-entries here, so each restarts the count. No power-down entry starts while
-self-refresh is pending (see Self-refresh). Scheduling stops in the cycle after
-the last idle cycle of the count, and PDE is issued on both pseudo channels.
-Banks may stay open in power-down.
+or wheel wake is pending. A refresh that is requested as urgent while nothing
+is owed (see Retention window) counts as owed here from the cycle after the
+request. Scrub entries and check-burst write-backs are queue entries here, so
+each restarts the count. No power-down entry starts while self-refresh is
+pending (see Self-refresh). Scheduling stops in the cycle after the last idle
+cycle of the count, and PDE is issued on both pseudo channels. Banks may stay
+open in power-down.
 
 The channel leaves power-down with PDX on both pseudo channels when a queue
 receives a request, a refresh becomes owed, a deadline queue receives an entry,
@@ -1701,20 +1703,23 @@ PHY update
 When ``phy_upd_req_i`` rises, the controller stops choosing host row and column
 commands on both pseudo channels, while refresh, weak-row and idle-close
 commands continue. It waits until no refresh is owed or urgent and no deadline
-entry is soon on either pseudo channel. An entry is soon when its slack is below
-``RET_URGENT.SLACK`` + ``UPD_WINDOW.MAX``, so that it cannot turn urgent during
-the window. Scheduling then stops, and once both PHY command ports have no
-command in flight and no read outstanding, ``phy_upd_ack_o`` rises. A refresh
-that turns urgent before that point resumes scheduling until it has been
-issued. The acknowledgement therefore follows the request within the time
-needed to issue at most ``postpone_max`` owed refreshes, serve the soon deadline
-entries and return the reads in flight.
+entry is soon on either pseudo channel. An entry is soon when its slack is
+below ``RET_URGENT.SLACK`` + ``UPD_WINDOW.MAX``, so that it cannot turn urgent
+during the window. Scheduling then stops, and once both PHY command ports have
+no command in flight and no read outstanding, ``phy_upd_ack_o`` rises. The
+urgency of refresh reaches the power controller one cycle after refresh turns
+urgent. A refresh that turns urgent at least two cycles before the
+acknowledgement would rise resumes scheduling until it has been issued. One
+that turns urgent in the cycle before lets the window open, and the window then
+closes as an overrun. The acknowledgement therefore follows the request within
+the time needed to issue at most ``postpone_max`` owed refreshes, serve the
+soon deadline entries and return the reads in flight.
 
 The acknowledgement stays high while the request is held, for at most
 ``UPD_WINDOW.MAX`` cycles (0 acts as 1), and it falls in the cycle after the
 request falls, after which scheduling resumes. Refreshes fall due during the
-window and can only be issued after it, so the acknowledgement also falls in
-the cycle after refresh turns urgent on either pseudo channel (see Refresh). A
+window and can only be issued after it, so the acknowledgement also falls two
+cycles after refresh turns urgent on either pseudo channel (see Refresh). A
 request still high when either limit is reached is an overrun: the
 acknowledgement falls, ``UPD_OVERRUN.COUNT`` counts it, interrupt bit 8
 (UPD_OVERRUN) is set, and scheduling resumes. That request gets no second
@@ -1727,7 +1732,7 @@ opens under the same conditions as any other, with no refresh owed or urgent,
 and the refresh may end inside it. While an all-bank REF runs, refresh does
 not turn urgent for the window, because no refresh can be issued before that
 REF ends. A window opened over a REF held by busy therefore stays open until
-busy falls, and it closes in the cycle after the REF ends if refresh is urgent
+busy falls, and it closes two cycles after the REF ends if refresh is urgent
 by then. A REFpb held by busy does not delay the urgent point, because REFpb of
 other banks can be issued beside it.
 
@@ -1751,7 +1756,7 @@ With ``UPD_INTERVAL`` not 0, a controller update falls due every
 ``UPD_INTERVAL`` cycles, counted without pause from the end of initialization.
 The controller drains as for a PHY update, raises ``ctl_upd_req_o`` and holds
 it until ``ctl_upd_ack_i`` has risen and fallen. It lowers the request earlier
-after ``UPD_WINDOW.MAX`` cycles or in the cycle after refresh turns urgent, as
+after ``UPD_WINDOW.MAX`` cycles or two cycles after refresh turns urgent, as
 for a PHY update, and either counts as an overrun. An interval that ends
 while a controller update is pending or in progress is merged into it. A
 pending PHY request is served first.

@@ -1024,6 +1024,14 @@ MRS_PREA   low       low           offer PREA
 MRS        low       low           offer MRS of mode register 15, then pulse done
 =========  ========  ============  ========================================================
 
+Each pseudo channel reports refresh in two flags. The due flag is set while
+its refresh engine owes a refresh, decoded from the balance register, or when
+the engine made an urgent request in the previous cycle. The urgent flag is
+the urgent request of the previous cycle. ``bhm_pc`` registers the request
+because it is formed from the hit summaries of the queue, a path too long to
+leave the pseudo channel, so the unit reacts to urgent refresh one cycle after
+the engine raises it.
+
 The power-down count is 16 bits and runs only in ACTIVE. Any cycle that is not
 idle clears it. The self-refresh count is 32 bits and is cleared only while a
 host entry of a queue is valid (``host_empty_i`` low), so that it keeps
