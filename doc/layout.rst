@@ -88,17 +88,68 @@ deadline queue and PHY port are timed with their real registers. Only its own
 ports take the unit budgets below. The other paths between units are covered
 by those budgets, except for chains through more than one unit.
 
-The one run of ``make pnr-bhm_pc`` (``PNR_CORES`` at 2, about 25 minutes)
-routed all 353,051 nets of 358,201 placed cells on a die of 68,294 µm² with no
-router DRC violation, and met hold at WC (+55.0 ps) and BC (+15.6 ps) and
-setup at BC (+234.1 ps). It missed setup at WC by 428.1 ps (total -1,928.5
-ps). The two worst paths run from a queue entry through the refresh engine's
-urgent request to the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
-(-249.5 ps), which have 30 % of the period at those ports. Among the other
-paths that miss, the worst run between registers of the PHY port, the refresh
-engine, the tracker, the queue and the scheduler and miss by 20 to 36 ps.
-The target stops at the failed check, so the routed netlist was not proved
-equal to its RTL. None of these paths was reworked.
+``make pnr-bhm_pc`` passes with the settings and RTL in the repository. The
+table gives its run and the earlier one, both with ``PNR_CORES`` at 2 on a
+shared machine of 6 cores and with the same constraints. The run time is the
+wall time of the target from synthesis to the end of the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells (synthesis / layout)
+     - Routed nets
+     - Die area (µm²)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Router DRC, unrouted nets
+     - Equivalence
+     - Run time (min:s)
+   * - current
+     - 241,321 / 358,474
+     - 353,306
+     - 68,778
+     - +28.5
+     - +64.4
+     - +487.0
+     - +13.7
+     - 0, 0
+     - proved
+     - 19:51
+   * - earlier
+     - 238,724 / 358,201
+     - 353,051
+     - 68,294
+     - -428.1
+     - +55.0
+     - +234.1
+     - +15.6
+     - 0, 0
+     - not run
+     - about 25:00, without a proof
+
+In the earlier run the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
+(-249.5 ps) were driven from the refresh engine's urgent request, whose path
+starts at a queue entry and runs through the engine's per-bank summaries of
+queued hits. The urgent request is now registered in ``bhm_pc`` before it
+leaves, and the two outputs have +182.9 ps and +390.0 ps. The other 93
+endpoints that missed, by up to 36 ps, did not run between registers, as this
+section said before. Every one started at an input port of the pseudo channel:
+78 at ``scrub_ins_req_i`` into queue entries through the insert mux, 5 at
+``self_refresh_i``, 4 at ``dev_busy_i``, 3 at ``sched_enable_i``, 2 at
+``wdb_rd_data_i`` and 1 at ``refresh_enable_i``. Most of them carried 290 to
+440 ps of hold buffers, and the worst 790 ps. The clock tree of the pseudo
+channel has about 340 ps of insertion delay at WC, and an input is taken to
+change 150 ps after the edge, so hold repair pads every input path, at the
+input pin and at the register. Hold repair on global routes padded these paths
+until the setup margin of 20 ps was reached. On these paths, the global route
+estimate of the routed netlist was up to 57 ps faster than its extracted
+wires. The repair passes of this layout therefore keep 80 ps of setup slack,
+while the other units keep 20 ps. The worst setup path at WC still starts at
+``wdb_rd_data_i`` (+28.5 ps into the PHY port's dependency check), and 9
+endpoints have less than 60 ps.
 
 Constraints
 ===========
@@ -159,11 +210,13 @@ The reset ``rst_ni`` is not buffered by synthesis, so it is not timed
 (``set_false_path``). The temperature code ``temp_rate_i`` enters through its
 own synchronizer and is not timed either. Synthesis for layout aims 100 ps
 short of the clock, and repair in the flow keeps 20 ps of setup and hold
-margin. The scheduler is synthesized at a higher effort than the other
+margin, except that the whole pseudo channel keeps 80 ps of setup margin
+(see Units). The scheduler is synthesized at a higher effort than the other
 units, which took 82 ps off its worst path in the synthesis estimate. Hold
 repair in the flow stops at a fifth of the instance count, so
 ``pnr/repair_hold.tcl`` repairs hold once more after the clock tree with a
-limit of 60 %. Units with wide ports take a pin on every routing track, and
+limit of 60 %, and with the setup margin of the pseudo channel where it
+applies. Units with wide ports take a pin on every routing track, and
 units with macros are placed at 30 % core utilization with a halo of 2 µm
 around each macro.
 
