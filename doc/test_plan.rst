@@ -321,6 +321,51 @@ Top-level tests
        come at least three cycles after the last frame and after the ACT of
        every row the frames name, with no retention event and no fallback, and
        traffic then wakes the channel with the data intact.
+   * - ``top_power_ref_race_*``
+     - power-down and self-refresh entry swept one cycle at a time across
+       the instant a REF falls due, in all-bank refresh with PULLIN_MAX 0 and
+       a retention scaled by 256. The ``pd`` rows sweep power-down with the
+       last request on each lane in turn, and the ``sr0`` and ``sr1`` rows
+       sweep self-refresh from the active state with the last request on
+       lane 0 or lane 1. The ``_s1`` rows run at POSTPONE_MAX 8, PWR_PD_IDLE
+       4 and PWR_SR_IDLE 32, and the ``_s2`` rows at POSTPONE_MAX 1,
+       PWR_PD_IDLE 1 and PWR_SR_IDLE 12. The device model's postponement
+       allowance is set to POSTPONE_MAX.
+
+       The due instant is taken from a REF of a quiet channel, with no
+       request, no column command on either lane and no SRX for 200 cycles
+       (tXS + 200 for SRX), and then every tREFI. It follows the engine's due
+       instant by the REF's issue latency, which the 16 cycles of the window
+       ahead of it allow for. The self-refresh sweep takes it again after
+       every point. A stream of 60 reads 4 cycles apart on one
+       row of the lane keeps the channel busy, and its last read is placed so
+       that the entry, measured half an interval away from any due instant,
+       would fall at each offset from -16 to +16 cycles. In self-refresh,
+       SR_ENABLE is set during the stream and cleared 100 cycles after SRE.
+
+       A reference count on each lane adds one refresh at every due instant,
+       holds in self-refresh from 4 cycles before SRE to 4 cycles after SRX,
+       and pays one with every REF on the pins, so it never exceeds the
+       engine's count. A REF must not come more than 24 cycles before a due
+       instant it pays, no lane may owe more than POSTPONE_MAX, no lane may
+       stay in power-down with a refresh owed for more than tPD + 16 cycles,
+       and no refresh may stay owed outside self-refresh for more than the
+       measured entry time plus tRP + 32 cycles plus tRAS + tPD + tXP in the
+       power-down sweep or tRFC + tXS in the self-refresh sweep. A lane that
+       owes at a self-refresh entry waits for the entry's PREA, which a REF
+       of the other lane can hold for tRFC. The device model checks every
+       timing rule, including tPD, tXP, tCKSRE and tXS, and flags any command
+       but PDX and SRX in a low-power state.
+
+       Each point must enter on both lanes within the measured entry time
+       plus tRFC + tRP + tRAS + tXP + 64 cycles of its last AR. In
+       power-down, PWR_STATE must read 1 and REF_STAT0.OWED 0 on both lanes
+       400 cycles after the due instant. In self-refresh, PWR_STATE must read
+       2 and OWED at least the reference count and at most POSTPONE_MAX.
+       PULLED_IN must always read 0. After the sweep the enables are
+       cleared, and a tREFI later PWR_STATE must read 0, the lines written
+       before the sweep must read back intact, and every offset from -16 to
+       +8 must have been reached on each swept lane.
    * - ``top_power_parity_*``
      - an error on PDE, PDX, SRE or SRX, replayed as it was
    * - ``top_upd_owed_s1``

@@ -1028,6 +1028,7 @@ module tb_top
   `include "bhm_top_tests.svh"
   `include "bhm_replay_tests.svh"
   `include "bhm_power_tests.svh"
+  `include "bhm_power_race_tests.svh"
   `include "bhm_retention_tests.svh"
   `include "bhm_ecc_tests.svh"
   `include "bhm_corner_tests.svh"

@@ -1613,6 +1613,7 @@ task automatic run_power_test(string name, output bit found);
     "upd_deadline": fork begin test_random_start(); test_upd_deadline(); end join
     "upd_refresh": fork begin test_random_start(); test_upd_refresh(); end join
     "upd_urgent": fork begin test_random_start(); test_upd_urgent(); end join
+    "power_ref_race": fork begin test_random_start(); test_power_ref_race(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase
