@@ -440,6 +440,39 @@ Top-level tests
        The scoreboard then takes each B as the oldest complete write of its
        ID, so a DECERR answered ahead of the held write fails its response
        check.
+   * - ``top_hold_w_bound_s*``
+     - a lane held by a busy REF for 3,000 cycles, its queue and two entries
+       of its read FIFO filled with reads, then full-line INCR writes placed
+       by the reset map: four lines from the held lane (two held lines), a
+       free line and a hole of a second ID, a free line and a hole of the
+       first ID, three lines from the held lane (two held lines) of a third
+       ID, 32 single free lines of four other IDs, a fifth held line and
+       eight bursts behind it. W must take exactly the beats ahead of the
+       fifth held line, four of them held lines, and show that line's beat
+       with WREADY low until the hold ends, and AW must stop as well. Every
+       burst of free lines with no open older burst of its ID must be
+       answered in the hold, and every other burst must stay open. Every
+       free line taken on W must read back its data in the hold, because it
+       was inserted before the read. The 32 free lines must be taken with
+       WREADY high in every cycle, which is one line per cycle, and the row
+       reports the rate. The handshakes are counted exactly and the master
+       offers a beat in every cycle, so no stall is allowed except in a cycle
+       in which the line's burst is not yet accepted and 16 bursts are open,
+       a limit that the specification names. In a second hold, on the other
+       lane, one held line of an ID is followed by 20 single-line bursts of
+       it and of another ID. AW must stop with exactly 16 bursts open while W
+       has taken every line accepted, and the bursts of the other ID must be
+       answered in the hold. In both holds every B must follow AW order per
+       ID with the response its burst needs (DECERR for a hole) and come after
+       its last W beat, and after the hold every burst must be answered and
+       every line written must read back its data.
+   * - ``top_hold_aw_wait_s1``, ``top_hold_aw_wait_l4_s2``
+     - the same hold, five single-line writes to the held lane and then eight
+       bursts of one line (four in the ``l4`` row) that start on the free
+       lane. W must stop after the four held lines, and AW must stop with
+       exactly four lines accepted and not yet taken on W. A burst is taken
+       whole, so with bursts of four lines the count may reach seven. Both
+       rows fail (see the known issues in the README).
    * - ``top_hold_busy_postpone1_s1``
      - the free-channel test at POSTPONE_MAX 1 without pull-in, where the
        busy REF lets the owed count pass the limit, as the specification

@@ -735,6 +735,588 @@ task automatic test_hold_b_order();
   wait_idle();
 endtask
 
+// the host port's bounds on the write lines of a held lane
+localparam int unsigned WBOUND_ABSORBED = 4;
+localparam int unsigned WBOUND_WAITING = 4;
+localparam int unsigned WBOUND_OPEN = 16;
+localparam int unsigned WBOUND_RUN = 32;
+localparam int unsigned WBOUND_RUN_IDS = 4;
+localparam int unsigned WBOUND_HOLD = 3000;
+localparam longint WBOUND_SETTLE = 300;
+localparam longint WBOUND_MARGIN = 100;
+localparam logic [7:0] WBOUND_ID_BASE = 8'h5a;
+localparam logic [AXI_ID_W-1:0] WBOUND_FILL_ID = 16'h5b00;
+localparam logic [AXI_ID_W-1:0] WBOUND_CHECK_ID = 16'h5b01;
+
+// pattern bursts in AW order; a tied burst has a held line or follows one of its ID
+bit wbound_on = 1'b0;
+int unsigned wbound_held;
+axi_cmd_t wbound_cmds[$];
+bit wbound_tied[$];
+bit wbound_ahead[$];
+logic [1:0] wbound_resp[$];
+longint wbound_b_cycle[$];
+longint wbound_last_w[$];
+longint wbound_end_beat[$];
+int unsigned wbound_beat_burst[$];
+logic [AXI_ADDR_W-1:0] wbound_beat_line[$];
+int unsigned wbound_beat_lane[$];
+bit wbound_beat_run[$];
+longint wbound_beat_cycle[$];
+int unsigned wbound_open_ids[logic [AXI_ID_W-1:0]][$];
+longint wbound_aw;
+longint wbound_w;
+longint wbound_b;
+longint wbound_open_max;
+longint wbound_run_stalls;
+longint wbound_run_excused;
+longint wbound_row_walk;
+int unsigned wbound_bank;
+int unsigned wbound_row;
+logic [AXI_ADDR_W-1:0] wbound_lines[$];
+logic [LINE_W-1:0] wbound_line_data[logic [AXI_ADDR_W-1:0]];
+logic [LINE_W-1:0] wbound_read_expect[$];
+longint wbound_reads_checked;
+
+function automatic logic [AXI_ID_W-1:0] wbound_id(int unsigned n);
+  return {WBOUND_ID_BASE, 8'(n)};
+endfunction
+
+// lane of a line under the reset map, NUM_PC for a hole or a line out of range
+function automatic int unsigned wbound_lane(logic [AXI_ADDR_W-1:0] addr);
+  longint unsigned key;
+  int unsigned pc;
+  int unsigned bank;
+  int unsigned row;
+  int unsigned slot;
+  if (u_sb.u_mem.decode(cfg_map, line_of(addr), key) != LINE_OK) return NUM_PC;
+  u_sb.u_mem.split_key(key, pc, bank, row, slot);
+  return pc;
+endfunction
+
+// slot 0 of a row of its own on a lane, away from the rows of the reads that fill the queue, so
+// that an INCR burst of up to seven lines from it alternates the lanes within four slots
+function automatic logic [AXI_ADDR_W-1:0] wbound_start(int unsigned pc);
+  int unsigned bank;
+  int unsigned row;
+  bank = (wbound_bank + int'(wbound_row_walk)) % NUM_BANKS;
+  row  = (wbound_row + 4 + int'(wbound_row_walk++)) % (1 << ROW_BITS);
+  return line_addr(pc, bank, row, 0);
+endfunction
+
+function automatic void wbound_add(logic [AXI_ID_W-1:0] id, logic [AXI_ADDR_W-1:0] addr,
+                                   int unsigned lines, bit tied, bit ahead, bit run);
+  axi_cmd_t cmd;
+  logic [AXI_DATA_W-1:0] data[$];
+  logic [AXI_STRB_W-1:0] strb[$];
+  logic [AXI_ADDR_W-1:0] line;
+  int unsigned lane;
+  bit dropped;
+  cmd = make_cmd(id, addr, lines - 1, 6, AXI_BURST_INCR);
+  dropped = 1'b0;
+  for (int unsigned beat = 0; beat <= cmd.len; beat++) begin
+    line = beat_addr(cmd, beat) & ~AXI_ADDR_W'(LINE_BYTES - 1);
+    lane = wbound_lane(line);
+    data.push_back(random_data());
+    strb.push_back('1);
+    if (lane == NUM_PC) begin
+      dropped = 1'b1;
+    end else begin
+      wbound_lines.push_back(line);
+      wbound_line_data[line] = data[beat];
+    end
+    wbound_beat_burst.push_back(wbound_cmds.size());
+    wbound_beat_line.push_back(line);
+    wbound_beat_lane.push_back(lane);
+    wbound_beat_run.push_back(run);
+    wbound_beat_cycle.push_back(-1);
+  end
+  wbound_cmds.push_back(cmd);
+  wbound_tied.push_back(tied);
+  wbound_ahead.push_back(ahead);
+  wbound_resp.push_back(dropped ? AXI_RESP_DECERR : AXI_RESP_OKAY);
+  wbound_b_cycle.push_back(-1);
+  wbound_last_w.push_back(-1);
+  wbound_end_beat.push_back(wbound_beat_burst.size() - 1);
+  u_axi.write_burst(cmd, data, strb);
+endfunction
+
+// handshakes of the pattern, B matched to the oldest open burst of its ID
+always @(posedge clk) begin
+  int unsigned burst;
+  if (rst_n && wbound_on) begin
+    if (wvalid && !wready && wbound_w < wbound_beat_burst.size() && wbound_beat_run[wbound_w]) begin
+      burst = wbound_beat_burst[wbound_w];
+      if (wbound_aw <= burst && wbound_aw - wbound_b >= WBOUND_OPEN) wbound_run_excused++;
+      else wbound_run_stalls++;
+    end
+    if (awvalid && awready) begin
+      if (wbound_aw >= wbound_cmds.size() || awid != wbound_cmds[wbound_aw].id ||
+          awaddr != wbound_cmds[wbound_aw].addr) begin
+        test_fail(
+            $sformatf(
+            "hold_w_bound: AW id %h addr %h at cycle %0d is not the next burst", awid, awaddr, cycle
+            ));
+      end else begin
+        wbound_open_ids[awid].push_back(int'(wbound_aw));
+      end
+      wbound_aw++;
+    end
+    if (wvalid && wready) begin
+      if (wbound_w >= wbound_beat_burst.size()) begin
+        test_fail($sformatf("hold_w_bound: W beat at cycle %0d past the pattern", cycle));
+      end else begin
+        wbound_beat_cycle[wbound_w] = cycle;
+        wbound_last_w[wbound_beat_burst[wbound_w]] = cycle;
+      end
+      wbound_w++;
+    end
+    if (bvalid && bready && bid[15:8] == WBOUND_ID_BASE) begin
+      if (!wbound_open_ids.exists(bid) || wbound_open_ids[bid].size() == 0) begin
+        test_fail($sformatf("hold_w_bound: B id %h at cycle %0d with no burst open", bid, cycle));
+      end else begin
+        burst = wbound_open_ids[bid].pop_front();
+        wbound_b_cycle[burst] = cycle;
+        if (bresp != wbound_resp[burst]) begin
+          test_fail($sformatf(
+                    "hold_w_bound: B id %h resp %0d at cycle %0d, burst %0d needs %0d",
+                    bid,
+                    bresp,
+                    cycle,
+                    burst,
+                    wbound_resp[burst]
+                    ));
+        end
+        if (wbound_w <= wbound_end_beat[burst] || wbound_last_w[burst] >= cycle) begin
+          test_fail($sformatf(
+                    "hold_w_bound: B of burst %0d at cycle %0d before its last W beat", burst, cycle
+                    ));
+        end
+      end
+      wbound_b++;
+    end
+    if (wbound_aw - wbound_b > wbound_open_max) wbound_open_max = wbound_aw - wbound_b;
+  end
+end
+
+// read data of the check ID against the data written
+always @(posedge clk) begin
+  if (rst_n && wbound_on && rvalid && rready && rid == WBOUND_CHECK_ID) begin
+    if (wbound_read_expect.size() == 0) begin
+      test_fail($sformatf("hold_w_bound: R at cycle %0d with no check read open", cycle));
+    end else begin
+      if (rresp != AXI_RESP_OKAY || rdata != wbound_read_expect[0]) begin
+        test_fail($sformatf(
+                  "hold_w_bound: check read at cycle %0d resp %0d, data %s the data written",
+                  cycle,
+                  rresp,
+                  rdata == wbound_read_expect[0] ? "equal to" : "unlike"
+                  ));
+      end
+      void'(wbound_read_expect.pop_front());
+      wbound_reads_checked++;
+    end
+  end
+end
+
+function automatic void wbound_read_back(logic [AXI_ADDR_W-1:0] line);
+  read_line(WBOUND_CHECK_ID, line);
+  wbound_read_expect.push_back(wbound_line_data[line]);
+endfunction
+
+function automatic longint wbound_lines_accepted();
+  longint lines;
+  lines = 0;
+  for (int unsigned burst = 0; burst < wbound_aw && burst < wbound_cmds.size(); burst++) begin
+    lines += longint'(wbound_cmds[burst].len) + 1;
+  end
+  return lines;
+endfunction
+
+function automatic int unsigned wbound_held_taken();
+  int unsigned count;
+  count = 0;
+  for (int unsigned beat = 0; beat < wbound_w; beat++) begin
+    if (wbound_beat_lane[beat] == wbound_held) count++;
+  end
+  return count;
+endfunction
+
+// a busy REF on the lane, then its queue and two entries of its read FIFO filled with reads
+task automatic wbound_begin(int unsigned held, output longint ref_cycle);
+  wbound_held = held;
+  wbound_cmds.delete();
+  wbound_tied.delete();
+  wbound_ahead.delete();
+  wbound_resp.delete();
+  wbound_b_cycle.delete();
+  wbound_last_w.delete();
+  wbound_end_beat.delete();
+  wbound_beat_burst.delete();
+  wbound_beat_line.delete();
+  wbound_beat_lane.delete();
+  wbound_beat_run.delete();
+  wbound_beat_cycle.delete();
+  wbound_open_ids.delete();
+  wbound_lines.delete();
+  wbound_line_data.delete();
+  wbound_read_expect.delete();
+  wbound_aw = 0;
+  wbound_w = 0;
+  wbound_b = 0;
+  wbound_open_max = 0;
+  wbound_run_stalls = 0;
+  wbound_run_excused = 0;
+  wbound_reads_checked = 0;
+  wbound_row_walk = 0;
+  wbound_bank = $urandom_range(NUM_BANKS - 1);
+  wbound_row = $urandom_range((1 << ROW_BITS) - 1);
+  device_extend_busy(held, WBOUND_HOLD);
+  hold_wait_ref(held, ref_cycle);
+  if (ref_cycle < 0) return;
+  for (int i = 0; i < int'(QUEUE_DEPTH) + 2; i++) begin
+    read_line(WBOUND_FILL_ID, line_addr(
+              held, wbound_bank ^ 1, (wbound_row + i / DATA_SLOTS) % (1 << ROW_BITS), i % DATA_SLOTS
+              ));
+  end
+  while (u_axi.pending() != 0 && cycle < ref_cycle + WBOUND_HOLD / 2) @(posedge clk);
+  repeat (20) @(posedge clk);
+  wbound_on = 1'b1;
+endtask
+
+// until AW and W have been still for the settle time
+task automatic wbound_settle(longint ref_cycle, output longint still);
+  longint aw;
+  longint w;
+  aw = wbound_aw;
+  w = wbound_w;
+  still = cycle;
+  while (cycle - still < WBOUND_SETTLE && cycle < ref_cycle + WBOUND_HOLD - WBOUND_MARGIN) begin
+    @(posedge clk);
+    if (wbound_aw != aw || wbound_w != w) begin
+      aw = wbound_aw;
+      w = wbound_w;
+      still = cycle;
+    end
+  end
+  if (cycle - still < WBOUND_SETTLE) test_fail("hold_w_bound: AW and W did not settle in the hold");
+endtask
+
+// B during the hold: every burst ahead of the stop point and not tied is answered, no other
+function automatic void wbound_check_b(string label);
+  int unsigned answered;
+  int unsigned open;
+  answered = 0;
+  open = 0;
+  foreach (wbound_cmds[burst]) begin
+    if (wbound_ahead[burst] && !wbound_tied[burst]) begin
+      if (wbound_b_cycle[burst] < 0) begin
+        test_fail($sformatf(
+                  "hold_w_bound: %s, burst %0d id %h of the free lane not answered in the hold",
+                  label,
+                  burst,
+                  wbound_cmds[burst].id
+                  ));
+      end else begin
+        answered++;
+      end
+    end else if (wbound_b_cycle[burst] >= 0) begin
+      test_fail($sformatf(
+                "hold_w_bound: %s, burst %0d id %h answered at cycle %0d in the hold",
+                label,
+                burst,
+                wbound_cmds[burst].id,
+                wbound_b_cycle[burst]
+                ));
+    end else begin
+      open++;
+    end
+  end
+  $display("hold_w_bound: %s, %0d bursts answered in the hold, %0d open", label, answered, open);
+endfunction
+
+// free-lane lines of bursts accepted and ahead of the stop, read in the hold
+task automatic wbound_read_free(string label, longint ref_cycle);
+  int unsigned reads;
+  longint start;
+  reads = 0;
+  for (int unsigned beat = 0; beat < wbound_w; beat++) begin
+    if (wbound_beat_lane[beat] == 1 - wbound_held) begin
+      wbound_read_back(wbound_beat_line[beat]);
+      reads++;
+    end
+  end
+  start = cycle;
+  while (wbound_read_expect.size() != 0 && cycle < ref_cycle + WBOUND_HOLD - WBOUND_MARGIN)
+    @(posedge clk);
+  $display("hold_w_bound: %s, %0d free-lane lines read back in %0d cycles of the hold", label,
+           reads, cycle - start);
+  if (wbound_read_expect.size() != 0) begin
+    test_fail($sformatf(
+              "hold_w_bound: %s, %0d of %0d free-lane reads not returned in the hold",
+              label,
+              wbound_read_expect.size(),
+              reads
+              ));
+  end
+endtask
+
+// after the hold every burst is answered and every line reads back
+task automatic wbound_end(string label);
+  wait_idle();
+  foreach (wbound_cmds[burst]) begin
+    if (wbound_b_cycle[burst] < 0) begin
+      test_fail(
+          $sformatf(
+          "hold_w_bound: %s, burst %0d id %h never answered", label, burst, wbound_cmds[burst].id));
+    end
+  end
+  foreach (wbound_lines[i]) wbound_read_back(wbound_lines[i]);
+  wait_idle();
+  if (wbound_read_expect.size() != 0) begin
+    test_fail($sformatf(
+              "hold_w_bound: %s, %0d reads back not returned", label, wbound_read_expect.size()));
+  end
+  $display("hold_w_bound: %s, %0d lines written, %0d reads checked, at most %0d bursts open",
+           label, wbound_lines.size(), wbound_reads_checked, wbound_open_max);
+  wbound_on = 1'b0;
+endtask
+
+// W stops at the fifth held line, while the free lane's lines ahead of it are inserted at one
+// per cycle and answered in the hold
+task automatic wbound_w_round(int unsigned held);
+  logic [AXI_DATA_W-1:0] stop_data;
+  logic [AXI_ADDR_W-1:0] stop_line;
+  longint ref_cycle;
+  longint still;
+  longint waiting;
+  longint first;
+  longint last;
+  int unsigned free;
+  int unsigned ahead_beats;
+  int unsigned stop_burst;
+  int unsigned taken;
+  real rate;
+  free = 1 - held;
+  wbound_begin(held, ref_cycle);
+  if (ref_cycle < 0) return;
+
+  // two held lines, answered and tied bursts, two more held lines, the run, then the fifth
+  wbound_add(wbound_id(1), wbound_start(held), 4, 1'b1, 1'b1, 1'b0);
+  wbound_add(wbound_id(2), wbound_start(free), 1, 1'b0, 1'b1, 1'b0);
+  wbound_add(wbound_id(2), hole_addr(), 1, 1'b0, 1'b1, 1'b0);
+  wbound_add(wbound_id(1), wbound_start(free), 1, 1'b1, 1'b1, 1'b0);
+  wbound_add(wbound_id(1), hole_addr(), 1, 1'b1, 1'b1, 1'b0);
+  wbound_add(wbound_id(3), wbound_start(held), 3, 1'b1, 1'b1, 1'b0);
+  for (int n = 0; n < int'(WBOUND_RUN); n++) begin
+    wbound_add(wbound_id(4 + n % WBOUND_RUN_IDS), wbound_start(free), 1, 1'b0, 1'b1, 1'b1);
+  end
+  ahead_beats = wbound_beat_burst.size();
+  stop_burst  = wbound_cmds.size();
+  stop_line   = wbound_start(held);
+  wbound_add(wbound_id(8), stop_line, 1, 1'b1, 1'b0, 1'b0);
+  stop_data = wbound_line_data[stop_line];
+
+  // single lines behind the stop, more than AW may take, then a burst over both lanes
+  wbound_add(wbound_id(2), wbound_start(free), 1, 1'b0, 1'b0, 1'b0);
+  wbound_add(wbound_id(9), wbound_start(free), 1, 1'b0, 1'b0, 1'b0);
+  wbound_add(wbound_id(8), wbound_start(free), 1, 1'b1, 1'b0, 1'b0);
+  wbound_add(wbound_id(9), wbound_start(held), 1, 1'b1, 1'b0, 1'b0);
+  wbound_add(wbound_id(4), wbound_start(free), 1, 1'b0, 1'b0, 1'b0);
+  wbound_add(wbound_id(10), wbound_start(free), 2, 1'b1, 1'b0, 1'b0);
+  wbound_add(wbound_id(5), wbound_start(free), 1, 1'b0, 1'b0, 1'b0);
+  wbound_add(wbound_id(9), hole_addr(), 1, 1'b1, 1'b0, 1'b0);
+
+  wbound_settle(ref_cycle, still);
+  taken   = wbound_held_taken();
+  waiting = wbound_lines_accepted() - wbound_w;
+  $display(
+      "hold_w_bound: pc%0d held from cycle %0d, W stopped at cycle %0d after %0d of %0d beats ahead, %0d held lines absorbed, AW stopped after %0d bursts with %0d lines waiting for data",
+      held, ref_cycle, still, wbound_w, ahead_beats, taken, wbound_aw, waiting);
+
+  // W stops at the fifth held line, with its beat offered
+  if (wbound_w != ahead_beats || taken != WBOUND_ABSORBED) begin
+    test_fail($sformatf(
+              "hold_w_bound: W took %0d beats with %0d lines of the held pc%0d, the stop needs %0d beats with %0d",
+              wbound_w,
+              taken,
+              held,
+              ahead_beats,
+              WBOUND_ABSORBED
+              ));
+  end
+  if (!(wvalid && !wready && wdata == stop_data)) begin
+    test_fail($sformatf(
+              "hold_w_bound: at cycle %0d W shows valid %0b ready %0b, the fifth held line is not the beat held",
+              cycle,
+              wvalid,
+              wready
+              ));
+  end
+
+  // AW stops too; its bound in lines is the subject of hold_aw_wait
+  if (!(awvalid && !awready)) begin
+    test_fail($sformatf(
+              "hold_w_bound: AW valid %0b ready %0b behind the stopped W", awvalid, awready));
+  end
+  if (wbound_b_cycle[stop_burst] >= 0) test_fail("hold_w_bound: the stopped burst was answered");
+
+  wbound_check_b("W round");
+  wbound_read_free("W round", ref_cycle);
+
+  // still stopped at the end of the hold
+  while (cycle < ref_cycle + WBOUND_HOLD - WBOUND_MARGIN) @(posedge clk);
+  if (wbound_w != ahead_beats || !(wvalid && !wready)) begin
+    test_fail($sformatf("hold_w_bound: W moved on to %0d beats before the hold ended", wbound_w));
+  end
+  wbound_check_b("W round, end of the hold");
+  wbound_end("W round");
+
+  // the free lane's run ahead of the stop
+  first = -1;
+  last  = -1;
+  foreach (wbound_beat_run[beat]) begin
+    if (!wbound_beat_run[beat]) continue;
+    if (first < 0) first = wbound_beat_cycle[beat];
+    last = wbound_beat_cycle[beat];
+  end
+  rate = real'(WBOUND_RUN) / real'(last - first + 1);
+  $display(
+      "hold_w_bound: %0d free lines in %0d cycles, %0.3f lines per cycle, %0d stalls, %0d of them with 16 bursts open",
+      WBOUND_RUN, last - first + 1, rate, wbound_run_stalls + wbound_run_excused,
+      wbound_run_excused);
+  figure("hold_w_bound_free_rate", rate, "lines_per_cycle", "1.0");
+  if (first < 0 || wbound_run_stalls != 0) begin
+    test_fail($sformatf(
+              "hold_w_bound: the free lane's run stalled in %0d cycles with fewer than 16 bursts open",
+              wbound_run_stalls
+              ));
+  end
+endtask
+
+// AW stops at 16 open bursts when the bursts of one ID follow a held line
+task automatic wbound_open_round(int unsigned held);
+  longint ref_cycle;
+  longint still;
+  int unsigned free;
+  free = 1 - held;
+  wbound_begin(held, ref_cycle);
+  if (ref_cycle < 0) return;
+
+  // one held line of an ID, then single free lines of it and of another
+  wbound_add(wbound_id(11), wbound_start(held), 1, 1'b1, 1'b1, 1'b0);
+  for (int n = 1; n <= int'(WBOUND_OPEN) + 4; n++) begin
+    case (n)
+      2, 5, 8: wbound_add(wbound_id(12), wbound_start(free), 1, 1'b0, 1'b1, 1'b0);
+      6: wbound_add(wbound_id(12), hole_addr(), 1, 1'b0, 1'b1, 1'b0);
+      4: wbound_add(wbound_id(11), hole_addr(), 1, 1'b1, 1'b1, 1'b0);
+      default: wbound_add(wbound_id(11), wbound_start(free), 1, 1'b1, 1'b1, 1'b0);
+    endcase
+  end
+
+  wbound_settle(ref_cycle, still);
+  for (int unsigned burst = wbound_aw; burst < wbound_cmds.size(); burst++) wbound_ahead[burst] = 0;
+  $display(
+      "hold_w_bound: pc%0d held from cycle %0d, AW stopped at cycle %0d after %0d of %0d bursts with %0d open, W took %0d of %0d beats",
+      held, ref_cycle, still, wbound_aw, wbound_cmds.size(), wbound_aw - wbound_b, wbound_w,
+      wbound_lines_accepted());
+  if (wbound_aw - wbound_b != WBOUND_OPEN || !(awvalid && !awready)) begin
+    test_fail($sformatf(
+              "hold_w_bound: AW stopped with %0d bursts open (valid %0b ready %0b), the bound is %0d",
+              wbound_aw - wbound_b,
+              awvalid,
+              awready,
+              WBOUND_OPEN
+              ));
+  end
+  if (wbound_w != wbound_lines_accepted()) begin
+    test_fail($sformatf(
+              "hold_w_bound: W took %0d of the %0d lines of the bursts accepted",
+              wbound_w,
+              wbound_lines_accepted()
+              ));
+  end
+  wbound_check_b("open round");
+  wbound_read_free("open round", ref_cycle);
+  while (cycle < ref_cycle + WBOUND_HOLD - WBOUND_MARGIN) @(posedge clk);
+  if (wbound_aw - wbound_b != WBOUND_OPEN) begin
+    test_fail($sformatf("hold_w_bound: %0d bursts open at the end of the hold", wbound_aw - wbound_b
+              ));
+  end
+  wbound_check_b("open round, end of the hold");
+  wbound_end("open round");
+endtask
+
+// AW stops once four lines wait for their data behind W stopped at the fifth held line. A burst
+// is taken whole, so it may carry the count past four by one line less than its length.
+task automatic test_hold_aw_wait();
+  longint ref_cycle;
+  longint still;
+  longint waiting;
+  int unsigned held;
+  int unsigned lines;
+  held = $urandom_range(1);
+  if ($value$plusargs("HELD=%d", held)) held = held % NUM_PC;
+  if (!$value$plusargs("LINES=%d", lines)) lines = 1;
+  hold_setup(WBOUND_HOLD + 1000);
+  wait_init();
+  u_axi.set_gaps(0, 0, 0, 0, 0);
+  hold_watch_start();
+  wbound_begin(held, ref_cycle);
+  if (ref_cycle < 0) return;
+
+  // five single held lines, then bursts that start on the free lane
+  for (int n = 0; n <= int'(WBOUND_ABSORBED); n++) begin
+    wbound_add(wbound_id(13), wbound_start(held), 1, 1'b1, n < int'(WBOUND_ABSORBED), 1'b0);
+  end
+  for (int n = 0; n < 2 * int'(WBOUND_WAITING); n++) begin
+    wbound_add(wbound_id(14), wbound_start(1 - held), lines, 1'b1, 1'b0, 1'b0);
+  end
+
+  wbound_settle(ref_cycle, still);
+  waiting = wbound_lines_accepted() - wbound_w;
+  $display(
+      "hold_aw_wait: pc%0d held from cycle %0d, bursts of %0d lines behind the stop, W took %0d beats, AW took %0d bursts of %0d lines and stopped at cycle %0d with %0d lines waiting for data",
+      held, ref_cycle, lines, wbound_w, wbound_aw, wbound_lines_accepted(), still, waiting);
+  if (wbound_w != WBOUND_ABSORBED || wbound_held_taken() != WBOUND_ABSORBED) begin
+    test_fail($sformatf(
+              "hold_aw_wait: W took %0d beats, %0d of them held lines, before it stopped",
+              wbound_w,
+              wbound_held_taken()
+              ));
+  end
+  if (waiting < WBOUND_WAITING || waiting > WBOUND_WAITING + lines - 1 || !(awvalid && !awready))
+  begin
+    test_fail($sformatf(
+              "hold_aw_wait: AW stopped with %0d lines waiting for data (valid %0b ready %0b), the bound is %0d to %0d",
+              waiting,
+              awvalid,
+              awready,
+              WBOUND_WAITING,
+              WBOUND_WAITING + lines - 1
+              ));
+  end
+  wbound_check_b("AW wait");
+  while (cycle < ref_cycle + WBOUND_HOLD - WBOUND_MARGIN) @(posedge clk);
+  wbound_check_b("AW wait, end of the hold");
+  wbound_end("AW wait");
+  hold_watch_end("hold_aw_wait");
+endtask
+
+// both bounds, one on each lane
+task automatic test_hold_w_bound();
+  int unsigned held;
+  held = $urandom_range(1);
+  if ($value$plusargs("HELD=%d", held)) held = held % NUM_PC;
+  hold_setup(WBOUND_HOLD + 1000);
+  wait_init();
+  u_axi.set_gaps(0, 0, 0, 0, 0);
+  hold_watch_start();
+  wbound_w_round(held);
+  wbound_open_round(1 - held);
+  hold_watch_end("hold_w_bound");
+endtask
+
 task automatic run_hold_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -744,6 +1326,8 @@ task automatic run_hold_test(string name, output bit found);
     "hold_order": fork begin test_random_start(); test_hold_order(); end join
     "hold_rob_full": fork begin test_random_start(); test_hold_rob_full(); end join
     "hold_b_order": fork begin test_random_start(); test_hold_b_order(); end join
+    "hold_w_bound": fork begin test_random_start(); test_hold_w_bound(); end join
+    "hold_aw_wait": fork begin test_random_start(); test_hold_aw_wait(); end join
     // verilog_format: on
     default: found = 1'b0;
   endcase
