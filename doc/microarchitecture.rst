@@ -123,16 +123,28 @@ write. A hole or out-of-range read line enters no FIFO, but it also waits for
 room in the read FIFO of the channel its address selects, to keep the map's
 range check off the allocation request. A complete write line enters the write FIFO of its channel at its last
 beat and never waits for a read. Each channel offers the head of one of its two
-FIFOs to its queue. When both hold a line they take turns, and a line that has
-been offered stays offered until the queue takes it, so the request is stable.
-Both channels can insert in the same cycle. A dropped or empty write line
-enters no FIFO.
+FIFOs to its queue through an output register, so the queue sees a request and
+a valid flag straight from flops. The register is loaded from the head of a
+FIFO whenever it is empty or its line is taken. A line that arrives at an
+empty FIFO while the register can be loaded goes straight into the register,
+so a read line still reaches its queue in the cycle after its allocation and
+a write line in the cycle after its last beat. The request register has no
+reset, because the flops with one are too weak for the queue's same-line
+compare, and it is read only behind the valid flag. When both kinds wait they are
+loaded in turn, and a loaded line stays offered until the queue takes it, so
+the request is stable. Both channels can insert in the same cycle. A dropped
+or empty write line enters no FIFO.
+
+A line in the output register counts against the FIFO of its kind, so the
+room of a channel is four read lines and four write lines in all, of which
+the register holds at most one. The full flags are formed from the FIFO
+counts and the register's kind, all of them flops.
 
 The splitters stay in order per direction, so a channel whose queue takes
 nothing holds back the other channel only once its own FIFOs are full. The
-read splitter stops when its next line goes to a channel with a full read
-FIFO, so a held channel absorbs four read lines. W stops when the line at the
-head of the write-line FIFO goes to a channel with a full write FIFO, so a held
+read splitter stops when its next line goes to a channel without read room,
+so a held channel absorbs four read lines. W stops when the line at the
+head of the write-line FIFO goes to a channel without write room, so a held
 channel absorbs four complete write lines, and AW stops once four more lines
 wait for their data. Write responses stay in AW order per ID, so a burst with
 a held write line keeps its entry of the response table, and so does every
@@ -165,8 +177,8 @@ from the masks, so a later burst of the same ID can follow in the next cycle.
 ``s_axi_bready_i`` only selects whether the pick is loaded. The response is
 DECERR when any line of the burst was dropped.
 At most 13 lines of a burst are between the splitter and retirement (four in
-the write-line FIFO, four in each write FIFO and one dropped or empty line), so
-the count has four bits.
+the write-line FIFO, four in the write FIFO and output register of each
+channel, and one dropped or empty line), so the count has four bits.
 
 Reorder buffer
 ==============
@@ -1242,6 +1254,7 @@ age matrix                      N(N − 1)/2 bits, N entries       flops
 AR and AW burst FIFOs           2 bursts each                    flops
 write-line FIFO                 4 lines                          flops
 read and write FIFOs, per PC    4 lines each                     flops
+output register, per PC         1 line, within the FIFOs' room   flops
 ROB skid                        2 lines                          flops
 B table                         16 bursts                        flops
 read return, per PC             20 tags, 4 bursts, 2 lines       flops
@@ -1281,7 +1294,8 @@ command register to cache        registered pick into the lookup of every queue 
                                  choice of the entry to replace
 tracker to scheduler             masked readiness qualifies the registered refresh request
 read return to scheduler         tag and forward credits into the column request
-insert FIFOs to queue            same-line compare over all queue entries
+output register to queue         registered request into the same-line compare over all queue
+                                 entries
 splitter to reorder buffer       map into the decode-error flag, ID into the 128-entry tail
                                  lookup
 ``dev_busy_i`` to tracker        input ends a due refresh at the next edge

@@ -88,6 +88,8 @@ module bhm_host_port
   localparam int unsigned TAG_W = $clog2(B_DEPTH);
   localparam int unsigned RETIRE_PORTS = NUM_PC + 1;
   localparam int unsigned PENDING_W = $clog2(WLINE_DEPTH + NUM_PC * WRITE_DEPTH + 2);
+  localparam int unsigned READ_COUNT_W = $clog2(READ_DEPTH + 1);
+  localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
 
   `BHM_ASSERT_INIT(TwoChannels, NUM_PC == 2)
 
@@ -359,8 +361,9 @@ module bhm_host_port
   logic [NUM_PC-1:0] read_push;
   logic [NUM_PC-1:0] write_push;
   logic [NUM_PC-1:0] ins_fire;
-  logic [NUM_PC-1:0] pick_write;
-  logic [NUM_PC-1:0][$clog2(WRITE_DEPTH+1)-1:0] write_count;
+  logic [NUM_PC-1:0] out_read;
+  logic [NUM_PC-1:0] out_write;
+  logic [NUM_PC-1:0][WRITE_COUNT_W-1:0] write_count;
 
   // one insert path per pseudo channel
   for (genvar p = 0; p < NUM_PC; p++) begin : g_pc
@@ -368,13 +371,49 @@ module bhm_host_port
     write_entry_t write_head;
     logic read_empty;
     logic write_empty;
+    logic [READ_COUNT_W-1:0] read_count;
+    logic unused_read_full;
+    logic unused_write_full;
+    read_entry_t read_line;
+    write_entry_t write_line;
+    logic read_offer;
+    logic write_offer;
+    logic load;
+    logic load_write;
+    logic read_pop;
+    logic write_pop;
+    logic read_enter;
+    logic write_enter;
     logic write_turn_q;
-    logic write_turn_d;
-    logic [$clog2(READ_DEPTH+1)-1:0] unused_read_count;
+    logic out_valid_q;
+    logic out_write_q;
+    line_req_t out_req_q;
+    line_req_t out_req_d;
+    logic [TAG_W-1:0] out_tag_q;
+    logic [TAG_W-1:0] out_tag_d;
 
     assign read_push[p]  = ar_line_valid && rob_alloc_ready_i && !read_full[p] && ar_pc == 1'(p) &&
         !rob_alloc_decerr_o;
     assign write_push[p] = done_valid && !done_drop && !done_empty && done_pc == 1'(p);
+
+    // The output stage counts against the FIFO of its kind, so the channel
+    // still absorbs four lines of each kind.
+    assign out_read[p] = out_valid_q && !out_write_q;
+    assign out_write[p] = out_valid_q && out_write_q;
+    assign read_full[p] = read_count + READ_COUNT_W'(out_read[p]) >= READ_COUNT_W'(READ_DEPTH);
+    assign write_full[p] = write_count[p] + WRITE_COUNT_W'(out_write[p]) >=
+        WRITE_COUNT_W'(WRITE_DEPTH);
+
+    // Reads and writes take turns when both wait. A line arriving at an
+    // empty FIFO goes straight to the output stage when the stage is free.
+    assign read_offer = !read_empty || read_push[p];
+    assign write_offer = !write_empty || write_push[p];
+    assign load = (!out_valid_q || ins_ready_i[p]) && (read_offer || write_offer);
+    assign load_write = write_offer && (!read_offer || write_turn_q);
+    assign read_pop = load && !load_write && !read_empty;
+    assign write_pop = load && load_write && !write_empty;
+    assign read_enter = read_push[p] && !(load && !load_write && read_empty);
+    assign write_enter = write_push[p] && !(load && load_write && write_empty);
 
     bhm_fifo #(
         .WIDTH($bits(read_entry_t)),
@@ -383,13 +422,13 @@ module bhm_host_port
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(1'b0),
-        .push_i (read_push[p]),
+        .push_i (read_enter),
         .data_i (read_in),
-        .pop_i  (ins_fire[p] && !pick_write[p]),
+        .pop_i  (read_pop),
         .data_o (read_head),
-        .full_o (read_full[p]),
+        .full_o (unused_read_full),
         .empty_o(read_empty),
-        .count_o(unused_read_count)
+        .count_o(read_count)
     );
 
     bhm_fifo #(
@@ -399,53 +438,68 @@ module bhm_host_port
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(1'b0),
-        .push_i (write_push[p]),
+        .push_i (write_enter),
         .data_i (write_in),
-        .pop_i  (ins_fire[p] && pick_write[p]),
+        .pop_i  (write_pop),
         .data_o (write_head),
-        .full_o (write_full[p]),
+        .full_o (unused_write_full),
         .empty_o(write_empty),
         .count_o(write_count[p])
     );
 
-    // Reads and writes take turns when both wait. An offer that is not
-    // taken keeps the turn, so the request stays stable until the queue
-    // takes it.
-    assign pick_write[p]  = !write_empty && (read_empty || write_turn_q);
-    assign ins_valid_o[p] = !read_empty || !write_empty;
-    assign ins_fire[p]    = ins_valid_o[p] && ins_ready_i[p];
+    // output stage
+    assign read_line  = read_empty ? read_in : read_head;
+    assign write_line = write_empty ? write_in : write_head;
 
     always_comb begin
-      write_turn_d = write_turn_q;
-      if (ins_fire[p]) write_turn_d = !pick_write[p];
-      else if (ins_valid_o[p]) write_turn_d = pick_write[p];
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) write_turn_q <= 1'b0;
-      else write_turn_q <= write_turn_d;
-    end
-
-    always_comb begin
-      ins_req_o[p] = '0;
-      if (pick_write[p]) begin
-        ins_req_o[p].write     = 1'b1;
-        ins_req_o[p].word_full = write_head.word_full;
-        ins_req_o[p].word_part = write_head.word_part;
-        ins_req_o[p].bank      = write_head.bank;
-        ins_req_o[p].row       = write_head.row;
-        ins_req_o[p].slot      = write_head.slot;
-        ins_req_o[p].wdb_idx   = write_head.wdb_idx;
+      out_req_d = '0;
+      out_tag_d = write_line.tag;
+      if (load_write) begin
+        out_req_d.write     = 1'b1;
+        out_req_d.word_full = write_line.word_full;
+        out_req_d.word_part = write_line.word_part;
+        out_req_d.bank      = write_line.bank;
+        out_req_d.row       = write_line.row;
+        out_req_d.slot      = write_line.slot;
+        out_req_d.wdb_idx   = write_line.wdb_idx;
       end else begin
-        ins_req_o[p].bank    = read_head.bank;
-        ins_req_o[p].row     = read_head.row;
-        ins_req_o[p].slot    = read_head.slot;
-        ins_req_o[p].rob_idx = read_head.rob_idx;
+        out_req_d.bank    = read_line.bank;
+        out_req_d.row     = read_line.row;
+        out_req_d.slot    = read_line.slot;
+        out_req_d.rob_idx = read_line.rob_idx;
       end
     end
 
-    assign retire_valid[p] = ins_fire[p] && pick_write[p];
-    assign retire_tag[p]   = write_head.tag;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_turn_q <= 1'b0;
+        out_valid_q  <= 1'b0;
+        out_write_q  <= 1'b0;
+      end else begin
+        if (load) begin
+          write_turn_q <= !load_write;
+          out_write_q  <= load_write;
+        end
+        if (load) out_valid_q <= 1'b1;
+        else if (ins_fire[p]) out_valid_q <= 1'b0;
+      end
+    end
+
+    // The request is left without a reset, because the flops with one are too weak for the
+    // queue's fanout. It is only read behind the valid flag.
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        out_req_q <= out_req_d;
+        out_tag_q <= out_tag_d;
+      end
+    end
+
+    assign ins_valid_o[p] = out_valid_q;
+    assign ins_req_o[p]   = out_req_q;
+    assign ins_fire[p]    = out_valid_q && ins_ready_i[p];
+
+    assign retire_valid[p] = ins_fire[p] && out_write_q;
+    assign retire_tag[p]   = out_tag_q;
   end
 
   // A dropped or empty line retires a cycle after its last beat, to keep
@@ -511,9 +565,11 @@ module bhm_host_port
     retired_now = 0;
     for (int unsigned k = 0; k < RETIRE_PORTS; k++) retired_now += 32'(retire_valid[k]);
     lines_buffered = 32'(wline_count) + 32'(done_retire_q);
-    for (int unsigned p = 0; p < NUM_PC; p++) lines_buffered += 32'(write_count[p]);
     for (int unsigned p = 0; p < NUM_PC; p++) begin
-      if (pick_write[p]) ins_in_order[p] = write_number_of[ins_req_o[p].wdb_idx] > last_write_q[p];
+      lines_buffered += 32'(write_count[p]) + 32'(out_write[p]);
+    end
+    for (int unsigned p = 0; p < NUM_PC; p++) begin
+      if (out_write[p]) ins_in_order[p] = write_number_of[ins_req_o[p].wdb_idx] > last_write_q[p];
       else ins_in_order[p] = read_number_of[ins_req_o[p].rob_idx] > last_read_q[p];
     end
   end
@@ -535,8 +591,8 @@ module bhm_host_port
         write_number_q <= write_number_q + 1;
       end
       for (int unsigned p = 0; p < NUM_PC; p++) begin
-        if (ins_fire[p] && pick_write[p]) last_write_q[p] <= write_number_of[ins_req_o[p].wdb_idx];
-        if (ins_fire[p] && !pick_write[p]) last_read_q[p] <= read_number_of[ins_req_o[p].rob_idx];
+        if (ins_fire[p] && out_write[p]) last_write_q[p] <= write_number_of[ins_req_o[p].wdb_idx];
+        if (ins_fire[p] && out_read[p]) last_read_q[p] <= read_number_of[ins_req_o[p].rob_idx];
       end
       lines_open_q <= lines_open_q + 32'(aw_split_fire) - retired_now;
     end
