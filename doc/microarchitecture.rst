@@ -192,15 +192,21 @@ tail or the tail is picked in the same cycle.
 The allocated ID goes only to the tail compares and to one register, from
 which it is written into the entry in the next cycle. Until then the lookup
 and the pick read the ID from that register. The new entry's head flag is likewise
-held in a register of its own for one cycle and then merged into the head
-flags. Otherwise the hold buffers on the short path from ``alloc_id_i`` to
+held in registers of its own for one cycle and then merged into the head
+flags. It is kept in four copies, each of which serves 32 entries, so the
+flag does not drive all 128 candidates of the arbiter. Otherwise the hold buffers on the short path from ``alloc_id_i`` to
 the ID store, and the fan-out of one head decision to 128 flags, would fall
-on the path through the tail lookup.
+on the path through the tail lookup. The head decision itself does not wait
+for the 128-bit pick. Because at most one tail matches, the match is looked up
+under the grant and under the index of each line that can be written, and
+the pick's two causes, a grant or a bypass, only select among these.
 
 ``bhm_rob_wr`` merges the decoded lines of both pseudo channels into one write
 port. The oldest of two skid entries and the two arriving lines is written,
 and the rest go to the skid in order. A pseudo channel delivers at most one
-line every two cycles, so two skid entries are enough.
+line every two cycles, so two skid entries are enough. The skid keeps a valid
+flag per entry and a copy of the first entry's index in a register of its
+own, because that index addresses a lookup of every entry field.
 
 R is served by a round-robin arbiter over the chain heads and the latched
 successor whose data is present. The arbiter finds its grant and its next

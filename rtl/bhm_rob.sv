@@ -42,7 +42,11 @@ module bhm_rob
 
   // entry allocated in the last cycle, whose ID is written a cycle late
   logic [ROB_DEPTH-1:0] new_entry_q;
-  logic new_head_q;
+
+  // the head flag is held in copies that each serve a quarter of the entries
+  localparam int unsigned HEAD_COPIES = 4;
+  localparam int unsigned COPY_ENTRIES = ROB_DEPTH / HEAD_COPIES;
+  logic [HEAD_COPIES-1:0] new_head_q;
   logic [AXI_ID_W-1:0] new_id_q;
   logic [ROB_DEPTH-1:0][AXI_ID_W-1:0] id_now;
 
@@ -200,11 +204,29 @@ module bhm_rob
   end
 
   // A tail picked in this cycle has already read its link, so the new entry starts a chain
-  // and the link written into the picked tail is dropped with its linked bit. The pick is
-  // applied per entry ahead of the OR, to keep the line's index lookup off this path.
+  // and the link written into the picked tail is dropped with its linked bit.
   assign tail_kept = tail_match & ~pick;
   assign link = tail_match & {ROB_DEPTH{alloc_fire}};
-  assign alloc_head = tail_kept == '0;
+
+  // With at most one matching tail, the new entry is a head when no tail matches or when
+  // the matching tail is picked. The match is looked up under the grant and under each
+  // write source, which keeps the fanout of the pick to every entry off the head flag.
+  logic match_any;
+  logic match_gnt;
+  logic match_wr;
+  logic [NUM_PC:0] source_tail;
+
+  always_comb begin
+    match_wr = 1'b0;
+    for (int unsigned s = 0; s <= NUM_PC; s++) begin
+      source_tail[s] = tail_match[source_idx[s]];
+      match_wr = match_wr | (source_tail[s] && wr_source[s]);
+    end
+  end
+
+  assign match_any  = tail_match != '0;
+  assign match_gnt  = (tail_match & gnt) != '0;
+  assign alloc_head = !match_any || (take_gnt && match_gnt) || (bypass && match_wr);
 
   // line write port
   bhm_rob_wr u_wr (
@@ -317,7 +339,11 @@ module bhm_rob
 
   // The new entry's head flag is held on its own for a cycle and merged into head_q after
   // that, to keep the tail lookup's wide OR off the fanout to every head flag.
-  assign head_now = head_q | (new_entry_q & {ROB_DEPTH{new_head_q}});
+  always_comb begin
+    for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
+      head_now[k] = head_q[k] || (new_entry_q[k] && new_head_q[k/COPY_ENTRIES]);
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < ROB_DEPTH; k++) begin
@@ -338,7 +364,7 @@ module bhm_rob
       linked_q      <= '0;
       present_q     <= '0;
       new_entry_q   <= '0;
-      new_head_q    <= 1'b0;
+      new_head_q    <= '0;
       succ_onehot_q <= '0;
       free_valid_q  <= 1'b1;
       free_idx_q    <= '0;
@@ -349,7 +375,7 @@ module bhm_rob
       linked_q      <= linked_d;
       present_q     <= present_d;
       new_entry_q   <= alloc_onehot;
-      new_head_q    <= alloc_head;
+      new_head_q    <= {HEAD_COPIES{alloc_head}};
       succ_onehot_q <= decode(succ_idx_d) & {ROB_DEPTH{succ_valid_d}};
       free_valid_q  <= free_valid_d;
       free_idx_q    <= free_idx_d;
@@ -486,6 +512,7 @@ module bhm_rob
       alloc_valid_i |-> alloc_beats_i >= BEATS_W'(1) && alloc_beats_i <= BEATS_W'(MAX_BEATS))
   `BHM_ASSERT(AllocOnceOnly, alloc_fire |-> !valid_q[free_idx_q])
   `BHM_ASSERT(OneTailPerId, $onehot0(tail_match))
+  `BHM_ASSERT(HeadFlagAgrees, alloc_head == (tail_kept == '0))
   `BHM_ASSERT(FreeIdxIsFree, free_valid_q |-> !valid_q[free_idx_q])
   `BHM_ASSERT(FreeFirstOneHot, $onehot0(free_first) && (free_first != '0) == free_valid_d)
 
@@ -500,6 +527,7 @@ module bhm_rob
   // chain invariants
   `BHM_ASSERT(HeadIsLive, (head_q & ~valid_q) == '0)
   `BHM_ASSERT(TailIsLive, (tail_q & ~valid_q) == '0)
+  `BHM_ASSERT(HeadCopiesAgree, new_head_q == '0 || new_head_q == '1)
   `BHM_ASSERT(NewEntryOneHot, $onehot0(new_entry_q) && (new_entry_q & head_q) == '0)
   `BHM_ASSERT(SuccessorOneHot, $onehot0(succ_onehot_q))
   `BHM_ASSERT(SuccessorIsLive, (succ_onehot_q & ~valid_q) == '0 && (succ_onehot_q & head_now) == '0)

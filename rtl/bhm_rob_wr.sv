@@ -16,14 +16,17 @@ module bhm_rob_wr
   localparam int unsigned SKID_DEPTH = 2;
   localparam int unsigned SOURCES = SKID_DEPTH + NUM_PC;
   localparam int unsigned RANK_W = $clog2(SOURCES + 1);
-  localparam int unsigned COUNT_W = $clog2(SKID_DEPTH + 1);
 
   `BHM_ASSERT_INIT(TwoPseudoChannels, NUM_PC == 2)
 
   rob_line_t [SKID_DEPTH-1:0] skid_q;
   rob_line_t [SKID_DEPTH-1:0] skid_d;
-  logic [COUNT_W-1:0] count_q;
-  logic [COUNT_W-1:0] count_d;
+  logic [SKID_DEPTH-1:0] skid_valid_q;
+  logic [SKID_DEPTH-1:0] skid_valid_d;
+
+  // The head's index addresses every lookup of the entry state, so it is held in a
+  // register of its own to keep that fanout off the skid data.
+  logic [ROB_IDX_W-1:0] skid_idx_q;
 
   rob_line_t [SOURCES-1:0] source;
   logic [SOURCES-1:0] source_valid;
@@ -35,8 +38,8 @@ module bhm_rob_wr
     source[1] = skid_q[1];
     source[2] = line_i[0];
     source[3] = line_i[1];
-    source_valid[0] = (count_q >= COUNT_W'(1));
-    source_valid[1] = (count_q >= COUNT_W'(2));
+    source_valid[0] = skid_valid_q[0];
+    source_valid[1] = skid_valid_q[1];
     source_valid[2] = line_valid_i[0];
     source_valid[3] = line_valid_i[1];
   end
@@ -60,20 +63,23 @@ module bhm_rob_wr
         rank = rank + RANK_W'(1);
       end
     end
-    count_d = (rank == RANK_W'(0)) ? '0 : COUNT_W'(rank - RANK_W'(1));
+    skid_valid_d[0] = rank >= RANK_W'(2);
+    skid_valid_d[1] = rank >= RANK_W'(3);
   end
 
   // write source as a one-hot of skid head, pseudo channel 0 and 1
   assign wr_source_o[0] = source_valid[0];
   assign wr_source_o[1] = !source_valid[0] && line_valid_i[0];
   assign wr_source_o[2] = !source_valid[0] && !line_valid_i[0] && line_valid_i[1];
-  assign skid_idx_o = skid_q[0].rob_idx;
+  assign skid_idx_o = skid_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      skid_valid_q <= '0;
+      skid_idx_q   <= '0;
     end else begin
-      count_q <= count_d;
+      skid_valid_q <= skid_valid_d;
+      skid_idx_q   <= skid_d[0].rob_idx;
     end
   end
 
@@ -83,11 +89,12 @@ module bhm_rob_wr
 
   // skid bound and arrival rules
   `BHM_ASSERT(SkidNoOverflow, rank <= RANK_W'(SKID_DEPTH + 1))
-  `BHM_ASSERT(SkidCountInRange, count_q <= COUNT_W'(SKID_DEPTH))
+  `BHM_ASSERT(SkidFilledInOrder, skid_valid_q[1] |-> skid_valid_q[0])
+  `BHM_ASSERT(SkidIndexAgrees, skid_valid_q[0] |-> skid_idx_q == skid_q[0].rob_idx)
   `BHM_ASSERT(LinesDistinct, !(&line_valid_i) || (line_i[0].rob_idx != line_i[1].rob_idx))
   `BHM_ASSERT_KNOWN(LineValidKnown, line_valid_i)
   `BHM_ASSERT(SourceMatchesWrite, wr_valid_o == (wr_source_o != '0))
-  `BHM_COVER(SkidFull, count_q == COUNT_W'(SKID_DEPTH))
+  `BHM_COVER(SkidFull, &skid_valid_q)
   `BHM_COVER(BothArrive, &line_valid_i)
 
 endmodule
