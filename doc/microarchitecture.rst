@@ -1013,7 +1013,10 @@ Power and updates
 windows and the retention mode-register write for the whole channel. It drives
 the enable and the host block of both schedulers and offers one row command at
 a time to both on the maintenance path. In ``bhm_top`` that path belongs to
-``bhm_init`` until initialization is done and to ``bhm_power`` afterwards. Each
+``bhm_init`` until initialization is done and to ``bhm_power`` afterwards.
+The sequencer clears its command when it finishes, and the power unit's
+command is clear until then, so the two offers are merged by an OR and the
+done flag does not reach the scheduler's command choice. Each
 scheduler takes the offered PREA, MRS, PDE, PDX, SRE or SRX in its row slot
 while it is disabled and the tracker allows it, and the unit moves on when
 both have taken it. The offer and the taken flags are registers, and the ready

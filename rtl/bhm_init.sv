@@ -141,8 +141,10 @@ module bhm_init
         end
       end
 
+      // the command is cleared at the end, because the top level ORs it with the power unit's
       ST_STEP: begin
         if (step_q >= step_limit) begin
+          cmd_d   = '0;
           state_d = ST_DONE;
         end else begin
           step_d = step_q + 1'b1;
@@ -195,6 +197,7 @@ module bhm_init
   `BHM_ASSERT_KNOWN(DoneKnown, init_done_o)
   `BHM_ASSERT(DoneSticky, init_done_o |=> init_done_o)
   `BHM_ASSERT(NoCmdWhenDone, init_done_o |-> (cmd_valid_o == '0))
+  `BHM_ASSERT(CmdClearWhenDone, init_done_o |-> (cmd_q == '0))
   `BHM_ASSERT(ClearIsPulse, par_clear_o |=> !par_clear_o)
   `BHM_ASSERT(StepInRange, step_q <= STEP_W'(INIT_STEPS))
   `BHM_ASSERT(CmdParityZero, cmd_q.par == 1'b0)

@@ -415,11 +415,19 @@ module bhm_top
       .init_done_o    (init_done)
   );
 
+  // The initialization sequencer offers commands only before its done flag and the power
+  // unit only after it, and each clears its command while the other offers. The two are
+  // merged by an OR to keep the done flag off the scheduler's command choice.
   always_comb begin
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
-      mnt_cmd_valid[pc] = init_done ? pwr_cmd_valid[pc] : init_cmd_valid[pc];
-      mnt_cmd[pc]       = init_done ? pwr_cmd[pc] : init_cmd[pc];
+      mnt_cmd_valid[pc] = init_cmd_valid[pc] || pwr_cmd_valid[pc];
+      mnt_cmd[pc]       = init_cmd[pc] | pwr_cmd[pc];
     end
+  end
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_mnt_assert
+    `BHM_ASSERT(MaintenanceOneSource, !(init_cmd_valid[pc] && pwr_cmd_valid[pc]))
+    `BHM_ASSERT(MaintenanceOtherClear, (init_done ? init_cmd[pc] : pwr_cmd[pc]) == '0)
   end
 
   assign init_cmd_ready = init_done ? '0 : mnt_cmd_ready;
