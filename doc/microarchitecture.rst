@@ -198,8 +198,8 @@ flag does not drive all 128 candidates of the arbiter. Otherwise the hold buffer
 the ID store, and the fan-out of one head decision to 128 flags, would fall
 on the path through the tail lookup. The head decision itself does not wait
 for the 128-bit pick. Because at most one tail matches, the match is looked up
-under the grant and under the index of each line that can be written, and
-the pick's two causes, a grant or a bypass, only select among these.
+under the grant and under the line being written, and the pick's two causes,
+a grant or a bypass, only select between the two.
 
 ``bhm_rob_wr`` merges the decoded lines of both pseudo channels into one write
 port. The oldest of two skid entries and the two arriving lines is written,

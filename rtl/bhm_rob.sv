@@ -209,23 +209,16 @@ module bhm_rob
   assign link = tail_match & {ROB_DEPTH{alloc_fire}};
 
   // With at most one matching tail, the new entry is a head when no tail matches or when
-  // the matching tail is picked. The match is looked up under the grant and under each
-  // write source, which keeps the fanout of the pick to every entry off the head flag.
+  // the matching tail is picked. The match is looked up under the grant and under the
+  // written line apart, and the pick's two causes only select between them, which keeps
+  // the fanout of the pick to every entry off the head flag.
   logic match_any;
   logic match_gnt;
   logic match_wr;
-  logic [NUM_PC:0] source_tail;
-
-  always_comb begin
-    match_wr = 1'b0;
-    for (int unsigned s = 0; s <= NUM_PC; s++) begin
-      source_tail[s] = tail_match[source_idx[s]];
-      match_wr = match_wr | (source_tail[s] && wr_source[s]);
-    end
-  end
 
   assign match_any  = tail_match != '0;
   assign match_gnt  = (tail_match & gnt) != '0;
+  assign match_wr   = (tail_match & wr_onehot) != '0;
   assign alloc_head = !match_any || (take_gnt && match_gnt) || (bypass && match_wr);
 
   // line write port
