@@ -1016,7 +1016,10 @@ a time to both on the maintenance path. In ``bhm_top`` that path belongs to
 ``bhm_init`` until initialization is done and to ``bhm_power`` afterwards.
 The sequencer clears its command when it finishes, and the power unit's
 command is clear until then, so the two offers are merged by an OR and the
-done flag does not reach the scheduler's command choice. Each
+done flag does not reach the scheduler's command choice. Both units also take
+the ready of the path unmasked. The schedulers report the take of the last
+initialization command two cycles before the done flag, and the power unit
+clears its taken flags when it leaves its initial state. Each
 scheduler takes the offered PREA, MRS, PDE, PDX, SRE or SRX in its row slot
 while it is disabled and the tracker allows it, and the unit moves on when
 both have taken it. The offer and the taken flags are registers, and the ready

@@ -428,10 +428,18 @@ module bhm_top
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_mnt_assert
     `BHM_ASSERT(MaintenanceOneSource, !(init_cmd_valid[pc] && pwr_cmd_valid[pc]))
     `BHM_ASSERT(MaintenanceOtherClear, (init_done ? init_cmd[pc] : pwr_cmd[pc]) == '0)
+    `BHM_ASSERT(InitReadyAnswersOffer,
+                !init_done && mnt_cmd_ready[pc] |-> $past(init_cmd_valid[pc]))
   end
 
-  assign init_cmd_ready = init_done ? '0 : mnt_cmd_ready;
-  assign pwr_cmd_ready  = init_done ? mnt_cmd_ready : '0;
+  `BHM_ASSERT(NoReadyAroundDone, $rose(init_done) |-> (mnt_cmd_ready | $past(mnt_cmd_ready)) == '0)
+
+  // Both take the ready of the shared path unmasked. A scheduler reports the take of the
+  // last initialization command at least two cycles before the done flag, the sequencer
+  // ignores the ready once done, and the power unit clears its taken flags when it leaves
+  // its initial state.
+  assign init_cmd_ready = mnt_cmd_ready;
+  assign pwr_cmd_ready  = mnt_cmd_ready;
 
   // a deadline entry that turns urgent within the longest update window is served first
   assign dlq_soon_slack = cfg_ret.urgent + RET_TIME_W'(cfg_power.upd_window);
