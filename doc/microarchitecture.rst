@@ -1004,7 +1004,11 @@ DONE       ``init_done`` high, scheduling and refresh enabled
 =========  ==============================================================
 
 The exit wait reads tXP and tXS from the shadow set, while the tracker
-enforces the active set.
+enforces the active set. The done flag is decoded from the next state into a
+register, and into one more register per pseudo channel that enables that
+channel's refresh engine, because the refresh engine's enable reaches the
+scheduler's command choice in the same cycle. The copies carry the keep
+attribute.
 
 Power and updates
 =================

@@ -15,8 +15,10 @@ module bhm_init
     output row_cmd_t [NUM_PC-1:0] cmd_o,
     input  logic     [NUM_PC-1:0] cmd_ready_i,
 
-    output logic par_clear_o,
-    output logic init_done_o
+    output logic              par_clear_o,
+    output logic              init_done_o,
+    // copies of the done flag, one per pseudo channel
+    output logic [NUM_PC-1:0] pc_done_o
 );
 
   localparam int unsigned STEP_W = $clog2(INIT_STEPS + 1);
@@ -42,11 +44,15 @@ module bhm_init
   logic       [WAIT_W-1:0] wait_q;
   logic       [WAIT_W-1:0] wait_d;
 
-  // The outputs are decoded from the next state into their own flops, because the done flag
-  // selects every maintenance command of both pseudo channels.
+  // The outputs are decoded from the next state into their own flops. The done flag goes to
+  // many units, and each pseudo channel takes a copy of its own to keep that fanout off its
+  // refresh engine and scheduler. The copies are marked to keep, because synthesis otherwise
+  // joins equal registers.
   logic                    issue_q;
   logic                    clear_q;
   logic                    done_q;
+  (* keep *)
+  logic       [NUM_PC-1:0] pc_done_q;
 
   // step limit and exit wait
   logic       [STEP_W-1:0] step_limit;
@@ -95,6 +101,7 @@ module bhm_init
 
   assign par_clear_o = clear_q;
   assign init_done_o = done_q;
+  assign pc_done_o   = pc_done_q;
 
   // sequence
   always_comb begin
@@ -167,23 +174,25 @@ module bhm_init
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= ST_PHY_WAIT;
-      cmd_q   <= '0;
-      taken_q <= '0;
-      step_q  <= '0;
-      wait_q  <= '0;
-      issue_q <= 1'b0;
-      clear_q <= 1'b0;
-      done_q  <= 1'b0;
+      state_q   <= ST_PHY_WAIT;
+      cmd_q     <= '0;
+      taken_q   <= '0;
+      step_q    <= '0;
+      wait_q    <= '0;
+      issue_q   <= 1'b0;
+      clear_q   <= 1'b0;
+      done_q    <= 1'b0;
+      pc_done_q <= '0;
     end else begin
-      state_q <= state_d;
-      cmd_q   <= cmd_d;
-      taken_q <= taken_d;
-      step_q  <= step_d;
-      wait_q  <= wait_d;
-      issue_q <= state_d == ST_ISSUE;
-      clear_q <= state_d == ST_PAR_CLEAR;
-      done_q  <= state_d == ST_DONE;
+      state_q   <= state_d;
+      cmd_q     <= cmd_d;
+      taken_q   <= taken_d;
+      step_q    <= step_d;
+      wait_q    <= wait_d;
+      issue_q   <= state_d == ST_ISSUE;
+      clear_q   <= state_d == ST_PAR_CLEAR;
+      done_q    <= state_d == ST_DONE;
+      pc_done_q <= {NUM_PC{state_d == ST_DONE}};
     end
   end
 
@@ -192,6 +201,7 @@ module bhm_init
   `BHM_ASSERT(IssueFollowsState, issue_q == (state_q == ST_ISSUE))
   `BHM_ASSERT(ClearFollowsState, clear_q == (state_q == ST_PAR_CLEAR))
   `BHM_ASSERT(DoneFollowsState, done_q == (state_q == ST_DONE))
+  `BHM_ASSERT(CopiesFollowDone, pc_done_q == {NUM_PC{done_q}})
 
   `BHM_ASSERT_KNOWN(ValidKnown, cmd_valid_o)
   `BHM_ASSERT_KNOWN(DoneKnown, init_done_o)

@@ -121,6 +121,7 @@ module bhm_top
   logic         [    NUM_PC-1:0]                                     par_err_event;
   logic         [    NUM_PC-1:0]                                     busy_timeout_event;
   logic                                                              init_done;
+  logic         [    NUM_PC-1:0]                                     pc_done;
   logic         [           1:0]                                     temp_shift;
 
   // host port to pseudo channels
@@ -328,7 +329,7 @@ module bhm_top
         .fallback_i            (rate_boost),
         .sched_enable_i        (sched_enable[pc]),
         .host_block_i          (host_block[pc]),
-        .refresh_enable_i      (init_done),
+        .refresh_enable_i      (pc_done[pc]),
         .self_refresh_i        (self_refresh[pc]),
         .cfg_ret_i             (cfg_ret),
         .dlq_soon_i            (dlq_soon_slack),
@@ -412,7 +413,8 @@ module bhm_top
       .cmd_o          (init_cmd),
       .cmd_ready_i    (init_cmd_ready),
       .par_clear_o    (init_par_clear),
-      .init_done_o    (init_done)
+      .init_done_o    (init_done),
+      .pc_done_o      (pc_done)
   );
 
   // The initialization sequencer offers commands only before its done flag and the power

@@ -28,6 +28,7 @@ module tb_init;
   logic        [NUM_PC-1:0] cmd_ready_i;
   logic                     par_clear_o;
   logic                     init_done_o;
+  logic        [NUM_PC-1:0] pc_done_o;
 
   bhm_init dut (
       .clk_i          (clk_i),
@@ -39,7 +40,8 @@ module tb_init;
       .cmd_o          (cmd_o),
       .cmd_ready_i    (cmd_ready_i),
       .par_clear_o    (par_clear_o),
-      .init_done_o    (init_done_o)
+      .init_done_o    (init_done_o),
+      .pc_done_o      (pc_done_o)
   );
 
   int                    cyc = 0;
@@ -221,6 +223,9 @@ module tb_init;
       ev_idx++;
       absorb_waits();
     end
+
+    if (pc_done_o != {NUM_PC{init_done_o}})
+      fail("a channel's done copy differs from the done flag");
 
     // done rises once every event is through, and stays
     if (init_done_o) begin
