@@ -194,7 +194,8 @@ which it is written into the entry in the next cycle. Until then the lookup
 and the pick read the ID from that register. The new entry's head flag is likewise
 held in registers of its own for one cycle and then merged into the head
 flags. It is kept in four copies, each of which serves 32 entries, so the
-flag does not drive all 128 candidates of the arbiter. Otherwise the hold buffers on the short path from ``alloc_id_i`` to
+flag does not drive all 128 candidates of the arbiter. The copies carry the
+keep attribute, because synthesis otherwise joins equal registers. Otherwise the hold buffers on the short path from ``alloc_id_i`` to
 the ID store, and the fan-out of one head decision to 128 flags, would fall
 on the path through the tail lookup. The head decision itself does not wait
 for the 128-bit pick. Because at most one tail matches, the match is looked up

@@ -43,10 +43,11 @@ module bhm_rob
   // entry allocated in the last cycle, whose ID is written a cycle late
   logic [ROB_DEPTH-1:0] new_entry_q;
 
-  // the head flag is held in copies that each serve a quarter of the entries
+  // The head flag is held in copies that each serve a quarter of the entries. They are
+  // marked to keep, because synthesis otherwise joins equal registers.
   localparam int unsigned HEAD_COPIES = 4;
   localparam int unsigned COPY_ENTRIES = ROB_DEPTH / HEAD_COPIES;
-  logic [HEAD_COPIES-1:0] new_head_q;
+  (* keep *) logic [HEAD_COPIES-1:0] new_head_q;
   logic [AXI_ID_W-1:0] new_id_q;
   logic [ROB_DEPTH-1:0][AXI_ID_W-1:0] id_now;
 
