@@ -80,7 +80,7 @@ the cache smaller, and it is laid out as it is.
      - reduced
      -
 
-The wrapper ``bhm_top`` is not laid out, and the whole design (561,528 cells
+The wrapper ``bhm_top`` is not laid out, and the whole design (560,128 cells
 in synthesis) has not been laid out in one piece. ``make pnr-bhm_pc`` lays out
 one pseudo channel whole at the default sizes (16 banks, queue depth 64), so
 that the paths between its queue, scheduler, tracker, cache, refresh engine,
@@ -196,7 +196,10 @@ search has since moved into a package function of the same logic. Every figure i
 ``make pnr-NAME`` of that unit on a shared machine of 8 cores, with
 ``PNR_CORES`` at 1 for the initialization sequencer, the refresh engine and
 the register block, at 2 for the retention unit and the reorder buffer, and at
-3 for the others. Where that target stopped
+3 for the others. The rows of the initialization sequencer, the host port and
+the reorder buffer were taken again after the changes to the done flag, the
+insert register and the new head flag, on a shared machine of 6 cores with
+``PNR_CORES`` at 1, 2 and 2. Where that target stopped
 at a failed check, the proof was run by ``make pnr-equiv-NAME``. Cells are the
 placed standard cells without fill, including tap cells, buffers and hold
 buffers. Slacks are in picoseconds, and the total negative slack was 0
@@ -228,15 +231,15 @@ the load of the machine.
      - proved
      - 0:52
    * - ``bhm_init``
-     - 559 / 1,380
-     - 259
-     - +516.7
-     - +92.5
-     - +739.4
-     - +20.9
+     - 531 / 1,362
+     - 256
+     - +532.6
+     - +90.9
+     - +753.7
+     - +20.0
      - 0, 0
      - proved
-     - 1:28
+     - 0:54
    * - ``bhm_scrub``
      - 805 / 1,581
      - 356
@@ -338,15 +341,15 @@ the load of the machine.
      - proved
      - under 2 min
    * - ``bhm_host_port``
-     - 26,589 / 57,902 and 18 macros
-     - 29,410
-     - +20.8
-     - +43.3
-     - +496.9
-     - +18.3
+     - 30,350 / 63,612 and 18 macros
+     - 31,455
+     - +41.2
+     - +33.1
+     - +465.8
+     - +17.6
      - 0, 0
      - proved
-     - 5:31
+     - 2:20
    * - ``bhm_phy_port``
      - 28,342 / 49,901
      - 9,203
@@ -358,15 +361,15 @@ the load of the machine.
      - proved
      - 3:45
    * - ``bhm_rob``
-     - 37,926 / 70,768 and 8 macros
-     - 26,675
-     - +125.1
-     - +53.2
-     - +537.1
-     - +18.1
+     - 38,203 / 73,785 and 8 macros
+     - 26,813
+     - +49.3
+     - +75.2
+     - +536.2
+     - +18.8
      - 0, 0
      - proved
-     - 3:55
+     - 6:28
    * - ``bhm_cbc``
      - 45,227 / 66,263
      - 14,300
@@ -379,10 +382,18 @@ the load of the machine.
      - 7:15
 
 Every one of the sixteen layouts passes every check on the RTL it was run
-on. The layouts of the host port, the tracker, the refresh engine, the
-power unit, the deadline queue, the queue, the check-burst cache and the
-PHY port were taken before the scheduler's command register and the insert
-paths per pseudo channel changed those units, and were not run again.
+on. The layouts of the tracker, the refresh engine, the power unit, the
+deadline queue, the queue, the check-burst cache and the PHY port were taken
+before the scheduler's command register and the insert paths per pseudo
+channel changed those units, and were not run again.
+
+The reorder buffer's layout lost 76 ps of WC setup to the new head flag taken
+off the pick (+49.3 ps against +125.1 ps). The same logic before its four
+copies of the flag were marked to keep gave +74.5 ps. A first form of that
+flag looked the tail match up under the index of each of the three write
+sources. It left 689 router DRC violations after five rounds, most of them
+spacing and shorts on M4, so it was not kept. The form in the tree takes the
+match under the one-hot vector of the written line instead.
 
 ``bhm_sched`` met setup at WC with 38.7 ps to spare once its commands left it
 from the command register (``doc/microarchitecture.rst``, Command register),
