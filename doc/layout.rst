@@ -80,7 +80,7 @@ the cache smaller, and it is laid out as it is.
      - reduced
      -
 
-The wrapper ``bhm_top`` is not laid out, and the whole design (561,528 cells
+The wrapper ``bhm_top`` is not laid out, and the whole design (560,128 cells
 in synthesis) has not been laid out in one piece. ``make pnr-bhm_pc`` lays out
 one pseudo channel whole at the default sizes (16 banks, queue depth 64), so
 that the paths between its queue, scheduler, tracker, cache, refresh engine,
@@ -249,19 +249,14 @@ The rows of ``bhm_temp_filter``, ``bhm_scrub``, ``bhm_power``,
 ``bhm_timing``, ``bhm_dlq``, ``bhm_txq``, ``bhm_sched``, ``bhm_phy_port`` and
 ``bhm_cbc`` were measured on one tree (commit 9f3fa41), one unit at a time, by
 ``make pnr-NAME`` with ``PNR_CORES`` at 2 on a shared machine of 6 cores.
-Each of these runs went through to the end of its proof. The rows of
-``bhm_host_port``, ``bhm_rob`` and ``bhm_init`` are from earlier runs on a
-shared machine of 8 cores, with ``PNR_CORES`` at 3, 2 and 1. The host port's
-row was taken before the command register and the insert paths per pseudo
-channel changed that unit, and the reorder buffer's row while its arbiter
-still had its own bit search, which the RTL now takes from the package with
-the same logic. Where the target of an older row stopped at a failed check,
-the proof was run by ``make pnr-equiv-NAME``. Cells are the placed standard
-cells without fill, including tap cells, buffers and hold buffers. Slacks are
-in picoseconds, and the total negative slack was 0 wherever the worst slack
-is positive. The run time is the wall time of ``make pnr-NAME`` from
-synthesis to the end of the proof, and it changed with the load of the
-machine.
+The rows of ``bhm_init``, ``bhm_host_port`` and ``bhm_rob`` were taken on the
+same machine after the changes to the done flag, the insert register and the
+new head flag, with ``PNR_CORES`` at 1, 2 and 2. Each of these runs went
+through to the end of its proof. Cells are the placed standard cells without
+fill, including tap cells, buffers and hold buffers. Slacks are in
+picoseconds, and the total negative slack was 0 wherever the worst slack is
+positive. The run time is the wall time of ``make pnr-NAME`` from synthesis
+to the end of the proof, and it changed with the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -287,15 +282,15 @@ machine.
      - proved
      - 0:25
    * - ``bhm_init``
-     - 559 / 1,380
-     - 259
-     - +516.7
-     - +92.5
-     - +739.4
-     - +20.9
+     - 531 / 1,362
+     - 256
+     - +532.6
+     - +90.9
+     - +753.7
+     - +20.0
      - 0, 0
      - proved
-     - 1:28
+     - 0:54
    * - ``bhm_scrub``
      - 805 / 1,581
      - 356
@@ -397,15 +392,15 @@ machine.
      - proved
      - 5:11
    * - ``bhm_host_port``
-     - 26,589 / 57,902 and 18 macros
-     - 29,410
-     - +20.8
-     - +43.3
-     - +496.9
-     - +18.3
+     - 30,350 / 63,612 and 18 macros
+     - 31,455
+     - +41.2
+     - +33.1
+     - +465.8
+     - +17.6
      - 0, 0
      - proved
-     - 5:31
+     - 2:20
    * - ``bhm_phy_port``
      - 28,230 / 49,594
      - 9,138
@@ -417,15 +412,15 @@ machine.
      - proved
      - 1:19
    * - ``bhm_rob``
-     - 37,926 / 70,768 and 8 macros
-     - 26,675
-     - +125.1
-     - +53.2
-     - +537.1
-     - +18.1
+     - 38,203 / 73,785 and 8 macros
+     - 26,813
+     - +49.3
+     - +75.2
+     - +536.2
+     - +18.8
      - 0, 0
      - proved
-     - 3:55
+     - 6:28
    * - ``bhm_cbc``
      - 46,699 / 68,170
      - 14,496
@@ -438,8 +433,15 @@ machine.
      - 1:58
 
 Every one of the sixteen layouts passes every check on the RTL it was run
-on. Of the units that the scheduler's command register and the insert paths
-per pseudo channel changed, only the host port has not been laid out again.
+on, and each was run on the RTL of its unit in the tree.
+
+The reorder buffer's layout lost 76 ps of WC setup to the new head flag taken
+off the pick (+49.3 ps against +125.1 ps). The same logic before its four
+copies of the flag were marked to keep gave +74.5 ps. A first form of that
+flag looked the tail match up under the index of each of the three write
+sources. It left 689 router DRC violations after five rounds, most of them
+spacing and shorts on M4, so it was not kept. The form in the tree takes the
+match under the one-hot vector of the written line instead.
 
 ``bhm_sched`` meets setup at WC because its commands leave it from the
 command register (``doc/microarchitecture.rst``, Command register). Before

@@ -121,6 +121,7 @@ module bhm_top
   logic         [    NUM_PC-1:0]                                     par_err_event;
   logic         [    NUM_PC-1:0]                                     busy_timeout_event;
   logic                                                              init_done;
+  logic         [    NUM_PC-1:0]                                     pc_done;
   logic         [           1:0]                                     temp_shift;
 
   // host port to pseudo channels
@@ -328,7 +329,7 @@ module bhm_top
         .fallback_i            (rate_boost),
         .sched_enable_i        (sched_enable[pc]),
         .host_block_i          (host_block[pc]),
-        .refresh_enable_i      (init_done),
+        .refresh_enable_i      (pc_done[pc]),
         .self_refresh_i        (self_refresh[pc]),
         .cfg_ret_i             (cfg_ret),
         .dlq_soon_i            (dlq_soon_slack),
@@ -412,18 +413,35 @@ module bhm_top
       .cmd_o          (init_cmd),
       .cmd_ready_i    (init_cmd_ready),
       .par_clear_o    (init_par_clear),
-      .init_done_o    (init_done)
+      .init_done_o    (init_done),
+      .pc_done_o      (pc_done)
   );
 
+  // The initialization sequencer offers commands only before its done flag and the power
+  // unit only after it, and each clears its command while the other offers. The two are
+  // merged by an OR to keep the done flag off the scheduler's command choice.
   always_comb begin
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
-      mnt_cmd_valid[pc] = init_done ? pwr_cmd_valid[pc] : init_cmd_valid[pc];
-      mnt_cmd[pc]       = init_done ? pwr_cmd[pc] : init_cmd[pc];
+      mnt_cmd_valid[pc] = init_cmd_valid[pc] || pwr_cmd_valid[pc];
+      mnt_cmd[pc]       = init_cmd[pc] | pwr_cmd[pc];
     end
   end
 
-  assign init_cmd_ready = init_done ? '0 : mnt_cmd_ready;
-  assign pwr_cmd_ready  = init_done ? mnt_cmd_ready : '0;
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_mnt_assert
+    `BHM_ASSERT(MaintenanceOneSource, !(init_cmd_valid[pc] && pwr_cmd_valid[pc]))
+    `BHM_ASSERT(MaintenanceOtherClear, (init_done ? init_cmd[pc] : pwr_cmd[pc]) == '0)
+    `BHM_ASSERT(InitReadyAnswersOffer,
+                !init_done && mnt_cmd_ready[pc] |-> $past(init_cmd_valid[pc]))
+  end
+
+  `BHM_ASSERT(NoReadyAroundDone, $rose(init_done) |-> (mnt_cmd_ready | $past(mnt_cmd_ready)) == '0)
+
+  // Both take the ready of the shared path unmasked. A scheduler reports the take of the
+  // last initialization command at least two cycles before the done flag, the sequencer
+  // ignores the ready once done, and the power unit clears its taken flags when it leaves
+  // its initial state.
+  assign init_cmd_ready = mnt_cmd_ready;
+  assign pwr_cmd_ready  = mnt_cmd_ready;
 
   // a deadline entry that turns urgent within the longest update window is served first
   assign dlq_soon_slack = cfg_ret.urgent + RET_TIME_W'(cfg_power.upd_window);
