@@ -437,6 +437,15 @@ module bhm_pc
       .busy_timeout_o   (busy_timeout)
   );
 
+  // The enable is the sticky end of initialization. It is registered here, so the refresh
+  // engine starts a cycle later, to keep the port off the path into the command register.
+  logic refresh_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) refresh_enable_q <= 1'b0;
+    else refresh_enable_q <= refresh_enable_i;
+  end
+
   // host requests held back for an update drain do not keep owed refreshes waiting
   logic [NUM_BANKS-1:0] refresh_hits;
   logic [NUM_BANKS-1:0] refresh_any;
@@ -449,7 +458,7 @@ module bhm_pc
   ) u_refresh (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .enable_i         (refresh_enable_i),
+      .enable_i         (refresh_enable_q),
       .cfg_i            (cfg_refresh_i),
       .cfg_timing_i     (cfg_timing_i),
       .tim_commit_i     (tim_commit_i),
