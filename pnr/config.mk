@@ -17,12 +17,12 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 
-# Every input path of the whole pseudo channel is padded for hold, and the
-# padding is faster on global routes than on the routed wires by up to 60 ps,
-# so hold repair there keeps 80 ps of setup slack.
+# Every input path of the whole pseudo channel is padded for hold, and its
+# routed wires came out up to 110 ps slower than the global routes that
+# repair saw, so repair there keeps 120 ps of setup slack.
 ifeq ($(PNR_UNIT),bhm_pc)
-export SETUP_SLACK_MARGIN = 80
-export HOLD_REPAIR_SETUP_MARGIN = 80
+export SETUP_SLACK_MARGIN = 120
+export HOLD_REPAIR_SETUP_MARGIN = 120
 endif
 
 # setup at the slow corner, hold checked at both
