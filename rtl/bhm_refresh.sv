@@ -228,13 +228,18 @@ module bhm_refresh
   logic [NUM_BANKS-1:0] granted_mask;
   logic                 round_complete;
   logic                 refpb_granted;
+  logic                 refpb_in_round;
   logic                 ref_granted;
 
+  // A REFpb chosen in the cycle per-bank refresh is left is granted in all-bank refresh. It
+  // belongs to the round that the balance has just taken back, so it pays nothing and the new
+  // round stays full.
+  assign refpb_in_round = refpb_granted && per_bank_q;
   assign round_complete = (round_q & ~granted_mask) == '0;
 
   always_comb begin
     round_banks = round_done_q;
-    if (refpb_granted) round_banks = round_complete ? '0 : round_done_q + 1'b1;
+    if (refpb_in_round) round_banks = round_complete ? '0 : round_done_q + 1'b1;
     round_done_d = leave_per_bank ? '0 : round_banks;
   end
 
@@ -246,7 +251,7 @@ module bhm_refresh
       round_done_q <= round_done_d;
       if (leave_per_bank) begin
         round_q <= '1;
-      end else if (refpb_granted) begin
+      end else if (refpb_in_round) begin
         round_q <= round_complete ? '1 : (round_q & ~granted_mask);
       end
     end
@@ -278,7 +283,7 @@ module bhm_refresh
   endfunction
 
   always_comb begin
-    balance_base = sum_t'(balance_q) - $signed(sum_t'(refpb_granted));
+    balance_base = sum_t'(balance_q) - $signed(sum_t'(refpb_in_round));
     if (ref_granted) balance_base = balance_base - sum_t'(NUM_BANKS);
 
     // leaving per-bank refresh gives up the banks already refreshed in the round
@@ -669,6 +674,7 @@ module bhm_refresh
   `BHM_ASSERT(RoundNotEmpty, round_q != '0)
   `BHM_ASSERT(RoundCount, round_done_q == CLAIM_W'(NUM_BANKS - $countones(round_q)))
   `BHM_ASSERT(RoundFullInAllBank, !per_bank_q |-> round_q == '1)
+  `BHM_ASSERT(RefpbLateOnlyAfterLeave, refpb_granted && !per_bank_q |-> $past(leave_per_bank))
   `BHM_ASSERT(PullInWithinLimit, $stable(cfg_i.pullin_max) |-> commands >= -pullin)
   `BHM_ASSERT_KNOWN(GrantKnown, req_gnt_i)
 
