@@ -394,6 +394,18 @@ module tb_refresh;
   int all_bank_phases;
   int mode_switches;
   bit prev_enable;
+  bit left_last;
+  int left_banks;
+  int late_refpb;
+  int late_mid_round;
+
+  // each bank's own debt in bank intervals, from the ticks and the commands on the port
+  int debt[NUM_BANKS];
+  int debt_checks;
+
+  // a REF_CTRL write that clears PER_BANK in the cycle a REFpb is chosen
+  bit drop_on_refpb;
+  int refpb_drops;
 
   // rows age by the rate; a row is refreshed at each refresh of its bank
   longint age;
@@ -461,8 +473,10 @@ module tb_refresh;
     timeout_pulses = 0;
     refresh_commands = 0;
     prev_enable = 1'b0;
+    left_last = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) debt[b] = 0;
     raw_prev = 0;
-    raw_run = 0;
+    raw_run  = 0;
     accepted = 0;
     for (int i = 0; i < FILTER_LATENCY; i++) accepted_delay[i] = 0;
     age = 0;
@@ -554,6 +568,22 @@ module tb_refresh;
                accepted_delay[FILTER_LATENCY-1]
            )
            ));
+    begin
+      int engine_reach;
+      engine_reach = int'(u_refresh.balance_q) +
+          (u_refresh.per_bank_q ? int'(u_refresh.round_done_q) : 0);
+      debt_checks++;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (debt[b] > engine_reach)
+          fail($sformatf(
+               "cycle %0d: bank %0d owes %0d bank intervals, the engine counts %0d",
+               now,
+               b,
+               debt[b],
+               engine_reach
+               ));
+      end
+    end
     if ((!enable || self_refresh) && (req_valid || hold != '0))
       fail($sformatf("cycle %0d: request or hold while stopped", now));
     if (enable && !self_refresh && paying && !model_per_bank && hold != '1)
@@ -632,8 +662,14 @@ module tb_refresh;
     end
     if (ref_all && !model_per_bank && commands_before <= 0 && grant_any != '0 && !grant_urgent)
       fail($sformatf("cycle %0d: all-bank REF not owed, not urgent and not idle", now));
-    if (refpb && !model_per_bank) fail($sformatf("cycle %0d: REFpb in all-bank refresh", now));
-    if (gnt && r.op == ROW_REFPB) begin
+    // A REFpb chosen in the cycle per-bank refresh is left arrives in all-bank refresh. It
+    // belongs to the round already given back, so it pays nothing and starts no round.
+    if (refpb && !model_per_bank) begin
+      if (!left_last) fail($sformatf("cycle %0d: REFpb in all-bank refresh", now));
+      late_refpb++;
+      if (left_banks + 1 < NUM_BANKS) late_mid_round++;
+    end
+    if (refpb && model_per_bank) begin
       if (round_done[b] != round_count)
         fail($sformatf("cycle %0d: bank %0d refreshed twice in one round", now, b));
       round_done[b] = round_count + 1;
@@ -649,6 +685,8 @@ module tb_refresh;
     // retention, from the commands on the port
     if (r.op == ROW_REFPB) bank_refreshed(b);
     if (r.op == ROW_REF) for (int x = 0; x < NUM_BANKS; x++) bank_refreshed(x);
+    if (r.op == ROW_REFPB) debt[b] -= NUM_BANKS;
+    if (r.op == ROW_REF) for (int x = 0; x < NUM_BANKS; x++) debt[x] -= NUM_BANKS;
 
     // bank intervals, with the remainder kept
     phase_before = phase;
@@ -660,24 +698,27 @@ module tb_refresh;
     end
 
     // mode in use
-    wanted = cfg_refresh.per_bank && per_bank_fits(shift);
-    leave = running && model_per_bank && !wanted;
+    wanted  = cfg_refresh.per_bank && per_bank_fits(shift);
+    leave   = running && model_per_bank && !wanted;
     waiting = !model_per_bank && wanted && balance >= postpone_floor();
-    enter = running && !model_per_bank && wanted && !waiting && !snap_ref_busy;
+    enter   = running && !model_per_bank && wanted && !waiting && !snap_ref_busy;
 
     // balance and round
-    sum = balance + int'(tick) - int'(refpb) - (ref_all ? NUM_BANKS : 0);
+    if (tick) for (int x = 0; x < NUM_BANKS; x++) debt[x]++;
+    sum   = balance + int'(tick) - int'(refpb && model_per_bank) - (ref_all ? NUM_BANKS : 0);
     reach = balance + (model_per_bank ? round_banks : 0);
     if (ref_all && model_per_bank && round_banks != 0) reach -= NUM_BANKS;
-    if (refpb) round_banks = (round_banks + 1 == NUM_BANKS) ? 0 : round_banks + 1;
+    if (refpb && model_per_bank) round_banks = (round_banks + 1 == NUM_BANKS) ? 0 : round_banks + 1;
     if (leave) begin
       sum += round_banks;
+      left_banks  = round_banks;
       round_banks = 0;
       round_count++;
       for (int x = 0; x < NUM_BANKS; x++) round_done[x] = round_count;
       mode_switches++;
     end
     if (enter) mode_switches++;
+    left_last = leave;
     if (leave) model_per_bank = 1'b0;
     if (enter) model_per_bank = 1'b1;
     floor_value = model_per_bank ? -int'(cfg_refresh.pullin_max) :
@@ -785,6 +826,11 @@ module tb_refresh;
       drive_temp();
       #0.1;
       schedule(r, c, gnt);
+      if (drop_on_refpb && gnt && r.op == ROW_REFPB) begin
+        cfg_refresh.per_bank = 1'b0;
+        drop_on_refpb = 1'b0;
+        refpb_drops++;
+      end
       row_cmd = r;
       col_cmd = c;
       req_gnt = gnt;
@@ -857,6 +903,8 @@ module tb_refresh;
     if (!init_ref_done) fail("initialization REF never allowed");
     init_active = 1'b0;
     enable = 1'b1;
+    drop_on_refpb = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) debt[b] = balance;
   endtask
 
   task automatic phase_traffic(int cycles, traffic_e first, traffic_e second, int period);
@@ -905,6 +953,11 @@ module tb_refresh;
     dev_busy = 1'b0;
     init_active = 1'b0;
     retention_checks = 0;
+    debt_checks = 0;
+    refpb_drops = 0;
+    late_refpb = 0;
+    late_mid_round = 0;
+    drop_on_refpb = 1'b0;
     model_reset();
 
     // all-bank, idle and random traffic: pull-in to the limit and postponement
@@ -1037,6 +1090,28 @@ module tb_refresh;
       need(all_bank_phases == 0, "per-bank refresh throughout");
     end
 
+    // PER_BANK cleared in the cycle a REFpb is chosen, so that its grant arrives in all-bank
+    // refresh, first with hits everywhere and no pull-in, then with pull-in
+    clear_marks();
+    start_phase(1'b1, 8, 4, 1562, 20, 40);
+    phase_traffic(3000, T_ALL_HITS, T_ALL_HITS, 1000);
+    for (int k = 0; k < 24; k++) begin
+      traffic = (k < 12) ? T_ALL_HITS : T_RANDOM;
+      drop_on_refpb = 1'b1;
+      for (int i = 0; i < 8000 && drop_on_refpb; i++) run_cycles(1);
+      if (drop_on_refpb) fail("no REFpb chosen for the PER_BANK write");
+      drop_on_refpb = 1'b0;
+      run_cycles($urandom_range(100, 1500));
+      cfg_refresh.per_bank = 1'b1;
+      run_cycles($urandom_range(300, 2500));
+    end
+    report_phase("per-bank left on a REFpb");
+    $display("tb_refresh: %0d PER_BANK writes on a REFpb, %0d late REFpb, %0d of them mid-round",
+             refpb_drops, late_refpb, late_mid_round);
+    need(refpb_drops == 24 && late_refpb == refpb_drops,
+         "REFpb granted after per-bank refresh is left");
+    need(late_mid_round > 0, "late REFpb in the middle of a round");
+
     // self-refresh keeps the counts and the round and raises no request
     for (int mode = 0; mode < 2; mode++) begin
       ref_status_t held;
@@ -1064,6 +1139,7 @@ module tb_refresh;
     $display("tb_refresh: temperature filter %0d changes, %0d glitches", filter_changes,
              filter_glitches);
     need(filter_changes >= 3 && filter_glitches > 10, "temperature filter");
+    need(debt_checks > 0, "bank debts checked");
     if (errors != 0) $error("tb_refresh: FAILED with %0d errors", errors);
     else $display("tb_refresh: PASSED");
     $finish;
