@@ -867,6 +867,10 @@ Changes of limit, rate and mode
      - pays ``NUM_BANKS``
      - the excess over ``pullin_max`` is dropped
 
+A REFpb chosen in the cycle that per-bank refresh is given up is issued
+after the switch. It belongs to the round whose banks the switch has added
+back, so it pays nothing and the new round starts with every bank.
+
 A dropped refresh has already been done, so dropping it raises the recorded
 lowest reaches by the same amount. A switch to per-bank refresh also waits
 until no REF is running and the balance is below the per-bank limit, because

@@ -739,6 +739,14 @@ is set again once the balance is below max(``postpone_max``, 1) and no REF
 is running, because the REFpb that follows could otherwise not start before
 the next bank interval.
 
+A REFpb chosen in the cycle the register is cleared has its grant a cycle
+later, in all-bank refresh. Such a grant changes neither the round nor the
+balance, so the round is always full in all-bank refresh. Without that rule
+the grant would take its bank out of the new round and pay one interval that
+the other banks of the old round still owe. The request is not withdrawn in
+that cycle instead, because the mode compare would then lie on the request
+path into the scheduler's pick.
+
 In all-bank refresh the engine asks for a REF when it is urgent, when it is
 owed or may pull in and the queue is empty, and whenever one is owed while a
 switch to per-bank refresh waits. It asks for PREA first when a bank is open,

@@ -109,7 +109,11 @@ Unit tests
        postponement and pull-in at their limits, a rise to 4X with refreshes
        owed, the pay-down of owed REFs after the urgent point at 4X and
        16X, steering under a stream, busy extension and time-out, shadow
-       commit, filter stability
+       commit, filter stability. ``PER_BANK`` is also cleared 24 times in the
+       cycle a REFpb is chosen, so that its grant arrives in all-bank refresh.
+       In every phase each bank's own debt, counted from the bank intervals
+       and the REF and REFpb commands on the port, must never exceed the
+       balance plus the banks already refreshed in the round
    * - ``unit_phy_port_*``
      - PHY port and read return
      - parity of every record, write data aligned with its WR, slot release,
