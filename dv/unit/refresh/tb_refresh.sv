@@ -351,6 +351,12 @@ module tb_refresh;
   logic [NUM_BANKS-1:0] grant_hits;
   logic [NUM_BANKS-1:0] grant_any;
   logic grant_urgent;
+  int snap_limit;
+  int grant_limit;
+  int snap_balance;
+  int grant_balance;
+  bit snap_paying;
+  bit grant_paying;
   logic snap_ext_valid;
   logic [15:0] snap_ext_cycles;
   logic snap_timeout;
@@ -641,8 +647,9 @@ module tb_refresh;
     paying_next = urgent_now ||
         (paying && balance > 0 && balance > limit - PAY_DOWN_REFS * int'(NUM_BANKS));
 
-    // what the engine asked for and got, as shown in the cycle of the choice
-    urgent_floor = limit;
+    // what the engine asked for and got, against the balance and limit of the cycle of the
+    // choice, because a limit written or a mode left meanwhile moves them before the grant
+    urgent_floor = grant_limit;
     if (gnt && paying && !grant_urgent)
       fail($sformatf("cycle %0d: not urgent while paying down, balance %0d", now, balance));
     if (ref_all && paying && !urgent_now) paid_down++;
@@ -651,10 +658,15 @@ module tb_refresh;
       if (!grant_urgent)
         fail($sformatf("cycle %0d: PRE of bank %0d with hits, not urgent", now, b));
     end
-    if (gnt && ((balance >= urgent_floor && !grant_urgent) ||
-                (grant_urgent && balance < urgent_floor - 1 && !paying)))
+    if (gnt && ((grant_balance >= urgent_floor && !grant_urgent) ||
+                (grant_urgent && grant_balance < urgent_floor - 1 && !grant_paying)))
       fail($sformatf(
-           "cycle %0d: urgent %0b with balance %0d, limit %0d", now, grant_urgent, balance, limit));
+           "cycle %0d: urgent %0b with balance %0d, limit %0d",
+           now,
+           grant_urgent,
+           grant_balance,
+           urgent_floor
+           ));
     if (own && commands_before <= 0) begin
       pulled_in_refreshes++;
       if (grant_any != '0 && !grant_urgent)
@@ -837,9 +849,15 @@ module tb_refresh;
       grant_hits = snap_hits;
       grant_any = snap_any;
       grant_urgent = snap_urgent;
+      grant_limit = snap_limit;
+      grant_balance = snap_balance;
+      grant_paying = snap_paying;
       snap_hits = queued_hits;
       snap_any = queued_any;
       snap_urgent = req_urgent;
+      snap_limit = limit;
+      snap_balance = balance;
+      snap_paying = paying;
       snap_ext_valid = busy_ext_valid;
       snap_ext_cycles = busy_ext_cycles;
       snap_timeout = busy_timeout;
@@ -1093,6 +1111,9 @@ module tb_refresh;
     // PER_BANK cleared in the cycle a REFpb is chosen, so that its grant arrives in all-bank
     // refresh, first with hits everywhere and no pull-in, then with pull-in
     clear_marks();
+    refpb_drops = 0;
+    late_refpb = 0;
+    late_mid_round = 0;
     start_phase(1'b1, 8, 4, 1562, 20, 40);
     phase_traffic(3000, T_ALL_HITS, T_ALL_HITS, 1000);
     for (int k = 0; k < 24; k++) begin
