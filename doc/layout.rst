@@ -88,10 +88,14 @@ deadline queue and PHY port are timed with their real registers. Only its own
 ports take the unit budgets below. The other paths between units are covered
 by those budgets, except for chains through more than one unit.
 
-``make pnr-bhm_pc`` passes with the settings and RTL in the repository. The
-table gives its run and the earlier one, both with ``PNR_CORES`` at 2 on a
-shared machine of 6 cores and with the same constraints. The run time is the
-wall time of the target from synthesis to the end of the proof.
+``make pnr-bhm_pc`` fails with the settings and RTL in the repository. Its
+setup check at WC misses by 29.9 ps at 7 endpoints, so the target stops
+before the proof. The RTL before the change to the refresh engine's REFpb
+granted after per-bank refresh is given up passed (the previous run). The
+table gives the current run and the two before it, all with ``PNR_CORES`` at
+2 on a shared machine of 6 cores and with the same constraints. The run time
+is the wall time of the target from synthesis to the end of the proof, or to
+the failed check.
 
 .. list-table::
    :header-rows: 1
@@ -108,6 +112,17 @@ wall time of the target from synthesis to the end of the proof.
      - Equivalence
      - Run time (min:s)
    * - current
+     - 241,451 / 364,321
+     - 359,144
+     - 68,933
+     - -29.9
+     - +84.9
+     - +422.1
+     - +17.7
+     - 0, 0
+     - not run
+     - 22:22, without a proof
+   * - previous
      - 241,321 / 358,474
      - 353,306
      - 68,778
@@ -130,6 +145,16 @@ wall time of the target from synthesis to the end of the proof.
      - not run
      - about 25:00, without a proof
 
+In the current run the worst path starts at the input ``refresh_enable_i``
+and runs through the refresh engine's request and the scheduler's row pick
+into bit 23 of the scheduler's command register (-29.9 ps). Bits 10, 22 and 7
+of that register miss by 16.3, 15.8 and 0.4 ps, bit 2 of the tracker's
+``limit_hit`` register by 12.7 ps, and the outputs ``ref_status_o[86]`` and
+``ref_status_o[84]`` by 10.1 and 9.9 ps. The changed logic ends at the
+engine's balance and round registers, and none of these endpoints is among
+them. Synthesis gave 130 cells more than in the previous run, and the layout
+5,847 more.
+
 In the earlier run the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
 (-249.5 ps) were driven from the refresh engine's urgent request, whose path
 starts at a queue entry and runs through the engine's per-bank summaries of
@@ -147,9 +172,9 @@ input pin and at the register. Hold repair on global routes padded these paths
 until the setup margin of 20 ps was reached. On these paths, the global route
 estimate of the routed netlist was up to 57 ps faster than its extracted
 wires. The repair passes of this layout therefore keep 80 ps of setup slack,
-while the other units keep 20 ps. The worst setup path at WC still starts at
-``wdb_rd_data_i`` (+28.5 ps into the PHY port's dependency check), and 9
-endpoints have less than 60 ps.
+while the other units keep 20 ps. In the previous run the worst setup path at
+WC started at ``wdb_rd_data_i`` (+28.5 ps into the PHY port's dependency
+check), and 9 endpoints had less than 60 ps.
 
 Constraints
 ===========
@@ -245,10 +270,12 @@ Results
 
 The table gives the last run of each unit with the settings in ``pnr/``.
 The rows of ``bhm_temp_filter``, ``bhm_scrub``, ``bhm_power``,
-``bhm_retention``, ``bhm_refresh``, ``bhm_errlog``, ``bhm_regs``,
-``bhm_timing``, ``bhm_dlq``, ``bhm_txq``, ``bhm_sched``, ``bhm_phy_port`` and
-``bhm_cbc`` were measured on one tree (commit 9f3fa41), one unit at a time, by
+``bhm_retention``, ``bhm_errlog``, ``bhm_regs``, ``bhm_timing``,
+``bhm_dlq``, ``bhm_txq``, ``bhm_sched``, ``bhm_phy_port`` and ``bhm_cbc``
+were measured on one tree (commit 9f3fa41), one unit at a time, by
 ``make pnr-NAME`` with ``PNR_CORES`` at 2 on a shared machine of 6 cores.
+The row of ``bhm_refresh`` was measured the same way on its current RTL,
+after the change to the REFpb granted once per-bank refresh is given up.
 Each of these runs went through to the end of its proof. The rows of
 ``bhm_host_port``, ``bhm_rob`` and ``bhm_init`` are from earlier runs on a
 shared machine of 8 cores, with ``PNR_CORES`` at 3, 2 and 1. The host port's
@@ -327,15 +354,15 @@ machine.
      - proved
      - 1:03
    * - ``bhm_refresh``
-     - 2,992 / 5,369
-     - 1,061
-     - +52.1
-     - +25.9
-     - +257.5
-     - +15.2
+     - 2,989 / 5,382
+     - 1,062
+     - +54.3
+     - +24.8
+     - +261.6
+     - +16.1
      - 0, 0
      - proved
-     - 0:34
+     - 0:38
    * - ``bhm_errlog``
      - 5,464 / 8,866
      - 1,993
