@@ -90,7 +90,7 @@ by those budgets, except for chains through more than one unit.
 
 ``make pnr-bhm_pc`` fails with the settings and RTL in the repository. Its
 setup check at WC misses by 29.9 ps at 7 endpoints, so the target stops
-before the proof. The RTL before the change to the refresh engine's REFpb
+before the proof, which ``make pnr-equiv-bhm_pc`` then ran. The RTL before the change to the refresh engine's REFpb
 granted after per-bank refresh is given up passed (the previous run). The
 table gives the current run and the two before it, all with ``PNR_CORES`` at
 2 on a shared machine of 6 cores and with the same constraints. The run time
@@ -120,8 +120,8 @@ the failed check.
      - +422.1
      - +17.7
      - 0, 0
-     - not run
-     - 22:22, without a proof
+     - proved
+     - 22:22, without the proof
    * - previous
      - 241,321 / 358,474
      - 353,306
@@ -153,7 +153,9 @@ of that register miss by 16.3, 15.8 and 0.4 ps, bit 2 of the tracker's
 ``ref_status_o[84]`` by 10.1 and 9.9 ps. The changed logic ends at the
 engine's balance and round registers, and none of these endpoints is among
 them. Synthesis gave 130 cells more than in the previous run, and the layout
-5,847 more.
+5,847 more. The previous RTL laid out again on the same machine gave the
+figures of the previous run exactly, so the flow repeats a run, and the miss
+follows from the changed netlist.
 
 In the earlier run the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
 (-249.5 ps) were driven from the refresh engine's urgent request, whose path
