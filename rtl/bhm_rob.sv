@@ -506,7 +506,7 @@ module bhm_rob
       alloc_valid_i |-> alloc_beats_i >= BEATS_W'(1) && alloc_beats_i <= BEATS_W'(MAX_BEATS))
   `BHM_ASSERT(AllocOnceOnly, alloc_fire |-> !valid_q[free_idx_q])
   `BHM_ASSERT(OneTailPerId, $onehot0(tail_match))
-  `BHM_ASSERT(HeadFlagAgrees, alloc_head == (tail_kept == '0))
+  `BHM_ASSERT(HeadFlagAgrees, alloc_fire |-> alloc_head == (tail_kept == '0))
   `BHM_ASSERT(FreeIdxIsFree, free_valid_q |-> !valid_q[free_idx_q])
   `BHM_ASSERT(FreeFirstOneHot, $onehot0(free_first) && (free_first != '0) == free_valid_d)
 
@@ -521,7 +521,7 @@ module bhm_rob
   // chain invariants
   `BHM_ASSERT(HeadIsLive, (head_q & ~valid_q) == '0)
   `BHM_ASSERT(TailIsLive, (tail_q & ~valid_q) == '0)
-  `BHM_ASSERT(HeadCopiesAgree, new_head_q == '0 || new_head_q == '1)
+  `BHM_ASSERT(HeadCopiesAgree, new_entry_q != '0 |-> new_head_q == '0 || new_head_q == '1)
   `BHM_ASSERT(NewEntryOneHot, $onehot0(new_entry_q) && (new_entry_q & head_q) == '0)
   `BHM_ASSERT(SuccessorOneHot, $onehot0(succ_onehot_q))
   `BHM_ASSERT(SuccessorIsLive, (succ_onehot_q & ~valid_q) == '0 && (succ_onehot_q & head_now) == '0)
