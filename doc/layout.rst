@@ -88,14 +88,12 @@ deadline queue and PHY port are timed with their real registers. Only its own
 ports take the unit budgets below. The other paths between units are covered
 by those budgets, except for chains through more than one unit.
 
-``make pnr-bhm_pc`` fails with the settings and RTL in the repository. Its
-setup check at WC misses by 29.9 ps at 7 endpoints, so the target stops
-before the proof, which ``make pnr-equiv-bhm_pc`` then ran. The RTL before the change to the refresh engine's REFpb
-granted after per-bank refresh is given up passed (the previous run). The
-table gives the current run and the two before it, all with ``PNR_CORES`` at
-2 on a shared machine of 6 cores and with the same constraints. The run time
-is the wall time of the target from synthesis to the end of the proof, or to
-the failed check.
+``make pnr-bhm_pc`` passes with the settings and RTL in the repository, and
+its routed netlist is proved equal to its RTL. The table gives that run and
+the three before it, all with ``PNR_CORES`` at 2 and with the same
+constraints, the first on a shared machine of 8 cores and the others on one
+of 6. The run time is the wall time of the
+target from synthesis to the end of the proof, or to the failed check.
 
 .. list-table::
    :header-rows: 1
@@ -112,6 +110,17 @@ the failed check.
      - Equivalence
      - Run time (min:s)
    * - current
+     - 240,321 / 352,907
+     - 347,743
+     - 68,729
+     - +87.9
+     - +52.5
+     - +489.5
+     - +14.9
+     - 0, 0
+     - proved
+     - 16:46
+   * - third
      - 241,451 / 364,321
      - 359,144
      - 68,933
@@ -122,7 +131,7 @@ the failed check.
      - 0, 0
      - proved
      - 22:22, without the proof
-   * - previous
+   * - second
      - 241,321 / 358,474
      - 353,306
      - 68,778
@@ -133,7 +142,7 @@ the failed check.
      - 0, 0
      - proved
      - 19:51
-   * - earlier
+   * - first
      - 238,724 / 358,201
      - 353,051
      - 68,294
@@ -145,19 +154,23 @@ the failed check.
      - not run
      - about 25:00, without a proof
 
-In the current run the worst path starts at the input ``refresh_enable_i``
+In the third run the worst path starts at the input ``refresh_enable_i``
 and runs through the refresh engine's request and the scheduler's row pick
 into bit 23 of the scheduler's command register (-29.9 ps). Bits 10, 22 and 7
 of that register miss by 16.3, 15.8 and 0.4 ps, bit 2 of the tracker's
 ``limit_hit`` register by 12.7 ps, and the outputs ``ref_status_o[86]`` and
-``ref_status_o[84]`` by 10.1 and 9.9 ps. The changed logic ends at the
-engine's balance and round registers, and none of these endpoints is among
-them. Synthesis gave 130 cells more than in the previous run, and the layout
-5,847 more. The previous RTL laid out again on the same machine gave the
-figures of the previous run exactly, so the flow repeats a run, and the miss
-follows from the changed netlist.
+``ref_status_o[84]`` by 10.1 and 9.9 ps. That run followed a change to the refresh engine's balance and round
+registers, which none of these endpoints reaches. Synthesis gave 130 cells
+more than in the second run, and the layout 5,847 more. The RTL of the second
+run laid out again on the same machine gave its figures exactly, so the flow
+repeats a run, and the miss follows from the changed netlist. For the current
+run the refresh enable (the end of initialization, which never falls again
+before a reset) is registered inside ``bhm_pc``, so the refresh engine starts
+a cycle later and the port no longer reaches the command register in one
+cycle. The repair passes of this layout keep 120 ps of setup slack (below).
+The worst setup path at WC then has +87.9 ps.
 
-In the earlier run the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
+In the first run the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
 (-249.5 ps) were driven from the refresh engine's urgent request, whose path
 starts at a queue entry and runs through the engine's per-bank summaries of
 queued hits. The urgent request is now registered in ``bhm_pc`` before it
@@ -173,9 +186,10 @@ change 150 ps after the edge, so hold repair pads every input path, at the
 input pin and at the register. Hold repair on global routes padded these paths
 until the setup margin of 20 ps was reached. On these paths, the global route
 estimate of the routed netlist was up to 57 ps faster than its extracted
-wires. The repair passes of this layout therefore keep 80 ps of setup slack,
-while the other units keep 20 ps. In the previous run the worst setup path at
-WC started at ``wdb_rd_data_i`` (+28.5 ps into the PHY port's dependency
+wires. The repair passes of this layout therefore kept 80 ps of setup slack in
+the second and third runs, and keep 120 ps since the third run, whose worst
+path came out 110 ps slower than repair saw it, while the other units keep
+20 ps. In the second run the worst setup path at WC started at ``wdb_rd_data_i`` (+28.5 ps into the PHY port's dependency
 check), and 9 endpoints had less than 60 ps.
 
 Constraints
@@ -237,7 +251,7 @@ The reset ``rst_ni`` is not buffered by synthesis, so it is not timed
 (``set_false_path``). The temperature code ``temp_rate_i`` enters through its
 own synchronizer and is not timed either. Synthesis for layout aims 100 ps
 short of the clock, and repair in the flow keeps 20 ps of setup and hold
-margin, except that the whole pseudo channel keeps 80 ps of setup margin
+margin, except that the whole pseudo channel keeps 120 ps of setup margin
 (see Units). The scheduler is synthesized at a higher effort than the other
 units, which took 82 ps off its worst path in the synthesis estimate. Hold
 repair in the flow stops at a fifth of the instance count, so

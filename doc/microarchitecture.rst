@@ -1017,7 +1017,9 @@ enforces the active set. The done flag is decoded from the next state into a
 register, and into one more register per pseudo channel that enables that
 channel's refresh engine, because the refresh engine's enable reaches the
 scheduler's command choice in the same cycle. The copies carry the keep
-attribute.
+attribute. ``bhm_pc`` registers that enable once more before the refresh
+engine, so the engine starts counting intervals two cycles after the done
+flag and its input port does not reach the command register in one cycle.
 
 Power and updates
 =================
