@@ -1018,7 +1018,7 @@ register, and into one more register per pseudo channel that enables that
 channel's refresh engine, because the refresh engine's enable reaches the
 scheduler's command choice in the same cycle. The copies carry the keep
 attribute. ``bhm_pc`` registers that enable once more before the refresh
-engine, so the engine starts counting intervals two cycles after the done
+engine, so the engine starts counting intervals a cycle after the done
 flag and its input port does not reach the command register in one cycle.
 
 Power and updates
