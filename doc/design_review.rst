@@ -203,7 +203,7 @@ every case also names a test or a proof.
      - high
      - The command register is the PHY port's launch stage, so it counts in the
        drain, in idle, in the read-tag count and in the replay buffer's depth.
-     - ``top_pipe_parity_hold_s1`` (32 reports swept across traffic, every
+     - ``top_pipe_parity_hold_s1`` (64 reports swept across traffic, every
        ignored cycle replayed in order with its records together, no executed
        write sent again)
    * - DR-19

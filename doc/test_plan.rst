@@ -565,14 +565,15 @@ Top-level tests
        8, and the retention is scaled by 256, so a refresh lost in the
        low-power states shows in the retention checker.
    * - ``top_pipe_parity_hold_s1`` (DR-18)
-     - 32 bare parity reports, alternating lanes, placed 2 to 8 cycles ahead
+     - 64 bare parity reports, alternating lanes, placed 2 to 8 cycles ahead
        under random traffic with ACTs and reads. The commands from the failed
        cycle to the clear pulse must all come back after the clear in order,
        each cycle's row and column records together with the same data and
        enables, and no write executed in the 32 cycles before the failed
        cycle may be sent again in the recovery. The run counts the reports
        with a command on the pins in every cycle from one before the report
-       to two after it and fails without one.
+       to two after it and fails without one. With 32 reports the run met
+       that case in none on the final tree (seed 1), and with 64 in 3.
    * - ``top_pipe_exact_gaps_s1`` (DR-19)
      - the smallest gap on the pins of each rule must equal its programmed
        value. Random reads across banks drive tRRD_L, tRRD_S, tFAW, tRCD,
