@@ -707,8 +707,10 @@ rules and the retention checker.
        first frames. At least three ACTs must fall inside a report latency,
        each such row must see exactly two ACTs (the one the device ignored and
        its replay), every error must be counted once in STATS_PAR_ERR and
-       PAR_REPLAY, and the deadline queue must empty with no missed deadline,
-       no fallback and no weak row lost. Every line touched is read back.
+       PAR_REPLAY, and the deadline queue must read empty within a window
+       after the traffic (frames keep arriving, so one read may find a fresh
+       entry), with no missed deadline, no fallback and no weak row lost.
+       Every line touched is read back.
    * - ``top_corner_sr_frames_s1`` (DR-14)
      - a frame sent by the base die while the channel is in self-refresh. In
        mode none it is counted as stray and the channel stays in

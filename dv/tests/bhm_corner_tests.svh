@@ -254,10 +254,23 @@ task automatic test_dr6_weak();
   dev_inject_cancel(pc);
   wait_idle();
   wait_cycles(2 * ret_window);
-  reg_read(REG_RET_DLQ0 + APB_ADDR_W'(4 * pc), dlq);
+
+  // frames keep arriving in message mode, so a fresh entry may be in use at any one read, but
+  // an entry left behind keeps the count above zero for a whole window
+  begin
+    longint since;
+    since = cycle;
+    reg_read(REG_RET_DLQ0 + APB_ADDR_W'(4 * pc), dlq);
+    while (dlq[6:0] != 0 && cycle - since < longint'(ret_window)) begin
+      wait_cycles(20);
+      reg_read(REG_RET_DLQ0 + APB_ADDR_W'(4 * pc), dlq);
+    end
+  end
   $display("dr6_weak: pc%0d, %0d errors, %0d weak-row ACTs inside the report latency, lag %p", pc,
            injected, hits, lag);
-  if (dlq[6:0] != 0) test_fail($sformatf("dr6_weak: %0d deadline entries left in use", dlq[6:0]));
+  if (dlq[6:0] != 0) begin
+    test_fail($sformatf("dr6_weak: %0d deadline entries in use throughout a window", dlq[6:0]));
+  end
   if (hits < 3) test_fail($sformatf("dr6_weak: only %0d ACTs inside the report latency", hits));
   read_back_pages();
   check_parity_counts("dr6_weak", baseline, pc, injected, injected, injected);
