@@ -1307,36 +1307,36 @@ Cross-unit timing paths
 These paths start in one unit and end in another in the same cycle, and they
 are the ones to watch in synthesis at 2.5 ns.
 
-===============================  ==============================================================
-Path                             Logic
-===============================  ==============================================================
-command register to write buffer out of ``bhm_pc`` to the read port of the buffer copy in the
-                                 host port, wire delay only
-write buffer to PHY port         RAM read data and half select in the host port, into the
-                                 output register or the forward FIFO of the PHY port
-command register to tracker      registered commands into the timers, the open-row table and
-                                 the masks for commands in flight
-tracker to replay unit           masked readiness of the entry's banks into the replay command
-                                 and the command register
-command register to queue        registered commands and the one-hot entry of the column
-                                 command into burst phase, row hits, write count and the attach
-                                 check
-queue to scheduler               ready flags, formed from registered dependencies and the
-                                 attach check, into the stage 2 column request
-command register to refresh      registered REF into the active timing set, registered grant into
-engine                           the balance
-command register to cache        registered pick into the lookup of every queue entry and the
-                                 choice of the entry to replace
-tracker to scheduler             masked readiness qualifies the registered refresh request
-read return to scheduler         tag and forward credits into the column request
-output register to queue         registered request into the same-line compare over all queue
-                                 entries
-splitter to reorder buffer       map into the decode-error flag, ID into the 128-entry tail
-                                 lookup
-``dev_busy_i`` to tracker        input ends a due refresh at the next edge
-wheel to deadline queues         RAM read data through the slot compare and the queue ready
-                                 into the push and the next RAM address
-===============================  ==============================================================
+====================================  ==============================================================
+Path                                  Logic
+====================================  ==============================================================
+command register to write buffer      out of ``bhm_pc`` to the read port of the buffer copy in the
+                                      host port, wire delay only
+write buffer to PHY port              RAM read data and half select in the host port, into the
+                                      output register or the forward FIFO of the PHY port
+command register to tracker           registered commands into the timers, the open-row table and
+                                      the masks for commands in flight
+tracker to replay unit                masked readiness of the entry's banks into the replay command
+                                      and the command register
+command register to queue             registered commands and the one-hot entry of the column
+                                      command into burst phase, row hits, write count and the attach
+                                      check
+queue to scheduler                    ready flags, formed from registered dependencies and the
+                                      attach check, into the stage 2 column request
+command register to refresh engine    registered REF into the active timing set, registered grant into
+                                      the balance
+command register to cache             registered pick into the lookup of every queue entry and the
+                                      choice of the entry to replace
+tracker to scheduler                  masked readiness qualifies the registered refresh request
+read return to scheduler              tag and forward credits into the column request
+output register to queue              registered request into the same-line compare over all queue
+                                      entries
+splitter to reorder buffer            map into the decode-error flag, ID into the 128-entry tail
+                                      lookup
+``dev_busy_i`` to tracker             input ends a due refresh at the next edge
+wheel to deadline queues              RAM read data through the slot compare and the queue ready
+                                      into the push and the next RAM address
+====================================  ==============================================================
 
 Special cases
 =============
