@@ -479,9 +479,10 @@ module bhm_host_port
         if (load) begin
           write_turn_q <= !load_write;
           out_write_q  <= load_write;
+          out_valid_q  <= 1'b1;
+        end else if (ins_fire[p]) begin
+          out_valid_q <= 1'b0;
         end
-        if (load) out_valid_q <= 1'b1;
-        else if (ins_fire[p]) out_valid_q <= 1'b0;
       end
     end
 
