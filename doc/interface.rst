@@ -352,8 +352,11 @@ A queue that takes no line holds back only the lines of its own channel, of
 which the host port absorbs four read lines and four complete write lines. The
 read splitter stops at the fifth read line for that channel and W at the fifth
 write line for it, so the lines of the other channel that follow in split
-order wait as well. Once W stops, AW stops when four more write lines wait for
-their data. AW also stops when 16 write bursts are open. A burst with a line
+order wait as well. While W is stopped at that line, AW takes no burst once
+four or more write lines accepted on AW wait for their data, counting the
+stopped line and the lines accepted before W stopped, and a burst taken while
+fewer wait brings all of its lines. AW also stops when 16 write bursts are
+open, and otherwise it takes bursts ahead of their W data. A burst with a line
 that waits for the held channel stays open, and so does every later burst of
 its ID, but bursts of other IDs are answered and close. Lines of the other
 channel ahead of these points are inserted at one line per cycle.

@@ -90,6 +90,9 @@ module bhm_host_port
   localparam int unsigned PENDING_W = $clog2(WLINE_DEPTH + NUM_PC * WRITE_DEPTH + 2);
   localparam int unsigned READ_COUNT_W = $clog2(READ_DEPTH + 1);
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
+  localparam int unsigned WAIT_LIMIT = 4;
+  localparam int unsigned BURST_LINES_MAX = 256;
+  localparam int unsigned WAIT_W = $clog2(B_DEPTH * BURST_LINES_MAX + 1);
 
   `BHM_ASSERT_INIT(TwoChannels, NUM_PC == 2)
 
@@ -124,6 +127,7 @@ module bhm_host_port
   assign unused_lock = s_axi_awlock_i ^ s_axi_arlock_i;
 
   // read splitter and map
+  logic [    BEATS_W-1:0] unused_ar_lines;
   logic                   ar_line_valid;
   logic                   ar_line_ready;
   logic [   AXI_ID_W-1:0] ar_line_id;
@@ -138,21 +142,22 @@ module bhm_host_port
   logic                   ar_out_of_range;
 
   bhm_axi_split u_ar_split (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ax_id_i     (s_axi_arid_i),
-      .ax_addr_i   (s_axi_araddr_i),
-      .ax_len_i    (s_axi_arlen_i),
-      .ax_size_i   (s_axi_arsize_i),
-      .ax_burst_i  (s_axi_arburst_i),
-      .ax_valid_i  (s_axi_arvalid_i),
-      .ax_ready_o  (s_axi_arready_o),
-      .line_valid_o(ar_line_valid),
-      .line_ready_i(ar_line_ready),
-      .line_id_o   (ar_line_id),
-      .line_addr_o (ar_line_addr),
-      .line_beats_o(ar_line_beats),
-      .line_last_o (ar_line_last)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ax_id_i      (s_axi_arid_i),
+      .ax_addr_i    (s_axi_araddr_i),
+      .ax_len_i     (s_axi_arlen_i),
+      .ax_size_i    (s_axi_arsize_i),
+      .ax_burst_i   (s_axi_arburst_i),
+      .ax_valid_i   (s_axi_arvalid_i),
+      .ax_ready_o   (s_axi_arready_o),
+      .taken_lines_o(unused_ar_lines),
+      .line_valid_o (ar_line_valid),
+      .line_ready_i (ar_line_ready),
+      .line_id_o    (ar_line_id),
+      .line_addr_o  (ar_line_addr),
+      .line_beats_o (ar_line_beats),
+      .line_last_o  (ar_line_last)
   );
 
   bhm_addr_map #(
@@ -171,6 +176,9 @@ module bhm_host_port
 
   // write splitter and map
   logic                   b_room;
+  logic                   aw_take;
+  logic                   aw_fire;
+  logic [    BEATS_W-1:0] aw_lines;
   logic                   aw_split_ready;
   logic                   aw_line_valid;
   logic                   aw_line_ready;
@@ -185,28 +193,34 @@ module bhm_host_port
   logic                   aw_hole;
   logic                   aw_out_of_range;
 
-  assign s_axi_awready_o = aw_split_ready && b_room;
+  assign s_axi_awready_o = aw_split_ready && aw_take;
+  assign aw_fire = s_axi_awvalid_i && s_axi_awready_o;
 
   // the write response takes its ID at the AW handshake
   logic unused_aw_line_id;
   assign unused_aw_line_id = ^aw_line_id;
 
-  bhm_axi_split u_aw_split (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ax_id_i     (s_axi_awid_i),
-      .ax_addr_i   (s_axi_awaddr_i),
-      .ax_len_i    (s_axi_awlen_i),
-      .ax_size_i   (s_axi_awsize_i),
-      .ax_burst_i  (s_axi_awburst_i),
-      .ax_valid_i  (s_axi_awvalid_i && b_room),
-      .ax_ready_o  (aw_split_ready),
-      .line_valid_o(aw_line_valid),
-      .line_ready_i(aw_line_ready),
-      .line_id_o   (aw_line_id),
-      .line_addr_o (aw_line_addr),
-      .line_beats_o(aw_line_beats),
-      .line_last_o (aw_line_last)
+  // the splitter holds every open burst, so only the response table and the
+  // data wait below stop AW
+  bhm_axi_split #(
+      .DEPTH(B_DEPTH)
+  ) u_aw_split (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ax_id_i      (s_axi_awid_i),
+      .ax_addr_i    (s_axi_awaddr_i),
+      .ax_len_i     (s_axi_awlen_i),
+      .ax_size_i    (s_axi_awsize_i),
+      .ax_burst_i   (s_axi_awburst_i),
+      .ax_valid_i   (s_axi_awvalid_i && aw_take),
+      .ax_ready_o   (aw_split_ready),
+      .taken_lines_o(aw_lines),
+      .line_valid_o (aw_line_valid),
+      .line_ready_i (aw_line_ready),
+      .line_id_o    (aw_line_id),
+      .line_addr_o  (aw_line_addr),
+      .line_beats_o (aw_line_beats),
+      .line_last_o  (aw_line_last)
   );
 
   bhm_addr_map #(
@@ -319,6 +333,32 @@ module bhm_host_port
       .free_valid_i     (wdb_free_valid_i),
       .free_idx_i       (wdb_free_idx_i)
   );
+
+  // Lines accepted on AW and not yet complete on W. Once W stops at a line
+  // without room in its channel, AW takes no burst while four of them wait.
+  // A burst's lines are counted a cycle after its handshake, to keep the AW
+  // ports off the count, so AW also waits in that cycle while W is stopped.
+  logic [WAIT_W-1:0] wait_lines_q;
+  logic [WAIT_W-1:0] wait_lines_d;
+  logic wait_full_q;
+  logic aw_fire_q;
+  logic w_stopped;
+
+  assign w_stopped = !wline_empty && !done_room;
+  assign aw_take = b_room && !(w_stopped && (wait_full_q || aw_fire_q));
+  assign wait_lines_d = wait_lines_q + (aw_fire_q ? WAIT_W'(aw_lines) : '0) - WAIT_W'(wline_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_lines_q <= '0;
+      wait_full_q  <= 1'b0;
+      aw_fire_q    <= 1'b0;
+    end else begin
+      wait_lines_q <= wait_lines_d;
+      wait_full_q  <= wait_lines_d >= WAIT_W'(WAIT_LIMIT);
+      aw_fire_q    <= aw_fire;
+    end
+  end
 
   // Read lines allocate in split order and need room only in the read FIFO
   // of their own channel. A decode error goes to the reorder buffer alone,
@@ -631,6 +671,13 @@ module bhm_host_port
   `BHM_COVER(WriteWhileReadWaits,
              |retire_valid[NUM_PC-1:0] && rob_alloc_valid_o && !rob_alloc_ready_i)
   `BHM_COVER(EmptyLineRetired, done_valid && done_empty)
+  `BHM_ASSERT(AwFifoHoldsOpenBursts, b_room && rst_ni |-> aw_split_ready)
+  `BHM_ASSERT(WaitCoversLineFifo,
+              wait_lines_q + (aw_fire_q ? WAIT_W'(aw_lines) : '0) >= WAIT_W'(wline_count))
+  `BHM_ASSERT(WaitClearWhenIdle, !aw_line_valid && wline_empty && !aw_fire_q |-> wait_lines_q == '0)
+  `BHM_ASSERT(WaitFullFollowsCount, wait_full_q == (wait_lines_q >= WAIT_W'(WAIT_LIMIT)))
+  `BHM_COVER(AwStoppedByWait, s_axi_awvalid_i && b_room && wait_full_q && w_stopped)
+  `BHM_COVER(AwAheadOfStoppedW, s_axi_awvalid_i && s_axi_awready_o && w_stopped)
   `BHM_COVER(BothChannelsInsert, &ins_fire)
 
 endmodule

@@ -49,9 +49,9 @@ module bhm_axi_bfm
     output logic                  rready_o
 );
 
-  axi_cmd_t    aw_queue      [$];
-  axi_wbeat_t  w_queue       [$];
-  axi_cmd_t    ar_queue      [$];
+  axi_cmd_t    aw_queue            [$];
+  axi_wbeat_t  w_queue             [$];
+  axi_cmd_t    ar_queue            [$];
 
   // percent of cycles with no new valid, and with ready held low
   int unsigned aw_gap = 0;
@@ -66,6 +66,21 @@ module bhm_axi_bfm
   longint      ar_sent;
   longint      b_seen;
   longint      r_last_seen;
+
+  // W offers no new beat while hold_w is set. With w_lead at zero or above, a W beat waits until
+  // AW has taken w_lead beats past it, and AW waits while it has offered more than w_lead beats
+  // past W. W gives its lead up once AW has taken every burst pushed, once w_lead_open bursts are
+  // open, or once AW has been refused for w_lead_patience cycles (zero never), so that a legal
+  // stop of AW cannot hang the master.
+  bit          hold_w = 1'b0;
+  int          w_lead = -1;
+  int unsigned w_lead_open = 16;
+  int unsigned w_lead_patience = 0;
+  longint      aw_beats;
+  longint      aw_beats_pushed = 0;
+  longint      aw_beats_offered;
+  longint      w_offered;
+  longint      aw_refused;
 
   function automatic void set_gaps(int unsigned aw, int unsigned w, int unsigned ar, int unsigned r,
                                    int unsigned b);
@@ -82,6 +97,7 @@ module bhm_axi_bfm
 
   function automatic void push_aw(axi_cmd_t cmd);
     aw_queue.push_back(cmd);
+    aw_beats_pushed += longint'(cmd.len) + 1;
   endfunction
 
   function automatic void push_w(axi_wbeat_t beat);
@@ -121,6 +137,20 @@ module bhm_axi_bfm
         (wvalid_o ? 1 : 0) + (arvalid_o ? 1 : 0);
   endfunction
 
+  function automatic bit aw_lead_allows();
+    return w_lead < 0 || aw_beats_offered - w_offered <= longint'(w_lead);
+  endfunction
+
+  function automatic bit w_lead_allows();
+    longint taken;
+    if (w_lead < 0) return 1'b1;
+    taken = aw_beats + ((awvalid_o && awready_i) ? longint'(awlen_o) + 1 : 0);
+    if (taken >= w_offered + 1 + longint'(w_lead)) return 1'b1;
+    if (taken >= aw_beats_pushed) return 1'b1;
+    if (aw_sent - b_seen >= longint'(w_lead_open)) return 1'b1;
+    return w_lead_patience != 0 && aw_refused >= longint'(w_lead_patience);
+  endfunction
+
   function automatic longint writes_open();
     return aw_sent - b_seen;
   endfunction
@@ -134,20 +164,29 @@ module bhm_axi_bfm
     aw_queue.delete();
     w_queue.delete();
     ar_queue.delete();
+    aw_beats_pushed = 0;
   end
 
   // write address
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      awvalid_o <= 1'b0;
-      aw_sent   <= 0;
+      awvalid_o        <= 1'b0;
+      aw_sent          <= 0;
+      aw_beats         <= 0;
+      aw_beats_offered <= 0;
+      aw_refused       <= 0;
     end else begin
-      if (awvalid_o && awready_i) aw_sent <= aw_sent + 1;
+      if (awvalid_o && awready_i) begin
+        aw_sent  <= aw_sent + 1;
+        aw_beats <= aw_beats + longint'(awlen_o) + 1;
+      end
+      aw_refused <= (awvalid_o && !awready_i) ? aw_refused + 1 : 0;
       if (!awvalid_o || awready_i) begin
         awvalid_o <= 1'b0;
-        if (aw_queue.size() > 0 && !chance(aw_gap)) begin
+        if (aw_queue.size() > 0 && !chance(aw_gap) && aw_lead_allows()) begin
           axi_cmd_t cmd;
           cmd = aw_queue.pop_front();
+          aw_beats_offered <= aw_beats_offered + longint'(cmd.len) + 1;
           awid_o    <= cmd.id;
           awaddr_o  <= cmd.addr;
           awlen_o   <= cmd.len;
@@ -166,19 +205,21 @@ module bhm_axi_bfm
   // write data
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wvalid_o <= 1'b0;
-      w_sent   <= 0;
+      wvalid_o  <= 1'b0;
+      w_sent    <= 0;
+      w_offered <= 0;
     end else begin
       if (wvalid_o && wready_i) w_sent <= w_sent + 1;
       if (!wvalid_o || wready_i) begin
         wvalid_o <= 1'b0;
-        if (w_queue.size() > 0 && !chance(w_gap)) begin
+        if (w_queue.size() > 0 && !chance(w_gap) && !hold_w && w_lead_allows()) begin
           axi_wbeat_t beat;
           beat = w_queue.pop_front();
-          wdata_o  <= beat.data;
-          wstrb_o  <= beat.strb;
-          wlast_o  <= beat.last;
-          wvalid_o <= 1'b1;
+          w_offered <= w_offered + 1;
+          wdata_o   <= beat.data;
+          wstrb_o   <= beat.strb;
+          wlast_o   <= beat.last;
+          wvalid_o  <= 1'b1;
         end
       end
     end

@@ -1034,6 +1034,7 @@ module tb_top
   `include "bhm_corner_tests.svh"
   `include "bhm_coverage_tests.svh"
   `include "bhm_hold_tests.svh"
+  `include "bhm_flow_tests.svh"
   `include "bhm_pipe_tests.svh"
 
   // every word the model holds as clean is a code word on the device once the check bursts are
@@ -1153,6 +1154,7 @@ module tb_top
       if (!found) run_corner_test(test_name, found);
       if (!found) run_coverage_test(test_name, found);
       if (!found) run_hold_test(test_name, found);
+      if (!found) run_flow_test(test_name, found);
       if (!found) run_pipe_test(test_name, found);
       if (!found) run_test(test_name);
     end

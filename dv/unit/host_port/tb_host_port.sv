@@ -19,6 +19,10 @@ module tb_host_port
   localparam int unsigned HELD_WRITES = 4;
   localparam int unsigned HOLD_CYCLES = 3000;
 
+  // once W stops, AW stops when this many lines wait for their data
+  localparam int unsigned AW_WAIT_LINES = 4;
+  localparam int unsigned OPEN_BURSTS = 16;
+
   logic clk;
   logic rst_n;
   int unsigned cycle;
@@ -277,6 +281,8 @@ module tb_host_port
   int unsigned                 hold_len_max;
   int unsigned                 holds_done;
   int unsigned                 w_beat_count;
+  int unsigned                 aw_beat_count;
+  int unsigned                 aw_burst_count;
   int unsigned                 last_ar_hs;
   int unsigned                 last_aw_hs;
   int unsigned                 last_b_hs;
@@ -571,6 +577,8 @@ module tb_host_port
     if (rst_n) begin
       if (awvalid && awready) begin
         last_aw_hs <= cycle;
+        aw_beat_count <= aw_beat_count + int'(awlen) + 1;
+        aw_burst_count <= aw_burst_count + 1;
         void'(aw_q.pop_front());
       end
       if (!awvalid || awready) begin
@@ -986,6 +994,8 @@ module tb_host_port
     wr_ins_count   = 0;
     rd_ins_count   = 0;
     w_beat_count   = 0;
+    aw_beat_count  = 0;
+    aw_burst_count = 0;
   endtask
 
   task automatic set_knobs(input int unsigned gap, input int unsigned ready);
@@ -1548,6 +1558,72 @@ module tb_host_port
     end
   endtask
 
+  // AW against W data, in bursts of whole-line beats so that beats count
+  // lines. Behind W stopped at the fifth line of a held channel, AW stops
+  // once four lines wait for their data, and a burst taken below four brings
+  // all of its lines. With W withheld by the master instead, AW runs on to
+  // 16 open bursts.
+  task automatic phase_aw_wait();
+    int unsigned aw_before;
+    int unsigned w_before;
+    int unsigned bursts_before;
+    int unsigned waiting;
+    int unsigned lines;
+    int unsigned held;
+    set_knobs(0, 100);
+    narrow_strobes = 0;
+    for (int round = 0; round < 4; round++) begin
+      held = round % NUM_PC;
+      lines = (round < 2) ? 1 : 4;
+      hold_pc[held] = 1;
+      aw_before = aw_beat_count;
+      w_before = w_beat_count;
+      for (int i = 0; i <= HELD_WRITES; i++)
+      queue_write(make_ax(16'h70, {line_on(held), 6'h0}, 0, 6, AXI_BURST_INCR));
+      for (int i = 0; i < 2 * AW_WAIT_LINES; i++) begin
+        queue_write(make_ax(16'h71, {burst_on(1 - held, lines), 6'h0}, lines - 1, 6, AXI_BURST_INCR
+                    ));
+      end
+      repeat (200) @(posedge clk);
+      waiting = (aw_beat_count - aw_before) - (w_beat_count - w_before);
+      if (w_beat_count - w_before != HELD_WRITES || !(wvalid && !wready)) begin
+        tb_error(
+            $sformatf(
+            "W took %0d beats before the fifth line of held pc %0d", w_beat_count - w_before, held
+            ));
+      end
+      if (waiting < AW_WAIT_LINES || waiting > AW_WAIT_LINES + lines - 1 || !(awvalid && !awready))
+      begin
+        tb_error($sformatf(
+                 "AW stopped with %0d lines waiting for data behind the stopped W, bursts of %0d",
+                 waiting,
+                 lines
+                 ));
+      end
+      hold_pc[held] = 0;
+      drain("AW behind a stopped W");
+
+      w_hold = 1;
+      bursts_before = aw_burst_count;
+      for (int i = 0; i < OPEN_BURSTS + 4; i++) begin
+        queue_write(
+            make_ax(
+            16'(i % 3), {burst_on(round % NUM_PC, lines), 6'h0}, lines - 1, 6, AXI_BURST_INCR));
+      end
+      repeat (100) @(posedge clk);
+      if (aw_burst_count - bursts_before != OPEN_BURSTS || !(awvalid && !awready)) begin
+        tb_error($sformatf(
+                 "AW took %0d bursts of %0d lines ahead of W, expected %0d",
+                 aw_burst_count - bursts_before,
+                 lines,
+                 OPEN_BURSTS
+                 ));
+      end
+      w_hold = 0;
+      drain("AW ahead of W");
+    end
+  endtask
+
   // Complete write lines pass read lines that wait for a reorder-buffer
   // entry, and their responses return.
   task automatic phase_rob_full();
@@ -1679,6 +1755,7 @@ module tb_host_port
     phase_copy_engine();
     phase_channel_hold();
     phase_hold_bound();
+    phase_aw_wait();
     phase_rob_full();
     phase_same_line();
     phase_reset();
