@@ -277,6 +277,16 @@ module bhm_pc
       .int_slot_o          (txq_int_slot)
   );
 
+  // the commands of the scheduler's register decoded for the tracker's masks
+  logic [NUM_BANKS-1:0] row_flight_bank;
+  logic                 row_flight_act;
+  logic                 row_flight_pc;
+  logic                 row_flight_prea;
+  logic [NUM_BANKS-1:0] col_flight_bank;
+  logic                 col_flight_rd;
+  logic                 col_flight_wr;
+  logic                 col_flight_auto;
+
   bhm_sched #(
       .NUM_BANKS  (NUM_BANKS),
       .ROW_BITS   (ROW_BITS),
@@ -336,6 +346,14 @@ module bhm_pc
       .cbc_stall_i         (cbc_stall),
       .row_cmd_o           (row_cmd),
       .col_issue_o         (col_issue),
+      .row_flight_bank_o   (row_flight_bank),
+      .row_flight_act_o    (row_flight_act),
+      .row_flight_pc_o     (row_flight_pc),
+      .row_flight_prea_o   (row_flight_prea),
+      .col_flight_bank_o   (col_flight_bank),
+      .col_flight_rd_o     (col_flight_rd),
+      .col_flight_wr_o     (col_flight_wr),
+      .col_flight_auto_o   (col_flight_auto),
       .own_row_cmd_o       (sched_row_cmd),
       .own_col_issue_o     (sched_col_issue),
       .issue_entry_o       (txq_issue),
@@ -414,6 +432,14 @@ module bhm_pc
       .dev_busy_i       (dev_busy_i),
       .row_cmd_i        (row_cmd),
       .col_cmd_i        (col_cmd),
+      .row_flight_bank_i(row_flight_bank),
+      .row_flight_act_i (row_flight_act),
+      .row_flight_pc_i  (row_flight_pc),
+      .row_flight_prea_i(row_flight_prea),
+      .col_flight_bank_i(col_flight_bank),
+      .col_flight_rd_i  (col_flight_rd),
+      .col_flight_wr_i  (col_flight_wr),
+      .col_flight_auto_i(col_flight_auto),
       .bank_open_o      (bank_open),
       .open_row_o       (open_row),
       .act_ok_o         (act_ok),

@@ -81,6 +81,17 @@ module bhm_sched
     output row_cmd_t   row_cmd_o,
     output col_issue_t col_issue_o,
 
+    // the same commands decoded for the tracker's masks: the bank of an ACT, PRE or REFPB,
+    // the class of the row command, and the bank and kind of an RD or WR
+    output logic [NUM_BANKS-1:0] row_flight_bank_o,
+    output logic                 row_flight_act_o,
+    output logic                 row_flight_pc_o,
+    output logic                 row_flight_prea_o,
+    output logic [NUM_BANKS-1:0] col_flight_bank_o,
+    output logic                 col_flight_rd_o,
+    output logic                 col_flight_wr_o,
+    output logic                 col_flight_auto_o,
+
     // the scheduler's own commands of the previous cycle, and the column entry one-hot
     output row_cmd_t                     own_row_cmd_o,
     output col_issue_t                   own_col_issue_o,
@@ -91,6 +102,34 @@ module bhm_sched
 );
 
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+
+  // command classes as the tracker masks them
+  function automatic logic row_bank_op(row_op_e op);
+    return op inside {ROW_ACT, ROW_PRE, ROW_REFPB};
+  endfunction
+
+  function automatic logic row_channel_op(row_op_e op);
+    return op inside {ROW_PREA, ROW_REF, ROW_MRS, ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX};
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] row_bank_onehot(row_op_e op, logic [BANK_W-1:0] bank);
+    logic [NUM_BANKS-1:0] onehot;
+    onehot = '0;
+    if (row_bank_op(op)) onehot[bank] = 1'b1;
+    return onehot;
+  endfunction
+
+  function automatic logic col_rd_op(col_op_e op);
+    return op == COL_RD || op == COL_RDA;
+  endfunction
+
+  function automatic logic col_wr_op(col_op_e op);
+    return op == COL_WR || op == COL_WRA;
+  endfunction
+
+  function automatic logic col_auto_op(col_op_e op);
+    return op == COL_RDA || op == COL_WRA;
+  endfunction
 
   // this cycle's choice, ahead of the command register
   row_cmd_t                     row_choice;
@@ -490,15 +529,49 @@ module bhm_sched
     if (cont_valid_d) cont_bank_d = cont_valid_q ? cont_bank_q : pick_bank_onehot;
   end
 
+  // decode of the lead burst, formed from the entries' registers beside the command mux
+  logic [NUM_BANKS-1:0] pick_flight_bank;
+  logic                 pick_flight_rd;
+  logic                 pick_flight_wr;
+  logic                 pick_flight_auto;
+
   always_comb begin
-    col_choice   = '0;
-    cont_d       = cont_q;
-    cont_next_d  = cont_next_q;
-    cont_valid_d = cont_valid_q;
-    cont_more_d  = cont_more_q;
+    pick_flight_bank = '0;
+    pick_flight_rd   = 1'b0;
+    pick_flight_wr   = 1'b0;
+    pick_flight_auto = 1'b0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      if (col_pick[i] && (col_rd_op(first_op_q[i]) || col_wr_op(first_op_q[i]))) begin
+        pick_flight_bank = pick_flight_bank | bank_onehot_q[i];
+      end
+      pick_flight_rd   = pick_flight_rd | (col_pick[i] && col_rd_op(first_op_q[i]));
+      pick_flight_wr   = pick_flight_wr | (col_pick[i] && col_wr_op(first_op_q[i]));
+      pick_flight_auto = pick_flight_auto | (col_pick[i] && col_auto_op(first_op_q[i]));
+    end
+  end
+
+  logic [NUM_BANKS-1:0] col_choice_bank;
+  logic                 col_choice_rd;
+  logic                 col_choice_wr;
+  logic                 col_choice_auto;
+
+  always_comb begin
+    col_choice      = '0;
+    col_choice_bank = '0;
+    col_choice_rd   = 1'b0;
+    col_choice_wr   = 1'b0;
+    col_choice_auto = 1'b0;
+    cont_d          = cont_q;
+    cont_next_d     = cont_next_q;
+    cont_valid_d    = cont_valid_q;
+    cont_more_d     = cont_more_q;
     if (cont_valid_q) begin
       if (cont_ready && cont_run) begin
-        col_choice   = cont_q;
+        col_choice      = cont_q;
+        col_choice_rd   = col_rd_op(cont_q.op);
+        col_choice_wr   = col_wr_op(cont_q.op);
+        col_choice_auto = col_auto_op(cont_q.op);
+        if (col_choice_rd || col_choice_wr) col_choice_bank = cont_bank_q;
         cont_d       = cont_next_q;
         cont_valid_d = cont_more_q;
         cont_more_d  = 1'b0;
@@ -507,6 +580,10 @@ module bhm_sched
       // without a pick the continuation takes the empty bursts, which nothing reads
       col_choice       = lead_burst;
       col_choice.first = pick_any;
+      col_choice_bank  = pick_flight_bank;
+      col_choice_rd    = pick_flight_rd;
+      col_choice_wr    = pick_flight_wr;
+      col_choice_auto  = pick_flight_auto;
       cont_d           = next_burst;
       cont_next_d      = last_burst;
       cont_valid_d     = col_pick_more;
@@ -594,6 +671,16 @@ module bhm_sched
     };
   end
 
+  // bank of the row pick, one-hot, for the decode of the commands in flight
+  logic [NUM_BANKS-1:0] row_pick_onehot;
+
+  always_comb begin
+    row_pick_onehot = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      row_pick_onehot = row_pick_onehot | ({NUM_BANKS{row_pick[i]}} & bank_onehot_q[i]);
+    end
+  end
+
   // idle close, lowest priority
   logic [NUM_BANKS-1:0] close_req;
   logic [NUM_BANKS-1:0] close_gnt;
@@ -647,42 +734,81 @@ module bhm_sched
           par: 1'b0
       };
 
+  // The decode of the row command is taken from each source ahead of the priority mux, so
+  // that it adds no gate after the mux.
+  logic [NUM_BANKS-1:0] init_flight_bank;
+  logic [NUM_BANKS-1:0] ref_flight_bank;
+  logic [NUM_BANKS-1:0] wk_flight_bank;
+  logic [NUM_BANKS-1:0] row_choice_bank;
+  logic                 row_choice_act;
+  logic                 row_choice_pc;
+  logic                 row_choice_prea;
+
+  assign init_flight_bank = row_bank_onehot(init_cmd_i.op, init_cmd_i.bank[BANK_W-1:0]);
+  assign ref_flight_bank  = row_bank_onehot(ref_req_cmd_i.op, ref_bank);
+
   always_comb begin
-    row_choice  = '0;
-    ref_gnt     = 1'b0;
-    wk_gnt      = 1'b0;
-    close_taken = 1'b0;
-    if (!run) begin
-      if (init_take) row_choice = init_cmd_i;
-    end else if (ref_ready && ref_req_urgent_i) begin
-      row_choice = ref_req_cmd_i;
-      ref_gnt    = 1'b1;
-    end else if (wk_urgent_ready || wk_high_ready) begin
-      row_choice    = wk_row_cmd;
-      wk_gnt = 1'b1;
-    end else if (starving_ready) begin
-      row_choice = entry_row_cmd;
-    end else if (ref_ready) begin
-      row_choice = ref_req_cmd_i;
-      ref_gnt    = 1'b1;
-    end else if (entry_row_valid) begin
-      row_choice = entry_row_cmd;
-    end else if (wk_idle_ready) begin
-      row_choice    = wk_row_cmd;
-      wk_gnt = 1'b1;
-    end else if (close_valid) begin
-      row_choice.op   = ROW_PRE;
-      row_choice.bank = MAX_BANK_W'(close_bank);
-      close_taken    = 1'b1;
-    end
-    row_choice.par = 1'b0;
+    wk_flight_bank          = '0;
+    wk_flight_bank[wk_bank] = 1'b1;
   end
+
+  // The priority only forms a one-hot select, and the sources meet in one and-or after it,
+  // so that the row pick, which settles last, passes no chain of muxes.
+  logic take_init;
+  logic take_ref;
+  logic take_wk;
+  logic take_entry;
+  logic take_close;
+
+  always_comb begin
+    take_init  = 1'b0;
+    take_ref   = 1'b0;
+    take_wk    = 1'b0;
+    take_entry = 1'b0;
+    take_close = 1'b0;
+    if (!run) take_init = init_take;
+    else if (ref_ready && ref_req_urgent_i) take_ref = 1'b1;
+    else if (wk_urgent_ready || wk_high_ready) take_wk = 1'b1;
+    else if (starving_ready) take_entry = 1'b1;
+    else if (ref_ready) take_ref = 1'b1;
+    else if (entry_row_valid) take_entry = 1'b1;
+    else if (wk_idle_ready) take_wk = 1'b1;
+    else if (close_valid) take_close = 1'b1;
+  end
+
+  localparam int unsigned ROW_CMD_W = $bits(row_cmd_t);
+
+  row_cmd_t close_row_cmd;
+
+  assign close_row_cmd = '{op: ROW_PRE, bank: MAX_BANK_W'(close_bank), row: '0, par: 1'b0};
+
+  always_comb begin
+    row_choice = ({ROW_CMD_W{take_init}} & init_cmd_i) | ({ROW_CMD_W{take_ref}} & ref_req_cmd_i) |
+        ({ROW_CMD_W{take_wk}} & wk_row_cmd) | ({ROW_CMD_W{take_entry}} & entry_row_cmd) |
+        ({ROW_CMD_W{take_close}} & close_row_cmd);
+    row_choice.par = 1'b0;
+
+    row_choice_bank = ({NUM_BANKS{take_init}} & init_flight_bank) |
+        ({NUM_BANKS{take_ref}} & ref_flight_bank) | ({NUM_BANKS{take_wk}} & wk_flight_bank) |
+        ({NUM_BANKS{take_entry}} & row_pick_onehot) | ({NUM_BANKS{take_close}} & close_gnt);
+    row_choice_act = (take_init && (init_cmd_i.op == ROW_ACT || init_cmd_i.op == ROW_REFPB)) ||
+        (take_ref && (ref_req_cmd_i.op == ROW_ACT || ref_req_cmd_i.op == ROW_REFPB)) ||
+        (take_wk && wk_act) || (take_entry && row_pick_act);
+    row_choice_pc = (take_init && row_channel_op(init_cmd_i.op)) ||
+        (take_ref && row_channel_op(ref_req_cmd_i.op));
+    row_choice_prea = (take_init && init_cmd_i.op == ROW_PREA) || (take_ref && ref_prea);
+
+    ref_gnt = take_ref;
+    wk_gnt = take_wk;
+    close_taken = take_close;
+  end
+
+  `BHM_ASSERT(RowTakeOneHot, $onehot0({take_init, take_ref, take_wk, take_entry, take_close}))
 
   // Command register. Every unit takes the commands from here, a cycle after the choice, and
   // the tracker masks its readiness for them until it has counted them. Recovery and replay
   // commands pass the same register.
   col_issue_t col_issue_q;
-  logic       replay_q;
   logic       ref_gnt_q;
   logic       wk_gnt_q;
   logic       init_take_q;
@@ -691,7 +817,6 @@ module bhm_sched
     if (!rst_ni) begin
       row_cmd_q     <= '0;
       col_issue_q   <= '0;
-      replay_q      <= 1'b0;
       issue_entry_q <= '0;
       ref_gnt_q     <= 1'b0;
       wk_gnt_q      <= 1'b0;
@@ -699,7 +824,6 @@ module bhm_sched
     end else begin
       row_cmd_q     <= replay_active_i ? replay_row_cmd_i : row_choice;
       col_issue_q   <= replay_active_i ? replay_col_issue_i : col_choice;
-      replay_q      <= replay_active_i;
       issue_entry_q <= issue_choice;
       ref_gnt_q     <= ref_gnt;
       wk_gnt_q      <= wk_gnt;
@@ -707,14 +831,86 @@ module bhm_sched
     end
   end
 
-  assign row_cmd_o        = row_cmd_q;
-  assign col_issue_o      = col_issue_q;
-  assign own_row_cmd_o    = replay_q ? '0 : row_cmd_q;
-  assign own_col_issue_o  = replay_q ? '0 : col_issue_q;
-  assign issue_entry_o    = issue_entry_q;
-  assign ref_req_gnt_o    = ref_gnt_q;
-  assign wk_req_gnt_o     = wk_gnt_q;
-  assign init_cmd_ready_o = init_take_q;
+  // the own commands have registers of their own, so that no replay flag gates them after a flop
+  row_cmd_t   own_row_cmd_q;
+  col_issue_t own_col_issue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_row_cmd_q   <= '0;
+      own_col_issue_q <= '0;
+    end else begin
+      own_row_cmd_q   <= replay_active_i ? '0 : row_choice;
+      own_col_issue_q <= replay_active_i ? '0 : col_choice;
+    end
+  end
+
+  // commands in flight, decoded; a replayed command is decoded here, off the pick path
+  logic [NUM_BANKS-1:0] replay_col_bank;
+
+  always_comb begin
+    replay_col_bank = '0;
+    if (col_rd_op(replay_col_issue_i.op) || col_wr_op(replay_col_issue_i.op)) begin
+      replay_col_bank[replay_col_issue_i.bank[BANK_W-1:0]] = 1'b1;
+    end
+  end
+
+  logic [NUM_BANKS-1:0] row_flight_bank_q;
+  logic                 row_flight_act_q;
+  logic                 row_flight_pc_q;
+  logic                 row_flight_prea_q;
+  logic [NUM_BANKS-1:0] col_flight_bank_q;
+  logic                 col_flight_rd_q;
+  logic                 col_flight_wr_q;
+  logic                 col_flight_auto_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_flight_bank_q <= '0;
+      row_flight_act_q  <= 1'b0;
+      row_flight_pc_q   <= 1'b0;
+      row_flight_prea_q <= 1'b0;
+      col_flight_bank_q <= '0;
+      col_flight_rd_q   <= 1'b0;
+      col_flight_wr_q   <= 1'b0;
+      col_flight_auto_q <= 1'b0;
+    end else if (replay_active_i) begin
+      row_flight_bank_q <= row_bank_onehot(replay_row_cmd_i.op, replay_row_cmd_i.bank[BANK_W-1:0]);
+      row_flight_act_q  <= replay_row_cmd_i.op == ROW_ACT || replay_row_cmd_i.op == ROW_REFPB;
+      row_flight_pc_q   <= row_channel_op(replay_row_cmd_i.op);
+      row_flight_prea_q <= replay_row_cmd_i.op == ROW_PREA;
+      col_flight_bank_q <= replay_col_bank;
+      col_flight_rd_q   <= col_rd_op(replay_col_issue_i.op);
+      col_flight_wr_q   <= col_wr_op(replay_col_issue_i.op);
+      col_flight_auto_q <= col_auto_op(replay_col_issue_i.op);
+    end else begin
+      row_flight_bank_q <= row_choice_bank;
+      row_flight_act_q  <= row_choice_act;
+      row_flight_pc_q   <= row_choice_pc;
+      row_flight_prea_q <= row_choice_prea;
+      col_flight_bank_q <= col_choice_bank;
+      col_flight_rd_q   <= col_choice_rd;
+      col_flight_wr_q   <= col_choice_wr;
+      col_flight_auto_q <= col_choice_auto;
+    end
+  end
+
+  assign row_cmd_o         = row_cmd_q;
+  assign col_issue_o       = col_issue_q;
+  assign own_row_cmd_o     = own_row_cmd_q;
+  assign own_col_issue_o   = own_col_issue_q;
+  assign row_flight_bank_o = row_flight_bank_q;
+  assign row_flight_act_o  = row_flight_act_q;
+  assign row_flight_pc_o   = row_flight_pc_q;
+  assign row_flight_prea_o = row_flight_prea_q;
+  assign col_flight_bank_o = col_flight_bank_q;
+  assign col_flight_rd_o   = col_flight_rd_q;
+  assign col_flight_wr_o   = col_flight_wr_q;
+  assign col_flight_auto_o = col_flight_auto_q;
+  assign issue_entry_o     = issue_entry_q;
+  assign ref_req_gnt_o     = ref_gnt_q;
+  assign wk_req_gnt_o      = wk_gnt_q;
+  assign init_cmd_ready_o  = init_take_q;
 
   // every command chosen, replayed ones included, is legal against the masked readiness
   row_cmd_t                row_next;
@@ -970,7 +1166,7 @@ module bhm_sched
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_sched_i.age_cap, ins_event_bank_i, ins_event_row_i, close_gnt,
+  assign unused_inputs = ^{cfg_sched_i.age_cap, ins_event_bank_i, ins_event_row_i,
                            ref_req_cmd_i.row, ref_req_cmd_i.par, wk_req_cmd_i};
 
   `BHM_ASSERT(ForwardCreditHasReadCredit, fwd_credit_ok_i |-> rd_credit_ok_i)

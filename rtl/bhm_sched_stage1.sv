@@ -155,6 +155,17 @@ module bhm_sched_stage1
   logic [NUM_ENTRIES-1:0] miss_first;
   logic [NUM_ENTRIES-1:0] hits_block;
 
+  // bank terms of the row candidates
+  logic [  NUM_BANKS-1:0] open_free;
+  logic [  NUM_BANKS-1:0] pre_cur_bank;
+  logic [  NUM_BANKS-1:0] pre_other_bank;
+  logic [  NUM_BANKS-1:0] act_other_bank;
+
+  assign open_free      = bank_open_i & ~act_bank_i;
+  assign pre_cur_bank   = open_free & ~dir_hits;
+  assign pre_other_bank = open_free & ~bank_cur_miss & ~open_hits;
+  assign act_other_bank = ~bank_open_i & ~bank_cur_miss;
+
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       miss_first[i] = cur_first[i] || (any_first[i] && (bank_onehot[i] & bank_cur_miss) == '0);
@@ -178,11 +189,19 @@ module bhm_sched_stage1
     starving_clear = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       starving[i] = entries_i[i].starving;
-      act_cand[i] = miss_first[i] && (bank_onehot[i] & bank_open_i) == '0;
-      pre_cand[i] = miss_first[i] && (bank_onehot[i] & bank_open_i & ~act_bank_i) != '0 &&
-          (!hits_block[i] || (starving[i] && miss_cur[i] && !older_hit[i]));
+      // A miss of the current direction is first in its bank exactly when it is the oldest
+      // such miss, and any other miss only in a bank without one. The bank terms are
+      // combined before the lookup by the entry's bank, which keeps one lookup on the path.
+      if (miss_cur[i]) begin
+        act_cand[i] = cur_first[i] && (bank_onehot[i] & bank_open_i) == '0;
+        pre_cand[i] = cur_first[i] && ((bank_onehot[i] & pre_cur_bank) != '0 ||
+            (starving[i] && !older_hit[i] && (bank_onehot[i] & open_free) != '0));
+      end else begin
+        act_cand[i] = any_first[i] && (bank_onehot[i] & act_other_bank) != '0;
+        pre_cand[i] = any_first[i] && (bank_onehot[i] & pre_other_bank) != '0;
+      end
       auto_pre[i] = auto_pre_i && !other_hit[i] && (bank_onehot[i] & auto_bank_ok_i) != '0;
-      single[i] = entries_i[i].etype == ENTRY_CHECK_WB;
+      single[i]   = entries_i[i].etype == ENTRY_CHECK_WB;
       if (cur_first[i] && starving[i] && !older_hit[i]) begin
         starving_clear = starving_clear | bank_onehot[i];
       end
@@ -290,6 +309,20 @@ module bhm_sched_stage1
   `BHM_ASSERT(CandidateOnePerBankMiss, $countones(act_cand_o | pre_cand_o) <= NUM_BANKS)
   `BHM_ASSERT(CandidateDisjoint, (act_cand_o & pre_cand_o) == '0)
   `BHM_ASSERT(HeadOneHot, $onehot0(head_i))
+
+  // the row candidates by the rules as stated above, against the combined bank terms
+  logic [NUM_ENTRIES-1:0] act_cand_rule;
+  logic [NUM_ENTRIES-1:0] pre_cand_rule;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      act_cand_rule[i] = miss_first[i] && (bank_onehot[i] & bank_open_i) == '0;
+      pre_cand_rule[i] = miss_first[i] && (bank_onehot[i] & open_free) != '0 &&
+          (!hits_block[i] || (starving[i] && miss_cur[i] && !older_hit[i]));
+    end
+  end
+
+  `BHM_ASSERT(CandidatesFollowRules, act_cand == act_cand_rule && pre_cand == pre_cand_rule)
   `BHM_ASSERT(WriteBackNeverRead, (single_o & rd_cand_o) == '0)
 
   // the read set leaves the block flag off forwarded reads, which the scheduler never blocks

@@ -17,6 +17,17 @@ module bhm_timing
     input row_cmd_t row_cmd_i,
     input col_cmd_t col_cmd_i,
 
+    // the same commands decoded: the bank of an ACT, PRE or REFPB, an ACT or REFPB, a
+    // channel command, a PREA, and the bank and kind of an RD or WR
+    input logic [NUM_BANKS-1:0] row_flight_bank_i,
+    input logic                 row_flight_act_i,
+    input logic                 row_flight_pc_i,
+    input logic                 row_flight_prea_i,
+    input logic [NUM_BANKS-1:0] col_flight_bank_i,
+    input logic                 col_flight_rd_i,
+    input logic                 col_flight_wr_i,
+    input logic                 col_flight_auto_i,
+
     // bank state and readiness
     output logic [NUM_BANKS-1:0]               bank_open_o,
     output logic [NUM_BANKS-1:0][ROW_BITS-1:0] open_row_o,
@@ -849,24 +860,25 @@ module bhm_timing
   // previous cycle, which the state above has not counted yet. A rule from such a command to
   // one chosen now is one cycle long, so readiness is masked for every rule of two cycles or
   // more. Rules of one cycle, such as tCCD of consecutive bursts, are left alone.
-  logic                 gap_rrd_l_q;
-  logic                 gap_rrd_s_q;
-  logic                 gap_ccd_l_q;
-  logic                 gap_ccd_s_q;
-  logic                 gap_rtw_q;
-  logic                 gap_wtr_q;
-  logic                 gap_rtp_q;
-  logic                 gap_wtp_q;
-  logic                 gap_rp_q;
-  logic                 flight_any;
-  logic                 flight_pc;
-  logic                 flight_bank_row;
-  logic                 flight_auto;
-  logic [NUM_BANKS-1:0] row_bank_mask;
-  logic [NUM_BANKS-1:0] act_mask;
-  logic [NUM_BANKS-1:0] pre_mask;
-  logic [NUM_BANKS-1:0] rd_mask;
-  logic [NUM_BANKS-1:0] wr_mask;
+  logic                  gap_rrd_l_q;
+  logic                  gap_rrd_s_q;
+  logic                  gap_ccd_l_q;
+  logic                  gap_ccd_s_q;
+  logic                  gap_rtw_q;
+  logic                  gap_wtr_q;
+  logic                  gap_rtp_q;
+  logic                  gap_wtp_q;
+  logic                  gap_rp_q;
+  logic                  flight_any;
+  logic                  flight_pc;
+  logic                  flight_bank_row;
+  logic [NUM_GROUPS-1:0] flight_act_group;
+  logic [NUM_GROUPS-1:0] flight_col_group;
+  logic [ NUM_BANKS-1:0] row_bank_mask;
+  logic [ NUM_BANKS-1:0] act_mask;
+  logic [ NUM_BANKS-1:0] pre_mask;
+  logic [ NUM_BANKS-1:0] rd_mask;
+  logic [ NUM_BANKS-1:0] wr_mask;
 
 
   // The rules of two cycles or more are registered from the active set, which changes only
@@ -895,28 +907,41 @@ module bhm_timing
     end
   end
 
+  // The masks take the commands decoded in the scheduler's register, so that readiness is
+  // masked a gate or two from flops. The decode of row_cmd_i and col_cmd_i stays for the
+  // state above and for the check below.
   assign flight_bank_row = is_act || is_pre || is_refpb;
   assign flight_pc = is_prea || is_ref || is_mrs || is_pde || is_pdx || is_sre || is_srx;
-  assign flight_any = flight_pc || flight_bank_row || is_rd || is_wr;
-  assign flight_auto = is_auto && (is_rd || is_wr);
+  assign flight_any = row_flight_pc_i || row_flight_bank_i != '0 || col_flight_rd_i ||
+      col_flight_wr_i;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      flight_act_group[g] = row_flight_act_i &&
+          row_flight_bank_i[g*BANKS_PER_GROUP+:BANKS_PER_GROUP] != '0;
+      flight_col_group[g] = col_flight_bank_i[g*BANKS_PER_GROUP+:BANKS_PER_GROUP] != '0;
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic same_row_group;
       logic same_col_group;
-      same_row_group = row_group == BANK_GROUP_W'(b / BANKS_PER_GROUP);
-      same_col_group = col_group == BANK_GROUP_W'(b / BANKS_PER_GROUP);
+      same_row_group = flight_act_group[b/BANKS_PER_GROUP];
+      same_col_group = flight_col_group[b/BANKS_PER_GROUP];
 
-      row_bank_mask[b] = flight_pc || (flight_bank_row && row_hit[b]);
+      row_bank_mask[b] = row_flight_pc_i || row_flight_bank_i[b];
 
-      act_mask[b] = row_bank_mask[b] ||
-          (act_event && (!faw_after_q || (same_row_group ? gap_rrd_l_q : gap_rrd_s_q)));
-      pre_mask[b] = row_bank_mask[b] || (col_hit[b] &&
-          (flight_auto || (is_rd && gap_rtp_q) || (is_wr && gap_wtp_q)));
-      rd_mask[b] = row_bank_mask[b] || (flight_auto && col_hit[b]) ||
-          (is_rd && (same_col_group ? gap_ccd_l_q : gap_ccd_s_q)) || (is_wr && gap_wtr_q);
-      wr_mask[b] = row_bank_mask[b] || (flight_auto && col_hit[b]) ||
-          (is_wr && (same_col_group ? gap_ccd_l_q : gap_ccd_s_q)) || (is_rd && gap_rtw_q);
+      act_mask[b] = row_bank_mask[b] || (row_flight_act_i &&
+          (!faw_after_q || (same_row_group ? gap_rrd_l_q : gap_rrd_s_q)));
+      pre_mask[b] = row_bank_mask[b] || (col_flight_bank_i[b] &&
+          (col_flight_auto_i || (col_flight_rd_i && gap_rtp_q) || (col_flight_wr_i && gap_wtp_q)));
+      rd_mask[b] = row_bank_mask[b] || (col_flight_auto_i && col_flight_bank_i[b]) ||
+          (col_flight_rd_i && (same_col_group ? gap_ccd_l_q : gap_ccd_s_q)) ||
+          (col_flight_wr_i && gap_wtr_q);
+      wr_mask[b] = row_bank_mask[b] || (col_flight_auto_i && col_flight_bank_i[b]) ||
+          (col_flight_wr_i && (same_col_group ? gap_ccd_l_q : gap_ccd_s_q)) ||
+          (col_flight_rd_i && gap_rtw_q);
     end
   end
 
@@ -925,7 +950,18 @@ module bhm_timing
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      idle_mask[b] = (flight_bank_row && row_hit[b]) || (is_prea && gap_rp_q);
+      idle_mask[b] = row_flight_bank_i[b] || (row_flight_prea_i && gap_rp_q);
+    end
+  end
+
+  // decode of the commands in the register, against which the scheduler's flags are checked
+  logic [NUM_BANKS-1:0] flight_row_bank_ref;
+  logic [NUM_BANKS-1:0] flight_col_bank_ref;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      flight_row_bank_ref[b] = flight_bank_row && row_hit[b];
+      flight_col_bank_ref[b] = (is_rd || is_wr) && col_hit[b];
     end
   end
 
@@ -1041,6 +1077,12 @@ module bhm_timing
   `BHM_ASSERT(RefNotWithRefpb, ref_busy_q |-> refpb_busy_q == '0)
   `BHM_ASSERT(TimeoutReported, any_timeout |-> ##2 busy_timeout_o)
   `BHM_COVER(TimeoutWithLaterDue, any_timeout && (due & ~refresh_end) != '0)
+  `BHM_ASSERT(
+      FlightRowDecoded,
+      row_flight_bank_i == flight_row_bank_ref && row_flight_act_i == act_event && row_flight_pc_i == flight_pc && row_flight_prea_i == is_prea)
+  `BHM_ASSERT(
+      FlightColDecoded,
+      col_flight_bank_i == flight_col_bank_ref && col_flight_rd_i == is_rd && col_flight_wr_i == is_wr && col_flight_auto_i == is_auto)
   `BHM_ASSERT_KNOWN(RowOpKnown, row_cmd_i.op)
   `BHM_ASSERT_KNOWN(ColOpKnown, col_cmd_i.op)
   `BHM_ASSERT_KNOWN(DevBusyKnown, dev_busy_i)

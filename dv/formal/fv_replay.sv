@@ -191,6 +191,7 @@ module fv_replay
       .fwd_credit_ok_i(fwd_credit_ok_i),
       .skip_i         ('0),
       .active_o       (active_o),
+      .active_next_o  (),
       .issue_o        (issue_o),
       .issue_replay_o (issue_replay_o),
       .row_cmd_o      (row_cmd_o),

@@ -113,8 +113,16 @@ module fv_timing
   // The free commands are the choice, which reaches the tracker from a register a cycle later,
   // as from the scheduler's. The check sees the choice, so the readiness is proven with the
   // commands in flight.
-  row_cmd_t row_cmd_q;
-  col_cmd_t col_cmd_q;
+  row_cmd_t                 row_cmd_q;
+  col_cmd_t                 col_cmd_q;
+  logic     [NUM_BANKS-1:0] row_flight_bank_q;
+  logic                     row_flight_act_q;
+  logic                     row_flight_pc_q;
+  logic                     row_flight_prea_q;
+  logic     [NUM_BANKS-1:0] col_flight_bank_q;
+  logic                     col_flight_rd_q;
+  logic                     col_flight_wr_q;
+  logic                     col_flight_auto_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -125,6 +133,24 @@ module fv_timing
       col_cmd_q <= col_cmd_i;
     end
   end
+
+  // the scheduler's decode of the same commands, registered beside them
+  flight_register #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_flight (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .row_cmd_i (row_cmd_i),
+      .col_cmd_i (col_cmd_i),
+      .row_bank_o(row_flight_bank_q),
+      .row_act_o (row_flight_act_q),
+      .row_pc_o  (row_flight_pc_q),
+      .row_prea_o(row_flight_prea_q),
+      .col_bank_o(col_flight_bank_q),
+      .col_rd_o  (col_flight_rd_q),
+      .col_wr_o  (col_flight_wr_q),
+      .col_auto_o(col_flight_auto_q)
+  );
 
   bhm_timing #(
       .NUM_BANKS(NUM_BANKS),
@@ -137,6 +163,14 @@ module fv_timing
       .dev_busy_i       (dev_busy_i),
       .row_cmd_i        (row_cmd_q),
       .col_cmd_i        (col_cmd_q),
+      .row_flight_bank_i(row_flight_bank_q),
+      .row_flight_act_i (row_flight_act_q),
+      .row_flight_pc_i  (row_flight_pc_q),
+      .row_flight_prea_i(row_flight_prea_q),
+      .col_flight_bank_i(col_flight_bank_q),
+      .col_flight_rd_i  (col_flight_rd_q),
+      .col_flight_wr_i  (col_flight_wr_q),
+      .col_flight_auto_i(col_flight_auto_q),
       .bank_open_o      (bank_open_o),
       .open_row_o       (open_row_o),
       .act_ok_o         (act_ok_o),

@@ -9,7 +9,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -I . bhm_pkg.sv fv_timing_unit.sv bhm_timing_check.sv fv_timing.sv --top fv_timing -G NUM_BANKS=8
+read_slang --no-synthesis-define -I . bhm_pkg.sv fv_timing_unit.sv bhm_timing_check.sv flight_register.sv fv_timing.sv --top fv_timing -G NUM_BANKS=8
 prep -top fv_timing
 
 [files]
@@ -19,4 +19,5 @@ rtl/bhm_timing_timer.sv
 rtl/bhm_timing.sv
 dv/formal/bhm_timing_check.sv
 dv/formal/fv_timing_unit.sv
+dv/unit/refresh/flight_register.sv
 dv/formal/fv_timing.sv

@@ -1,2 +1,3 @@
 -f dv/unit/refresh/rtl.f
+dv/unit/refresh/flight_register.sv
 dv/unit/refresh/tb_refresh.sv

@@ -94,6 +94,33 @@ module tb_refresh;
       .temp_shift_o(temp_shift)
   );
 
+  // the decode that the scheduler registers beside the commands
+  logic [NUM_BANKS-1:0] row_flight_bank;
+  logic                 row_flight_act;
+  logic                 row_flight_pc;
+  logic                 row_flight_prea;
+  logic [NUM_BANKS-1:0] col_flight_bank;
+  logic                 col_flight_rd;
+  logic                 col_flight_wr;
+  logic                 col_flight_auto;
+
+  flight_register #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_flight (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .row_cmd_i (row_cmd),
+      .col_cmd_i (col_cmd),
+      .row_bank_o(row_flight_bank),
+      .row_act_o (row_flight_act),
+      .row_pc_o  (row_flight_pc),
+      .row_prea_o(row_flight_prea),
+      .col_bank_o(col_flight_bank),
+      .col_rd_o  (col_flight_rd),
+      .col_wr_o  (col_flight_wr),
+      .col_auto_o(col_flight_auto)
+  );
+
   bhm_timing #(
       .NUM_BANKS(NUM_BANKS),
       .ROW_BITS (ROW_BITS)
@@ -105,6 +132,14 @@ module tb_refresh;
       .dev_busy_i       (dev_busy),
       .row_cmd_i        (row_cmd_q),
       .col_cmd_i        (col_cmd_q),
+      .row_flight_bank_i(row_flight_bank),
+      .row_flight_act_i (row_flight_act),
+      .row_flight_pc_i  (row_flight_pc),
+      .row_flight_prea_i(row_flight_prea),
+      .col_flight_bank_i(col_flight_bank),
+      .col_flight_rd_i  (col_flight_rd),
+      .col_flight_wr_i  (col_flight_wr),
+      .col_flight_auto_i(col_flight_auto),
       .bank_open_o      (bank_open),
       .open_row_o       (open_row),
       .act_ok_o         (act_ok),

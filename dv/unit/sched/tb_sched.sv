@@ -144,6 +144,16 @@ module tb_sched;
       .ins_event_conflict_o(txq_ins_conflict)
   );
 
+  // commands in flight, decoded by the scheduler for the tracker
+  logic [NUM_BANKS-1:0] row_flight_bank;
+  logic                 row_flight_act;
+  logic                 row_flight_pc;
+  logic                 row_flight_prea;
+  logic [NUM_BANKS-1:0] col_flight_bank;
+  logic                 col_flight_rd;
+  logic                 col_flight_wr;
+  logic                 col_flight_auto;
+
   bhm_sched #(
       .NUM_BANKS  (NUM_BANKS),
       .ROW_BITS   (ROW_BITS),
@@ -203,6 +213,14 @@ module tb_sched;
       .fwd_credit_ok_i     (fwd_credit_ok),
       .row_cmd_o           (row_cmd),
       .col_issue_o         (col_issue),
+      .row_flight_bank_o   (row_flight_bank),
+      .row_flight_act_o    (row_flight_act),
+      .row_flight_pc_o     (row_flight_pc),
+      .row_flight_prea_o   (row_flight_prea),
+      .col_flight_bank_o   (col_flight_bank),
+      .col_flight_rd_o     (col_flight_rd),
+      .col_flight_wr_o     (col_flight_wr),
+      .col_flight_auto_o   (col_flight_auto),
       .own_row_cmd_o       (),
       .own_col_issue_o     (),
       .issue_entry_o       (txq_issue),
@@ -220,6 +238,14 @@ module tb_sched;
       .dev_busy_i       (1'b0),
       .row_cmd_i        (row_cmd),
       .col_cmd_i        (col_cmd),
+      .row_flight_bank_i(row_flight_bank),
+      .row_flight_act_i (row_flight_act),
+      .row_flight_pc_i  (row_flight_pc),
+      .row_flight_prea_i(row_flight_prea),
+      .col_flight_bank_i(col_flight_bank),
+      .col_flight_rd_i  (col_flight_rd),
+      .col_flight_wr_i  (col_flight_wr),
+      .col_flight_auto_i(col_flight_auto),
       .bank_open_o      (bank_open),
       .open_row_o       (open_row),
       .act_ok_o         (act_ok),
