@@ -530,6 +530,37 @@ module bhm_cbc
     end
   end
 
+  // The stall is built as a choice among three sums by the pick's kind, so that the alloc bit
+  // selects once at the end instead of reaching every queue entry ahead of the sum. Without an
+  // allocation a queue entry has no entry exactly when its registered lookup missed. With one,
+  // it has none unless it takes the new tag or keeps a hit that is not evicted.
+  logic [CBC_ENTRIES-1:0] pick_onehot;
+  logic [NUM_ENTRIES-1:0] miss_kept;
+  logic [NUM_ENTRIES-1:0] miss_alloc;
+  logic                   avail_any;
+  logic                   avail_other;
+  logic                   stall_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CBC_ENTRIES; c++) begin
+      pick_onehot[c] = pick_i.cidx == CBC_IDX_W'(c);
+    end
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      logic tag_same;
+      tag_same = pick_i.bank[BANK_W-1:0] == entries_i[i].bank[BANK_W-1:0] &&
+          pick_i.row[ROW_BITS-1:0] == entries_i[i].row[ROW_BITS-1:0] &&
+          pick_group == entries_i[i].slot[SLOT_W-1:GROUP_LSB];
+      miss_kept[i] = live[i] && !look_hit_q[i];
+      miss_alloc[i] = live[i] && !tag_same && (!look_hit_q[i] || look_idx_q[i] == pick_i.cidx);
+    end
+    avail_any   = (spare | idle) != '0;
+    avail_other = ((spare | idle) & ~pick_onehot) != '0;
+
+    if (pick_alloc) stall_d = !avail_other && miss_alloc != '0;
+    else if (pick_use) stall_d = !avail_other && !spare[pick_i.cidx] && miss_kept != '0;
+    else stall_d = !avail_any && miss_kept != '0;
+  end
+
   // Every pick that allocates or pins issues at least two bursts, so the next pick comes two
   // cycles later and sees it in these registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -544,7 +575,7 @@ module bhm_cbc
       fill_o  <= fill;
       block_o <= block;
       idx_o   <= idx;
-      stall_o <= no_entry != '0;
+      stall_o <= stall_d;
     end
   end
 
@@ -737,6 +768,7 @@ module bhm_cbc
   `BHM_ASSERT(LookAligned, look_pos_i[WORD_POS_W-1:0] == '0)
   `BHM_ASSERT_KNOWN(WbValidKnown, wb_valid_o)
   `BHM_ASSERT_KNOWN(StallKnown, stall_o)
+  `BHM_ASSERT(StallMatchesEntries, stall_d == (no_entry != '0))
   `BHM_ASSERT_KNOWN(FlushBusyKnown, flush_busy_o)
   `BHM_ASSERT(WriteOpenNoUnderflow, dep_close |-> wr_open_q != '0 || (pick_write && !pick_i.check))
   `BHM_ASSERT(WriteOpenNoOverflow, !(wr_open_q == '1 && pick_write && !pick_i.check && !dep_close))

@@ -67,8 +67,9 @@ module bhm_dlq
   logic [STAMP_W-1:0]               now_q;
   logic [  PTR_W-1:0]               count;
 
-  assign count        = tail_q - head_q;
-  assign push_ready_o = count < PTR_W'(DEPTH);
+  assign count = tail_q - head_q;
+  // the ring is full when the pointers meet on different laps, which needs no subtract
+  assign push_ready_o = !(tail_q[IDX_W-1:0] == head_q[IDX_W-1:0] && tail_q[IDX_W] != head_q[IDX_W]);
 
   `BHM_ASSERT_INIT(DlqDepthLegal, DEPTH >= 2 && DEPTH <= LOWEST_W && (DEPTH & (DEPTH - 1)) == 0)
 
@@ -116,9 +117,19 @@ module bhm_dlq
   logic [   IDX_W-1:0] tail_idx;
 
   assign push_bank = push_row_i.bank[BANK_W-1:0];
-  assign push_row = push_row_i.row[ROW_BITS-1:0];
+  assign push_row  = push_row_i.row[ROW_BITS-1:0];
   assign push_take = push_valid_i && push_ready_o;
-  assign push_open = (bank_open_i[push_bank] && open_row_i[push_bank] == push_row) ||
+
+  // the open row of every bank is compared with the push, and the push's bank selects last
+  logic [NUM_BANKS-1:0] push_row_open;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      push_row_open[b] = bank_open_i[b] && open_row_i[b] == push_row;
+    end
+  end
+
+  assign push_open = push_row_open[push_bank] ||
       (ack_act && ack_bank == push_bank && ack_row == push_row);
   assign alloc = push_take && !push_open;
   assign tail_idx = tail_q[IDX_W-1:0];
@@ -162,6 +173,16 @@ module bhm_dlq
     oldest_deadline = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
       oldest_deadline = oldest_deadline | (oldest_pick[i] ? deadline_q[i] : '0);
+    end
+  end
+
+  // The mask of the next head compares each bit's position with the head index, which keeps
+  // the borrow chain of a decrement off this path.
+  logic [DEPTH-1:0] from_head_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      from_head_d[i] = IDX_W'(i) >= head_d[IDX_W-1:0];
     end
   end
 
@@ -209,10 +230,12 @@ module bhm_dlq
     tail_d    = tail_q;
     head_d    = oldest[IDX_W] ? {oldest_wrap, oldest[IDX_W-1:0]} : tail_q;
     if (issue) issued_d[shown_idx_q] = 1'b1;
+    if (push_ready_o) begin
+      issued_d[tail_idx] = 1'b0;
+      missed_d[tail_idx] = 1'b0;
+    end
     if (alloc) begin
       pending_d[tail_idx] = 1'b1;
-      issued_d[tail_idx]  = 1'b0;
-      missed_d[tail_idx]  = 1'b0;
       tail_d              = tail_q + 1'b1;
     end
     if (missed_event) missed_d[oldest_idx_q] = 1'b1;
@@ -232,7 +255,7 @@ module bhm_dlq
       issued_q    <= issued_d;
       missed_q    <= missed_d;
       head_q      <= head_d;
-      from_head_q <= ~((DEPTH'(1) << head_d[IDX_W-1:0]) - 1'b1);
+      from_head_q <= from_head_d;
       tail_q      <= tail_d;
       now_q       <= now_q + 1'b1;
     end
@@ -247,9 +270,11 @@ module bhm_dlq
     else window_q <= window_i;
   end
 
-  // entry fields need no reset, because an entry is read only while it is pending
+  // Entry fields need no reset, because an entry is read only while it is pending. The tail
+  // slot is free while a push can be taken, and it is written in every such cycle, which keeps
+  // the push and the compare with the acknowledged row off the fields' enables.
   always_ff @(posedge clk_i) begin
-    if (alloc) begin
+    if (push_ready_o) begin
       bank_q[tail_idx]     <= push_bank;
       row_q[tail_idx]      <= push_row;
       deadline_q[tail_idx] <= now_q + STAMP_W'(window_q);
@@ -271,7 +296,7 @@ module bhm_dlq
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (alloc && tail_idx == IDX_W'(i)) begin
+      if (push_ready_o && tail_idx == IDX_W'(i)) begin
         free_d[i]   = bank_free[push_bank];
         closed_d[i] = bank_closed[push_bank];
       end else begin
@@ -422,6 +447,7 @@ module bhm_dlq
   assign unused_push = ^{push_row_i, ack_row_cmd_i};
 
   `BHM_ASSERT(CountInRange, count <= PTR_W'(DEPTH))
+  `BHM_ASSERT(ReadyMatchesCount, push_ready_o == (count < PTR_W'(DEPTH)))
   `BHM_ASSERT(TailSlotFree, push_ready_o |-> !pending_q[tail_idx])
   `BHM_ASSERT(GrantOnlyRequested, req_gnt_i |-> $past(req_valid_o))
   `BHM_ASSERT(IssuedNotOffered, req_valid_o |-> !issued_q[req_idx_q])

@@ -141,6 +141,7 @@ module bhm_phy_port
 
   // source of the command chosen this cycle
   logic replay_issue;
+  logic replay_active_next;
   logic replay_issue_replay;
   logic choice_replay;
   logic choice_recovery;
@@ -381,6 +382,7 @@ module bhm_phy_port
       .fwd_credit_ok_i(fwd_credit_ok_o),
       .skip_i         (skip),
       .active_o       (replay_active_o),
+      .active_next_o  (replay_active_next),
       .issue_o        (replay_issue),
       .issue_replay_o (replay_issue_replay),
       .row_cmd_o      (replay_row_cmd_o),
@@ -424,15 +426,13 @@ module bhm_phy_port
       };
 
   // read return
-  rd_tag_t                                align_tag;
-  logic                                   rd_stray;
-  logic                                   rd_empty;
-  logic                                   merge_push;
-  merge_req_t                             merge_in;
-  logic                                   merge_full;
-  logic                                   merge_empty;
-
-  logic       [$clog2(MERGE_DEPTH+1)-1:0] unused_merge_count;
+  rd_tag_t    align_tag;
+  logic       rd_stray;
+  logic       rd_empty;
+  logic       merge_push;
+  merge_req_t merge_in;
+  logic       merge_full;
+  logic       merge_empty;
 
   assign align_tag = '{
           fwd: align_fwd,
@@ -496,23 +496,38 @@ module bhm_phy_port
 
   // A line ends at most every second cycle and the write buffer serves each
   // pseudo channel at least every second cycle, so two entries never overflow.
-  bhm_fifo #(
-      .WIDTH($bits(merge_req_t)),
-      .DEPTH(MERGE_DEPTH)
-  ) u_merge_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (merge_push),
-      .data_i (merge_in),
-      .pop_i  (merge_valid_o && merge_ready_i),
-      .data_o (merge_req_o),
-      .full_o (merge_full),
-      .empty_o(merge_empty),
-      .count_o(unused_merge_count)
-  );
+  // The oldest request always waits in the first slot and the others move down
+  // behind it, so that the wide request leaves a register without a read select.
+  localparam int unsigned MERGE_COUNT_W = $clog2(MERGE_DEPTH + 1);
 
+  merge_req_t [  MERGE_DEPTH-1:0] merge_slot_q;
+  merge_req_t [  MERGE_DEPTH-1:0] merge_shift;
+  logic       [MERGE_COUNT_W-1:0] merge_count_q;
+  logic       [MERGE_COUNT_W-1:0] merge_place;
+  logic                           merge_pop;
+  logic                           merge_take;
+
+  assign merge_full    = merge_count_q == MERGE_COUNT_W'(MERGE_DEPTH);
+  assign merge_empty   = merge_count_q == '0;
   assign merge_valid_o = !merge_empty;
+  assign merge_req_o   = merge_slot_q[0];
+  assign merge_pop     = merge_valid_o && merge_ready_i;
+  assign merge_take    = merge_push && !merge_full;
+  assign merge_place   = merge_count_q - MERGE_COUNT_W'(merge_pop);
+  assign merge_shift   = merge_slot_q >> $bits(merge_req_t);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) merge_count_q <= '0;
+    else merge_count_q <= merge_count_q + MERGE_COUNT_W'(merge_take) - MERGE_COUNT_W'(merge_pop);
+  end
+
+  // slots need no reset, they are only read behind the count
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < MERGE_DEPTH; s++) begin
+      if (merge_take && 32'(merge_place) == s) merge_slot_q[s] <= merge_in;
+      else if (merge_pop) merge_slot_q[s] <= merge_shift[s];
+    end
+  end
 
   // wrapping event counters
   logic [    COUNT_W-1:0] act_count_q;
@@ -547,8 +562,21 @@ module bhm_phy_port
       };
 
   assign hold_o = replay_active_o;
-  assign recovering_o = replay_active_o || launch_replay_q || launch_recovery_q ||
-      align_replay_q || align_recovery_q || pin_replay_q || pin_recovery_q;
+
+  // The flag is registered from the next values of its terms, so that the port is driven by a
+  // flop of its own and not by the replay state that fans out across the channel.
+  logic recovering_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recovering_q <= 1'b0;
+    end else begin
+      recovering_q <= replay_active_next || choice_replay || choice_recovery ||
+          launch_replay_q || launch_recovery_q || align_replay_q || align_recovery_q;
+    end
+  end
+
+  assign recovering_o = recovering_q;
 
   // write data leaves the pins WL + 1 cycles after its record, so the port is idle for an
   // update or power step only once that burst has gone
@@ -598,7 +626,12 @@ module bhm_phy_port
   // write data and the cache
   `BHM_ASSERT(WholeWordsOnly, align_data_write |-> whole_words(wdb_rd_ben_i))
   `BHM_ASSERT(MergeNoOverflow, !(merge_push && merge_full))
+  `BHM_ASSERT(
+      RecoveringMatches,
+      recovering_q == (replay_active_o || launch_replay_q || launch_recovery_q || align_replay_q || align_recovery_q || pin_replay_q || pin_recovery_q))
   `BHM_ASSERT(MergeValidHeld, merge_valid_o && !merge_ready_i |=> merge_valid_o)
+  `BHM_ASSERT(MergeRequestHeld, merge_valid_o && !merge_ready_i |=> $stable(merge_req_o))
+  `BHM_ASSERT(MergeCountInRange, merge_count_q <= MERGE_COUNT_W'(MERGE_DEPTH))
   `BHM_ASSERT(WritebackOneBurst, align_writeback |-> col_align_q.first && col_align_q.last)
   `BHM_ASSERT(WritebackNeverAuto, align_writeback |-> col_align_q.op == COL_WR)
   `BHM_ASSERT(

@@ -430,6 +430,18 @@ module bhm_power
     end
   end
 
+  // An update window stays open under the same terms that keep its state in the sequence,
+  // taken here from the state register alone to keep the idle inputs off the window count.
+  logic window_stay;
+
+  always_comb begin
+    unique case (state_q)
+      ST_UPD_PHY: window_stay = phy_upd_req_i && !window_done && !ref_urgent;
+      ST_UPD_CTL: window_stay = !(ctl_ack_seen_q && !ctl_upd_ack_i) && !window_done && !ref_urgent;
+      default: window_stay = 1'b0;
+    endcase
+  end
+
   // idle counters and the update timers
   always_comb begin
     pd_count_d = '0;
@@ -445,7 +457,7 @@ module bhm_power
     end
 
     window_d = '0;
-    if (state_q inside {ST_UPD_PHY, ST_UPD_CTL} && state_d == state_q) begin
+    if (window_stay) begin
       window_d = (window_q == '1) ? window_q : window_q + 1'b1;
     end
 
@@ -563,6 +575,8 @@ module bhm_power
   `BHM_COVER(EntryCompletedAfterPause, pause_q && !none_taken)
   `BHM_COVER(EntryWaitsForScrubOffer, sr_pending && scrub_hold_q && !scrub_idle_i)
   `BHM_COVER(Overrun, overrun_q)
+  `BHM_ASSERT(WindowStayMatches,
+              window_stay == (state_q inside {ST_UPD_PHY, ST_UPD_CTL} && state_d == state_q))
   `BHM_COVER(WindowClosedByRefresh, (phy_upd_ack_o || ctl_upd_req_o) && ref_urgent && !window_done)
 
 endmodule

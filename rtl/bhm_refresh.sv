@@ -471,7 +471,7 @@ module bhm_refresh
     pick_mask = '0;
     for (int t = TIERS - 1; t >= 0; t--) begin
       tier_found[t] = tier[t] != '0;
-      if (tier_found[t]) pick_mask = NUM_BANKS'(1) << first_bank(tier[t]);
+      if (tier_found[t]) pick_mask = NUM_BANKS'(lowest_onehot(LOWEST_W'(tier[t])));
     end
     pick_valid = tier_found != '0;
   end

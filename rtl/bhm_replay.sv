@@ -49,6 +49,7 @@ module bhm_replay
 
     // recovery and replay commands for the command mux
     output logic       active_o,
+    output logic       active_next_o,
     output logic       issue_o,
     output logic       issue_replay_o,
     output row_cmd_t   row_cmd_o,
@@ -404,6 +405,7 @@ module bhm_replay
   end
 
   assign active_o       = state_q != ST_IDLE;
+  assign active_next_o  = state_d != ST_IDLE;
   assign issue_o        = issue;
   assign issue_replay_o = issue_replay;
 

@@ -18,15 +18,21 @@ module bhm_rr_arb
   // mask of requesters above the last grant
   logic [N-1:0] mask_q, mask_d;
   logic [N-1:0] masked_req;
+  logic [N-1:0] above_masked;
+  logic [N-1:0] above_all;
   logic [N-1:0] pick_masked;
   logic [N-1:0] pick_all;
+  logic         masked_any;
 
   // both picks are formed side by side so that the select comes last
-  assign masked_req  = req_i & mask_q;
-  assign pick_masked = N'(lowest_onehot(LOWEST_W'(masked_req)));
-  assign pick_all    = N'(lowest_onehot(LOWEST_W'(req_i)));
-  assign gnt_o       = (masked_req != '0) ? pick_masked : pick_all;
-  assign valid_o     = req_i != '0;
+  assign masked_req   = req_i & mask_q;
+  assign masked_any   = masked_req != '0;
+  assign above_masked = N'(above_lowest(LOWEST_W'(masked_req)));
+  assign above_all    = N'(above_lowest(LOWEST_W'(req_i)));
+  assign pick_masked  = masked_req & ~above_masked;
+  assign pick_all     = req_i & ~above_all;
+  assign gnt_o        = masked_any ? pick_masked : pick_all;
+  assign valid_o      = req_i != '0;
 
   // the grant is one-hot, so an OR of the granted indices encodes it
   always_comb begin
@@ -36,10 +42,12 @@ module bhm_rr_arb
     end
   end
 
+  // the requesters above a grant are those above the lowest request it was taken from,
+  // so the new mask comes from the same prefix as the pick and not from the grant
   always_comb begin
     mask_d = mask_q;
     if (advance_i && valid_o) begin
-      mask_d = N'(above_lowest(LOWEST_W'(gnt_o)));
+      mask_d = masked_any ? above_masked : above_all;
     end
   end
 
@@ -52,5 +60,6 @@ module bhm_rr_arb
   `BHM_ASSERT(GrantOneHot, $onehot0(gnt_o))
   `BHM_ASSERT(GrantOnlyRequested, (gnt_o & ~req_i) == '0)
   `BHM_ASSERT(GrantWhenRequested, (req_i != '0) == (gnt_o != '0))
+  `BHM_ASSERT(MaskAboveGrant, advance_i && valid_o |-> mask_d == N'(above_lowest(LOWEST_W'(gnt_o))))
 
 endmodule

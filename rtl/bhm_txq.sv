@@ -202,30 +202,38 @@ module bhm_txq
 
   assign retire_span = ENTRY_SPAN'(retire);
 
-  // host allocation
-  logic              ins_fire;
-  logic [HOST_W-1:0] alloc_host;
-  logic [QIDX_W-1:0] alloc_idx;
+  // host allocation, the lowest free entry
+  logic                   ins_fire;
+  logic [QUEUE_DEPTH-1:0] alloc_host_onehot;
+  logic [     HOST_W-1:0] alloc_host;
+  logic [     QIDX_W-1:0] alloc_idx;
+
+  assign alloc_host_onehot = QUEUE_DEPTH'(lowest_onehot(LOWEST_W'(~valid_q[QUEUE_DEPTH-1:0])));
 
   always_comb begin
     alloc_host = '0;
-    for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
-      if (!valid_q[i]) alloc_host = HOST_W'(i);
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      alloc_host = alloc_host | ({HOST_W{alloc_host_onehot[i]}} & HOST_W'(i));
     end
   end
 
   // internal allocation; a scrub line takes the insert cycle, a write-back shares it
-  logic              int_scrub;
-  logic              int_fire;
-  logic              scrub_fire;
-  logic              wb_fire;
-  logic [ INT_W-1:0] alloc_int;
-  logic [QIDX_W-1:0] alloc_int_idx;
+  logic                   int_scrub;
+  logic                   int_fire;
+  logic                   scrub_fire;
+  logic                   wb_fire;
+  logic [INT_ENTRIES-1:0] alloc_int_onehot;
+  logic [      INT_W-1:0] alloc_int;
+  logic [     QIDX_W-1:0] alloc_int_idx;
+
+  assign alloc_int_onehot = INT_ENTRIES'(lowest_onehot(
+      LOWEST_W'(~valid_q[NUM_ENTRIES-1:QUEUE_DEPTH])
+  ));
 
   always_comb begin
     alloc_int = '0;
-    for (int i = INT_ENTRIES - 1; i >= 0; i--) begin
-      if (!valid_q[QUEUE_DEPTH+i]) alloc_int = INT_W'(i);
+    for (int unsigned i = 0; i < INT_ENTRIES; i++) begin
+      alloc_int = alloc_int | ({INT_W{alloc_int_onehot[i]}} & INT_W'(i));
     end
   end
 
@@ -248,65 +256,95 @@ module bhm_txq
   logic                cam_write;
   logic [  BANK_W-1:0] key_bank;
   logic [ROW_BITS-1:0] key_row;
-  logic [  SLOT_W-1:0] key_slot;
 
   assign cam_fire  = ins_fire || scrub_fire;
   assign cam_write = scrub_fire || ins_req_i.write;
   assign key_bank  = scrub_fire ? int_req_i.bank[BANK_W-1:0] : ins_req_i.bank[BANK_W-1:0];
   assign key_row   = scrub_fire ? int_req_i.row[ROW_BITS-1:0] : ins_req_i.row[ROW_BITS-1:0];
-  assign key_slot  = scrub_fire ? int_req_i.slot : ins_req_i.slot;
 
-  // line and check-group match
-  logic [NUM_ENTRIES-1:0] line_match;
-  logic [NUM_ENTRIES-1:0] group_match;
-  logic [NUM_ENTRIES-1:0] pred_onehot;
-  logic [NUM_ENTRIES-1:0] last_write_onehot;
+  // Line and check-group match. A host line and a scrub line never insert in the same cycle,
+  // so each request is compared with every entry on its own, and the host compare does not
+  // wait for the internal request and the select between the two.
+  localparam int unsigned KEY_HOST = 0;
+  localparam int unsigned KEY_INT = 1;
+  localparam int unsigned NUM_KEYS = 2;
+
+  logic [NUM_KEYS-1:0][     BANK_W-1:0] keys_bank;
+  logic [NUM_KEYS-1:0][   ROW_BITS-1:0] keys_row;
+  logic [NUM_KEYS-1:0][     SLOT_W-1:0] keys_slot;
+  logic [NUM_KEYS-1:0][NUM_ENTRIES-1:0] keys_group;
+  logic [NUM_KEYS-1:0][NUM_ENTRIES-1:0] keys_pred;
+  logic [NUM_KEYS-1:0][NUM_ENTRIES-1:0] keys_last_write;
+  logic [NUM_KEYS-1:0][     QIDX_W-1:0] keys_pred_idx;
+  logic [NUM_KEYS-1:0][     QIDX_W-1:0] keys_last_write_idx;
+
+  assign keys_bank = {int_req_i.bank[BANK_W-1:0], ins_req_i.bank[BANK_W-1:0]};
+  assign keys_row  = {int_req_i.row[ROW_BITS-1:0], ins_req_i.row[ROW_BITS-1:0]};
+  assign keys_slot = {int_req_i.slot, ins_req_i.slot};
 
   always_comb begin
-    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      group_match[i] = in_cam[i] &&
-          entry_q[i].bank[BANK_W-1:0] == key_bank &&
-          entry_q[i].row[ROW_BITS-1:0] == key_row &&
-          entry_q[i].slot[SLOT_W-1:GROUP_LSB] == key_slot[SLOT_W-1:GROUP_LSB];
-      line_match[i] = group_match[i] && entry_q[i].slot[GROUP_LSB-1:0] == key_slot[GROUP_LSB-1:0];
-      pred_onehot[i] = line_match[i] && tail_q[i];
-      last_write_onehot[i] = line_match[i] && write_tail_q[i];
+    for (int unsigned k = 0; k < NUM_KEYS; k++) begin
+      keys_pred_idx[k]       = '0;
+      keys_last_write_idx[k] = '0;
+      for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+        logic line;
+        keys_group[k][i] = in_cam[i] &&
+            entry_q[i].bank[BANK_W-1:0] == keys_bank[k] &&
+            entry_q[i].row[ROW_BITS-1:0] == keys_row[k] &&
+            entry_q[i].slot[SLOT_W-1:GROUP_LSB] == keys_slot[k][SLOT_W-1:GROUP_LSB];
+        line = keys_group[k][i] && entry_q[i].slot[GROUP_LSB-1:0] == keys_slot[k][GROUP_LSB-1:0];
+        keys_pred[k][i] = line && tail_q[i];
+        keys_last_write[k][i] = line && write_tail_q[i];
+        keys_pred_idx[k] = keys_pred_idx[k] | ({QIDX_W{keys_pred[k][i]}} & QIDX_W'(i));
+        keys_last_write_idx[k] = keys_last_write_idx[k] |
+            ({QIDX_W{keys_last_write[k][i]}} & QIDX_W'(i));
+      end
     end
   end
 
-  logic [   QIDX_W-1:0] pred_new_idx;
-  logic [   QIDX_W-1:0] last_write_idx;
-  logic                 last_write_full;
-  logic                 last_write_idle;
+  // match of the ordered insert
+  logic [NUM_ENTRIES-1:0] pred_onehot;
+  logic [NUM_ENTRIES-1:0] last_write_onehot;
+  logic [     QIDX_W-1:0] pred_new_idx;
+  logic [     QIDX_W-1:0] last_write_idx;
+
+  assign pred_onehot = scrub_fire ? keys_pred[KEY_INT] : keys_pred[KEY_HOST];
+  assign last_write_onehot = scrub_fire ? keys_last_write[KEY_INT] : keys_last_write[KEY_HOST];
+  assign pred_new_idx = scrub_fire ? keys_pred_idx[KEY_INT] : keys_pred_idx[KEY_HOST];
+  assign last_write_idx = scrub_fire ? keys_last_write_idx[KEY_INT] : keys_last_write_idx[KEY_HOST];
+
+  // buffer slot of the host line's last write
   logic [WDB_IDX_W-1:0] last_write_wdb;
 
   always_comb begin
-    pred_new_idx    = '0;
-    last_write_idx  = '0;
-    last_write_full = 1'b0;
-    last_write_idle = 1'b0;
-    last_write_wdb  = '0;
+    last_write_wdb = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      pred_new_idx = pred_new_idx | ({QIDX_W{pred_onehot[i]}} & QIDX_W'(i));
-      last_write_idx = last_write_idx | ({QIDX_W{last_write_onehot[i]}} & QIDX_W'(i));
-      last_write_full = last_write_full || (last_write_onehot[i] && entry_q[i].full);
-      last_write_idle = last_write_idle ||
-          (last_write_onehot[i] && entry_q[i].phase == BURST_DATA0);
-      last_write_wdb = last_write_wdb | ({WDB_IDX_W{last_write_onehot[i]}} & entry_q[i].wdb_idx);
+      last_write_wdb = last_write_wdb |
+          ({WDB_IDX_W{keys_last_write[KEY_HOST][i]}} & entry_q[i].wdb_idx);
     end
   end
 
-  // a read attaches to a fully strobed write that has not started
-  logic ins_full;
-  logic ins_whole;
-  logic ins_attach;
-  logic ins_pred;
+  // A read attaches to a fully strobed write that has not started. The last write of a line is
+  // one entry at most, so the attach is formed per entry from that entry's own state, without
+  // waiting for the index and flags gathered from all of them.
+  logic                   ins_full;
+  logic                   ins_whole;
+  logic                   ins_attach;
+  logic                   ins_pred;
+  logic [NUM_ENTRIES-1:0] attach_to;
 
   assign ins_whole = ins_req_i.word_part == '0;
-  assign ins_full = (&ins_req_i.word_full) && ins_whole;
-  assign ins_pred = pred_onehot != '0;
-  assign ins_attach = ins_fire && !ins_req_i.write && last_write_onehot != '0 &&
-      last_write_full && last_write_idle;
+  assign ins_full  = (&ins_req_i.word_full) && ins_whole;
+  assign ins_pred  = keys_pred[KEY_HOST] != '0;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      attach_to[i] = ins_fire && !ins_req_i.write && keys_last_write[KEY_HOST][i] && entry_q[i].full &&
+          entry_q[i].phase == BURST_DATA0;
+    end
+  end
+
+  assign ins_attach = attach_to != '0;
 
   // row hits of the new lines
   logic ins_hit;
@@ -314,7 +352,8 @@ module bhm_txq
   logic int_hit;
 
   always_comb begin
-    ins_hit = bank_open_i[key_bank] && !closing_q[key_bank] && open_row_i[key_bank] == key_row;
+    ins_hit = bank_open_i[keys_bank[KEY_HOST]] && !closing_q[keys_bank[KEY_HOST]] &&
+        open_row_i[keys_bank[KEY_HOST]] == keys_row[KEY_HOST];
     ins_conflict = bank_open_i[key_bank] && open_row_i[key_bank] != key_row;
     int_hit = bank_open_i[int_req_i.bank[BANK_W-1:0]] &&
         !closing_q[int_req_i.bank[BANK_W-1:0]] &&
@@ -333,7 +372,7 @@ module bhm_txq
     ins_entry.full = ins_req_i.write && ins_full;
     ins_entry.fwd = ins_attach;
     ins_entry.row_hit = ins_hit;
-    ins_entry.check_shared = group_match != '0;
+    ins_entry.check_shared = keys_group[KEY_HOST] != '0;
     ins_entry.phase = BURST_DATA0;
     ins_entry.rmw = ins_req_i.write && !ins_whole ? RMW_READ : RMW_NONE;
     ins_entry.bank = MAX_BANK_W'(ins_req_i.bank[BANK_W-1:0]);
@@ -351,7 +390,7 @@ module bhm_txq
     int_entry.etype = int_scrub ? ENTRY_SCRUB : ENTRY_CHECK_WB;
     int_entry.write = !int_scrub;
     int_entry.row_hit = int_hit;
-    int_entry.check_shared = int_scrub && group_match != '0;
+    int_entry.check_shared = int_scrub && keys_group[KEY_INT] != '0;
     int_entry.phase = BURST_DATA0;
     int_entry.rmw = int_scrub ? RMW_READ : RMW_NONE;
     int_entry.bank = MAX_BANK_W'(int_req_i.bank[BANK_W-1:0]);
@@ -392,7 +431,7 @@ module bhm_txq
   assign attach_cancel   = attach_q && issue_q && issue_write_first_q &&
       issue_entry_q == attach_src_q;
   assign attach_undo_d = ins_attach && is_col && col_is_write && col_issue_i.first &&
-      col_issue_i.qidx == last_write_idx;
+      col_issue_i.qidx == keys_last_write_idx[KEY_HOST];
   assign attach_late = attach_q && is_col && col_is_write && col_issue_i.first &&
       col_issue_i.qidx == attach_src_q;
 
@@ -419,6 +458,42 @@ module bhm_txq
       attach_entry_q      <= alloc_idx;
       attach_src_q        <= last_write_idx;
       attach_undo_q       <= attach_undo_d ? NUM_ENTRIES'(1) << alloc_idx : '0;
+    end
+  end
+
+  // Forward counts. An attach is held in a flag of its own for a cycle and added to the count
+  // in the next, so that the attach goes straight to a register and the adder sees registered
+  // terms only. The count of attached reads is the sum of the two.
+  logic [NUM_ENTRIES-1:0]              fwd_added_q;
+  logic [NUM_ENTRIES-1:0]              fwd_added_d;
+  logic [NUM_ENTRIES-1:0][COUNT_W-1:0] fwd_count_next;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      logic [1:0] drop;
+      drop = 2'(fwd_release && 32'(fwd_release_src) == i) +
+          2'(attach_cancel && 32'(attach_src_q) == i) + 2'(attach_late && 32'(attach_src_q) == i);
+      fwd_count_next[i] = fwd_count_q[i] + COUNT_W'(fwd_added_q[i]) - COUNT_W'(drop);
+    end
+  end
+
+  // Entries taken by the inserts, one-hot. The hit of a new line is cleared by an auto-precharge
+  // of its bank in the same way as that of a held line, each from its own bank compare, so the
+  // compare does not wait for the insert select.
+  logic [NUM_ENTRIES-1:0] ins_at;
+  logic [NUM_ENTRIES-1:0] int_at;
+  logic [NUM_ENTRIES-1:0] auto_close;
+  logic                   ins_auto_close;
+  logic                   int_auto_close;
+
+  assign ins_at = ins_fire ? NUM_ENTRIES'(alloc_host_onehot) : '0;
+  assign int_at = int_fire ? {alloc_int_onehot, QUEUE_DEPTH'(0)} : '0;
+  assign ins_auto_close = issue_auto_q && ins_req_i.bank[BANK_W-1:0] == issue_bank_q;
+  assign int_auto_close = issue_auto_q && int_req_i.bank[BANK_W-1:0] == issue_bank_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      auto_close[i] = issue_auto_q && entry_q[i].bank[BANK_W-1:0] == issue_bank_q;
     end
   end
 
@@ -460,45 +535,45 @@ module bhm_txq
         entry_d[i].phase = BURST_DATA0;
       end
 
-      if (fwd_release && 32'(fwd_release_src) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
-      if (attach_cancel && 32'(attach_src_q) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
+      fwd_count_d[i] = fwd_count_next[i];
+      fwd_added_d[i] = attach_to[i];
       if (attach_cancel && 32'(attach_entry_q) == i) entry_d[i].fwd = 1'b0;
-      if (attach_late && 32'(attach_src_q) == i) fwd_count_d[i] = fwd_count_d[i] - 1'b1;
       if (attach_late && 32'(attach_entry_q) == i) entry_d[i].fwd = 1'b0;
-      if (ins_attach && 32'(last_write_idx) == i) fwd_count_d[i] = fwd_count_d[i] + 1'b1;
 
       if (cam_fire && pred_onehot[i]) tail_d[i] = 1'b0;
       if (cam_fire && cam_write && last_write_onehot[i]) write_tail_d[i] = 1'b0;
       entry_d[i].starving = age_q[i] >= cfg_sched_i.age_cap;
+      if (auto_close[i]) entry_d[i].row_hit = 1'b0;
 
-      if (ins_fire && 32'(alloc_idx) == i) begin
-        valid_d[i]      = 1'b1;
-        entry_d[i]      = ins_entry;
-        pred_valid_d[i] = ins_pred;
-        pred_idx_d[i]   = pred_new_idx;
-        tail_d[i]       = 1'b1;
-        write_tail_d[i] = ins_req_i.write;
-        done_d[i]       = 1'b0;
-        fwd_src_d[i]    = last_write_idx;
-        fwd_count_d[i]  = '0;
-        age_d[i]        = '0;
+      if (ins_at[i]) begin
+        valid_d[i]         = 1'b1;
+        entry_d[i]         = ins_entry;
+        entry_d[i].row_hit = ins_entry.row_hit && !ins_auto_close;
+        pred_valid_d[i]    = ins_pred;
+        pred_idx_d[i]      = keys_pred_idx[KEY_HOST];
+        tail_d[i]          = 1'b1;
+        write_tail_d[i]    = ins_req_i.write;
+        done_d[i]          = 1'b0;
+        fwd_src_d[i]       = keys_last_write_idx[KEY_HOST];
+        fwd_count_d[i]     = '0;
+        fwd_added_d[i]     = 1'b0;
+        age_d[i]           = '0;
       end
 
-      if (int_fire && 32'(alloc_int_idx) == i) begin
-        valid_d[i]      = 1'b1;
-        entry_d[i]      = int_entry;
-        pred_valid_d[i] = int_scrub && ins_pred;
-        pred_idx_d[i]   = pred_new_idx;
-        tail_d[i]       = int_scrub;
-        write_tail_d[i] = int_scrub;
-        done_d[i]       = 1'b0;
-        fwd_src_d[i]    = '0;
-        fwd_count_d[i]  = '0;
-        age_d[i]        = '0;
+      if (int_at[i]) begin
+        valid_d[i]         = 1'b1;
+        entry_d[i]         = int_entry;
+        entry_d[i].row_hit = int_entry.row_hit && !int_auto_close;
+        pred_valid_d[i]    = int_scrub && keys_pred[KEY_INT] != '0;
+        pred_idx_d[i]      = pred_new_idx;
+        tail_d[i]          = int_scrub;
+        write_tail_d[i]    = int_scrub;
+        done_d[i]          = 1'b0;
+        fwd_src_d[i]       = '0;
+        fwd_count_d[i]     = '0;
+        fwd_added_d[i]     = 1'b0;
+        age_d[i]           = '0;
       end
-
-      // a new line takes its hit from the table, which has already seen the last row command
-      if (issue_auto_q && entry_d[i].bank[BANK_W-1:0] == issue_bank_q) entry_d[i].row_hit = 1'b0;
     end
   end
 
@@ -548,6 +623,7 @@ module bhm_txq
       done_q       <= '0;
       fwd_src_q    <= '0;
       fwd_count_q  <= '0;
+      fwd_added_q  <= '0;
       age_q        <= '0;
       closing_q    <= '0;
       wr_pending_q <= '0;
@@ -564,6 +640,7 @@ module bhm_txq
       done_q       <= done_d;
       fwd_src_q    <= fwd_src_d;
       fwd_count_q  <= fwd_count_d;
+      fwd_added_q  <= fwd_added_d;
       age_q        <= age_d;
       closing_q    <= closing_d;
       wr_pending_q <= wr_pending_d;
@@ -592,11 +669,7 @@ module bhm_txq
   // age order; a write-back inserted with a host line counts as the older
   logic [NUM_ENTRIES-1:0] alloc_vector;
 
-  always_comb begin
-    alloc_vector = '0;
-    if (ins_fire) alloc_vector[ENTRY_W'(alloc_host)] = 1'b1;
-    if (int_fire) alloc_vector[QUEUE_DEPTH+32'(alloc_int)] = 1'b1;
-  end
+  assign alloc_vector = ins_at | int_at;
 
   bhm_age_matrix #(
       .N(NUM_ENTRIES)
@@ -609,14 +682,29 @@ module bhm_txq
       .older_o(older_o)
   );
 
+  // The bank of every entry is also kept decoded, from its insert, so that the bank summaries
+  // read flops of their own and not the bank fields that the scheduler's masks load heavily.
+  logic [NUM_ENTRIES-1:0][NUM_BANKS-1:0] bank_onehot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_onehot_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+        if (ins_at[i]) bank_onehot_q[i] <= NUM_BANKS'(1) << ins_req_i.bank[BANK_W-1:0];
+        else if (int_at[i]) bank_onehot_q[i] <= NUM_BANKS'(1) << int_req_i.bank[BANK_W-1:0];
+      end
+    end
+  end
+
   // bank summaries
   always_comb begin
     queued_hits_o = '0;
     queued_any_o  = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       if (pending[i]) begin
-        queued_any_o[entry_q[i].bank[BANK_W-1:0]] = 1'b1;
-        if (entry_q[i].row_hit) queued_hits_o[entry_q[i].bank[BANK_W-1:0]] = 1'b1;
+        queued_any_o = queued_any_o | bank_onehot_q[i];
+        if (entry_q[i].row_hit) queued_hits_o = queued_hits_o | bank_onehot_q[i];
       end
     end
 
@@ -634,7 +722,7 @@ module bhm_txq
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       entries_o[i] = entry_q[i];
       if (entry_q[i].write) begin
-        entries_o[i].ready = !pred_valid_q[i] && fwd_count_q[i] == '0;
+        entries_o[i].ready = !pred_valid_q[i] && fwd_count_q[i] == '0 && !fwd_added_q[i];
       end else begin
         entries_o[i].fwd   = entry_q[i].fwd && !attach_undo_q[i];
         entries_o[i].ready = entries_o[i].fwd || !pred_valid_q[i];
@@ -729,5 +817,11 @@ module bhm_txq
   `BHM_COVER(ScrubBehindHostWrite, scrub_fire && last_write_onehot != '0)
   `BHM_COVER(ReadRetried, rd_done_valid_i && rd_done_result_i == RD_RETRY)
   `BHM_COVER(MergeDone, merge_done_valid_i)
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry_checks
+    `BHM_ASSERT(ForwardCountNoWrap, fwd_count_q[i] != '1)
+    `BHM_ASSERT(BankDecoded,
+                valid_q[i] |-> bank_onehot_q[i] == NUM_BANKS'(1) << entry_q[i].bank[BANK_W-1:0])
+  end
 
 endmodule

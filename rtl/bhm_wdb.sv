@@ -83,22 +83,36 @@ module bhm_wdb
     return full;
   endfunction
 
-  // free slot map
+  function automatic logic [WDB_IDX_W-1:0] lowest_free(logic [DEPTH-1:0] free);
+    logic [WDB_IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (free[i]) idx = WDB_IDX_W'(i);
+    end
+    return idx;
+  endfunction
+
+  // Free slot map. The lowest free slot and the any-free flag are registered
+  // from the next map, to keep the 64-bit search off the scrub index and W
+  // ready outputs. The search runs on the map with and without the slot
+  // taken, and the W handshake and an empty line are applied after it.
   logic [DEPTH-1:0] free_q;
   logic [DEPTH-1:0] free_d;
+  logic [DEPTH-1:0] free_kept;
+  logic [DEPTH-1:0] free_taken;
+  logic [WDB_IDX_W-1:0] low_base;
+  logic [WDB_IDX_W-1:0] low_next;
+  logic any_base;
+  logic take_slot;
+  logic [WDB_IDX_W-1:0] alloc_idx_q;
+  logic slot_avail_q;
   logic [WDB_IDX_W-1:0] alloc_idx;
   logic slot_avail;
   logic alloc;
   logic scrub_alloc;
 
-  always_comb begin
-    alloc_idx = '0;
-    for (int i = DEPTH - 1; i >= 0; i--) begin
-      if (free_q[i]) alloc_idx = WDB_IDX_W'(i);
-    end
-  end
-
-  assign slot_avail = |free_q;
+  assign alloc_idx  = alloc_idx_q;
+  assign slot_avail = slot_avail_q;
 
   // merge arbitration
   logic [NUM_PC-1:0] merge_gnt;
@@ -179,14 +193,41 @@ module bhm_wdb
     end
   end
 
+  always_comb begin
+    free_kept = free_q;
+    free_taken = free_q;
+    free_taken[alloc_idx] = 1'b0;
+    for (int unsigned p = 0; p < NUM_PC; p++) begin
+      for (int unsigned f = 0; f < 2; f++) begin
+        if (free_valid_i[p][f]) begin
+          free_kept[free_idx_i[p][f]]  = 1'b1;
+          free_taken[free_idx_i[p][f]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign take_slot = alloc || scrub_alloc;
+  assign low_base  = take_slot ? lowest_free(free_taken) : lowest_free(free_kept);
+  assign any_base  = take_slot ? |free_taken : |free_kept;
+
+  always_comb begin
+    low_next = low_base;
+    if (empty_done && (!any_base || line_slot < low_base)) low_next = line_slot;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q       <= '1;
+      alloc_idx_q  <= '0;
+      slot_avail_q <= 1'b1;
       beat_count_q <= '0;
       cur_slot_q   <= '0;
       strb_acc_q   <= '0;
     end else begin
       free_q       <= free_d;
+      alloc_idx_q  <= low_next;
+      slot_avail_q <= any_base || empty_done;
       beat_count_q <= beat_count_d;
       cur_slot_q   <= cur_slot_d;
       strb_acc_q   <= strb_acc_d;
@@ -329,6 +370,8 @@ module bhm_wdb
   `BHM_ASSERT(EmptyLineOwnsSlot, empty_done && !first_beat |-> !free_q[line_slot])
 
   // slot map invariants
+  `BHM_ASSERT(LowestFreeFollowsMap, alloc_idx_q == lowest_free(free_q))
+  `BHM_ASSERT(AnyFreeFollowsMap, slot_avail_q == (|free_q))
   `BHM_ASSERT(AllocFromFree, (alloc || scrub_alloc) |-> free_q[alloc_idx])
   `BHM_ASSERT(BeatsInLine, line_valid_i |-> beat_count_q < line_beats_i)
   `BHM_ASSERT(DoneHasRoom, done_valid_o |-> done_ready_i)
