@@ -17,7 +17,13 @@ set height [expr {double([$master getHeight]) / $dbu}]
 set site 0.054
 set step 2.16
 set left [expr {ceil(($core_left + $halo_x) / $site) * $site}]
-set right [expr {floor(($core_right - $halo_x - $width) / $site) * $site}]
+# The right column's pins lie on its left edge, and the router closed them only with
+# that edge on an M5 track (0.012 um past a multiple of 0.048 um). On other site
+# positions it left M4 spacing and end-of-line faults at every pin, so the column
+# keeps to the positions that are on both grids, 0.432 um apart.
+set pin_grid 0.432
+set pin_offset 0.108
+set right [expr {floor(($core_right - $halo_x - $width - $pin_offset) / $pin_grid) * $pin_grid + $pin_offset}]
 set bottom [expr {ceil(($core_bottom + $halo_y) / $step) * $step}]
 set pitch [expr {ceil(($height + 2 * $halo_y) / $step) * $step}]
 

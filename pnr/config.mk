@@ -25,6 +25,17 @@ export SETUP_SLACK_MARGIN = 120
 export HOLD_REPAIR_SETUP_MARGIN = 120
 endif
 
+# The host port's AXI inputs reach flops straight from the port as well as
+# through the burst decode, and hold padding on the shared nets cost the AR
+# decode up to 600 ps, so the second hold repair there keeps 60 ps of setup
+# slack. Its clock tree reaches the flops about 400 ps after the edge, which
+# leaves the output paths the least room, so repair there keeps 50 ps of
+# setup slack.
+ifeq ($(PNR_UNIT),bhm_host_port)
+export SETUP_SLACK_MARGIN = 50
+export HOLD_REPAIR_SETUP_MARGIN = 60
+endif
+
 # setup at the slow corner, hold checked at both
 export CORNER = WC
 export CORNERS = WC BC
