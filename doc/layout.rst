@@ -80,7 +80,7 @@ the cache smaller, and it is laid out as it is.
      - reduced
      -
 
-The wrapper ``bhm_top`` is not laid out, and the whole design (560,128 cells
+The wrapper ``bhm_top`` is not laid out, and the whole design (576,198 cells
 in synthesis) has not been laid out in one piece. ``make pnr-bhm_pc`` lays out
 one pseudo channel whole at the default sizes (16 banks, queue depth 64), so
 that the paths between its queue, scheduler, tracker, cache, refresh engine,
@@ -88,11 +88,12 @@ deadline queue and PHY port are timed with their real registers. Only its own
 ports take the unit budgets below. The other paths between units are covered
 by those budgets, except for chains through more than one unit.
 
-``make pnr-bhm_pc`` passes with the settings and RTL in the repository, and
-its routed netlist is proved equal to its RTL. The table gives that run and
-the three before it, all with ``PNR_CORES`` at 2 and with the same
-constraints, the first on a shared machine of 8 cores and the others on one
-of 6. The run time is the wall time of the
+``make pnr-bhm_pc`` passes on the RTL in the tree, with the settings in the
+repository, and its routed netlist was proved equal to that RTL. The table
+gives that run and the four before it, all with ``PNR_CORES`` at 2 and with
+the same constraints, the first on a shared machine of 8 cores and the others
+on one of 6. The current run shared the machine with other layouts and test
+runs, which shows in its run time. The run time is the wall time of the
 target from synthesis to the end of the proof, or to the failed check.
 
 .. list-table::
@@ -110,6 +111,17 @@ target from synthesis to the end of the proof, or to the failed check.
      - Equivalence
      - Run time (min:s)
    * - current
+     - 244,364 / 362,564
+     - 357,620
+     - 70,557
+     - +51.6
+     - +60.7
+     - +509.7
+     - +12.9
+     - 0, 0
+     - proved
+     - 46:09
+   * - fourth
      - 240,321 / 352,907
      - 347,743
      - 68,729
@@ -168,7 +180,11 @@ run the refresh enable (the end of initialization, which never falls again
 before a reset) is registered inside ``bhm_pc``, so the refresh engine starts
 a cycle later and the port no longer reaches the command register in one
 cycle. The repair passes of this layout keep 120 ps of setup slack (below).
-The worst setup path at WC then has +87.9 ps.
+The worst setup path at WC then had +87.9 ps in the fourth run. The current
+run follows the decoded commands in flight, the scheduler's own command
+registers and the shortened paths of the queue, the cache, the deadline
+queue, the PHY port, the power sequencer and the refresh engine, and has
++51.6 ps.
 
 In the first run the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
 (-249.5 ps) were driven from the refresh engine's urgent request, whose path
@@ -252,12 +268,16 @@ The reset ``rst_ni`` is not buffered by synthesis, so it is not timed
 own synchronizer and is not timed either. Synthesis for layout aims 100 ps
 short of the clock, and repair in the flow keeps 20 ps of setup and hold
 margin, except that the whole pseudo channel keeps 120 ps of setup margin
-(see Units). The scheduler is synthesized at a higher effort than the other
+(see Units), and the host port keeps 50 ps in repair and 60 ps in its second
+hold repair (see Results). In a run of the host port with its AW burst queue
+at 20 ps in the second hold repair, hold buffers on the AXI input nets, which
+feed both the AR burst decode and flops straight from the port, left that
+decode 16.4 ps short of the clock. The scheduler is synthesized at a higher effort than the other
 units, which took 82 ps off its worst path in the synthesis estimate. Hold
 repair in the flow stops at a fifth of the instance count, so
 ``pnr/repair_hold.tcl`` repairs hold once more after the clock tree with a
-limit of 60 %, and with the setup margin of the pseudo channel where it
-applies. Units with wide ports take a pin on every routing track, and
+limit of 60 %, and with the setup margin of the pseudo channel or the host
+port where it applies. Units with wide ports take a pin on every routing track, and
 units with macros are placed at 30 % core utilization with a halo of 2 µm
 around each macro.
 
@@ -267,7 +287,10 @@ with their pins facing inward and on M4 tracks. Where the placer arranged
 them itself, at halos of 2, 4 and 10 µm, the router left 326, 779 and 1,087
 spacing faults and shorts on M4 at the pins of some of them, and at 2 µm the
 final report stopped on the shorts, because no parasitics could be
-extracted.
+extracted. The right column's pins lie on its left edge, which is placed on
+an M5 track. A run with that edge between two M5 tracks, where a smaller
+netlist had moved the core's edge, left 1,437 faults, 1,379 of them at those
+pins.
 
 Checks
 ======
@@ -285,18 +308,15 @@ Results
 =======
 
 The table gives the last run of each unit with the settings in ``pnr/``.
-The rows of ``bhm_temp_filter``, ``bhm_scrub``, ``bhm_power``,
-``bhm_retention``, ``bhm_errlog``, ``bhm_regs``, ``bhm_timing``,
-``bhm_dlq``, ``bhm_txq``, ``bhm_sched``, ``bhm_phy_port`` and ``bhm_cbc``
-were measured on one tree (commit 9f3fa41), one unit at a time, by
-``make pnr-NAME`` with ``PNR_CORES`` at 2 on a shared machine of 6 cores.
-The row of ``bhm_refresh`` was measured the same way on its current RTL,
-after the change to the REFpb granted once per-bank refresh is given up.
-The rows of ``bhm_init``, ``bhm_host_port`` and ``bhm_rob`` were taken on the
-same machine after the changes to the done flag, the insert register and the
-new head flag, with ``PNR_CORES`` at 1, 2 and 2. Each of these runs went
-through to the end of its proof. Cells are the placed standard cells without
-fill, including tap cells, buffers and hold buffers. Slacks are in
+The rows of ``bhm_temp_filter``, ``bhm_scrub``, ``bhm_retention``,
+``bhm_errlog`` and ``bhm_regs`` were measured on one tree (commit 9f3fa41),
+one unit at a time, by ``make pnr-NAME`` with ``PNR_CORES`` at 2 on a shared
+machine of 6 cores. The row of ``bhm_init`` was taken the same way after the
+change to its done flag, with ``PNR_CORES`` at 1. The other rows were
+measured the same way on the RTL of their units in the tree, while the
+machine was heavily loaded, which shows in the run times. Each of these runs
+went through to the end of its proof. Cells are the placed standard cells
+without fill, including tap cells, buffers and hold buffers. Slacks are in
 picoseconds, and the total negative slack was 0 wherever the worst slack is
 positive. The run time is the wall time of ``make pnr-NAME`` from synthesis
 to the end of the proof, and it changed with the load of the machine.
@@ -345,15 +365,15 @@ to the end of the proof, and it changed with the load of the machine.
      - proved
      - 0:28
    * - ``bhm_power``
-     - 1,196 / 1,836
-     - 505
-     - +335.8
-     - +30.7
-     - +652.4
-     - +19.8
+     - 1,206 / 1,836
+     - 506
+     - +338.6
+     - +25.0
+     - +659.8
+     - +18.1
      - 0, 0
      - proved
-     - 0:31
+     - 1:52
    * - ``bhm_retention``
      - 2,391 / 10,829 and 4 macros
      - 48,055
@@ -365,15 +385,15 @@ to the end of the proof, and it changed with the load of the machine.
      - proved
      - 1:03
    * - ``bhm_refresh``
-     - 2,989 / 5,382
-     - 1,062
-     - +54.3
-     - +24.8
-     - +261.6
-     - +16.1
+     - 2,964 / 5,349
+     - 1,049
+     - +48.2
+     - +24.7
+     - +258.6
+     - +16.2
      - 0, 0
      - proved
-     - 0:38
+     - 2:47
    * - ``bhm_errlog``
      - 5,464 / 8,866
      - 1,993
@@ -395,96 +415,112 @@ to the end of the proof, and it changed with the load of the machine.
      - proved
      - 0:59
    * - ``bhm_timing``
-     - 13,351 / 17,471
-     - 4,323
-     - +320.8
-     - +33.3
-     - +592.9
-     - +13.4
+     - 13,211 / 17,518
+     - 4,313
+     - +245.0
+     - +36.8
+     - +593.5
+     - +11.7
      - 0, 0
      - proved
-     - 0:55
+     - 1:17
    * - ``bhm_dlq``
-     - 18,442 / 26,551
-     - 5,589
-     - +199.1
-     - +66.4
-     - +573.7
-     - +19.7
+     - 18,390 / 26,357
+     - 5,582
+     - +229.1
+     - +62.9
+     - +589.2
+     - +19.1
      - 0, 0
      - proved
-     - 0:53
+     - 5:33
    * - ``bhm_txq``
-     - 21,609 / 32,396
-     - 7,142
-     - +83.0
-     - +43.7
-     - +526.6
-     - +9.0
+     - 23,048 / 35,088
+     - 7,666
+     - +115.3
+     - +33.8
+     - +538.7
+     - +12.7
      - 0, 0
      - proved
-     - 1:18
+     - 2:11
    * - ``bhm_sched``
-     - 21,982 / 32,999
-     - 6,683
-     - +42.3
-     - +38.5
-     - +501.6
-     - +20.2
+     - 22,858 / 34,286
+     - 6,944
+     - +52.1
+     - +27.3
+     - +495.2
+     - +18.3
      - 0, 0
      - proved
-     - 5:11
+     - 8:57
    * - ``bhm_host_port``
-     - 30,350 / 63,612 and 18 macros
-     - 31,455
-     - +41.2
-     - +33.1
-     - +465.8
-     - +17.6
+     - 34,177 / 74,368 and 18 macros
+     - 33,454
+     - +13.4
+     - +56.1
+     - +480.5
+     - +18.4
      - 0, 0
      - proved
-     - 2:20
+     - 9:52
    * - ``bhm_phy_port``
-     - 28,230 / 49,594
-     - 9,138
-     - +85.1
-     - +40.1
-     - +470.0
-     - +10.7
+     - 27,580 / 48,506
+     - 9,056
+     - +84.9
+     - +44.2
+     - +472.8
+     - +9.6
      - 0, 0
      - proved
-     - 1:19
+     - 7:20
    * - ``bhm_rob``
-     - 38,203 / 73,785 and 8 macros
-     - 26,813
-     - +49.3
-     - +75.2
-     - +536.2
-     - +18.8
+     - 37,934 / 72,682 and 8 macros
+     - 26,787
+     - +165.4
+     - +51.7
+     - +568.2
+     - +18.1
      - 0, 0
      - proved
-     - 6:28
+     - 9:35
    * - ``bhm_cbc``
-     - 46,699 / 68,170
-     - 14,496
-     - +155.6
-     - +40.9
-     - +513.5
-     - +11.6
+     - 46,026 / 67,637
+     - 14,439
+     - +155.1
+     - +41.3
+     - +509.1
+     - +11.8
      - 0, 0
      - proved
-     - 1:58
+     - 5:58
 
 Every one of the sixteen layouts passes every check on the RTL it was run
 on, and each was run on the RTL of its unit in the tree.
 
 The reorder buffer's layout lost 76 ps of WC setup to the new head flag taken
-off the pick (+49.3 ps against +125.1 ps). The same logic before its four
-copies of the flag were marked to keep gave +74.5 ps. A first form of that
-flag looked the tail match up under the index of each of the three write
-sources. It left 689 router DRC violations after five rounds, most of them
-spacing and shorts on M4, so it was not kept. The form in the tree takes the
-match under the one-hot vector of the written line instead.
+off the pick (+49.3 ps against +125.1 ps), and won it back when the
+round-robin arbiter took its next mask from the prefix of its pick instead
+of from the grant (+165.4 ps). A first form of the head flag looked the tail
+match up under the index of each of the three write sources. It left 689
+router DRC violations after five rounds, most of them spacing and shorts on
+M4, so it was not kept. The form in the tree takes the match under the
+one-hot vector of the written line instead.
+
+The host port's row was taken after the AW burst queue and the registered
+line count were added. Its clock tree reaches the flops 330 to 400 ps after
+the edge, which counts against every output path. With 20 ps of repair
+margin the layout missed WC setup by 25.7 ps at ``rob_alloc_valid_o``, on
+the path from the AR splitter's burst FIFO through the address map and the
+read room of the line's channel, and by 23.4 ps at the write buffer's lowest
+free slot. At 80 ps of margin the same RTL was still 3.2 ps short on that
+path after global routing. The splitter now holds the line address in one
+register, which takes the FIFO's read mux and the burst select off the map,
+and the path no longer shows among the worst. At 80 ps of margin that RTL
+left a write-buffer output 22.4 ps short after global routing, where
+repair was taken back, and at 50 ps it passed with the write buffer's
+strobe flags as the worst endpoint. The two runs at 80 ps were stopped
+after global routing.
 
 ``bhm_sched`` meets setup at WC because its commands leave it from the
 command register (``doc/microarchitecture.rst``, Command register). Before

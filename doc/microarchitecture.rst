@@ -65,11 +65,20 @@ Host port
 
 Each address channel has a ``bhm_axi_split``. At the handshake the splitter
 decodes the burst into its beat count, the beats per line, the beat cap of the
-first line and the wrap window, and stores it in a two-entry burst FIFO. It
-then presents one line per cycle with its ID, line address, beat count and a
-last-line flag, stepping the address inside the 4 KB page or inside the wrap
-window. FIXED bursts and WRAP bursts of up to 64 bytes are a single line. A
-longer WRAP burst that starts in the middle of a line visits that line twice.
+first line and the wrap window, and stores it in a two-entry burst FIFO. The
+AW splitter also has a 16-entry queue ahead of that FIFO, which takes the
+bursts that find the FIFO full or the queue not empty and moves its oldest
+burst into the FIFO whenever the FIFO has room. The splitter thus reads its
+burst through a two-way selection only, and the queue fills only with more
+than 16 bursts stored. The splitter presents one line per cycle with its ID,
+line address, beat count and a last-line flag, stepping the address inside
+the 4 KB page or inside the wrap window. The line address is held in a
+register of its own, so the address map sees no selection ahead of it. When
+the head burst finishes, the register takes the address of the burst behind
+it, which is the one last pushed into the two-entry FIFO or the one entering
+the FIFO in that cycle. FIXED bursts and WRAP bursts of up
+to 64 bytes are a single line. A longer WRAP burst that starts in the middle
+of a line visits that line twice.
 
 Each splitter output feeds a combinational ``bhm_addr_map``. Each field bit is
 a 34-to-1 selection from the line address, and each bank bit is then XORed
@@ -86,6 +95,12 @@ A write line waits in a four-entry line FIFO for its data. ``bhm_wdb`` accepts
 W beats only for the line at the head of that FIFO, so W is held until its AW
 has been split. The first beat of a line takes the lowest free slot of a
 64-bit free map, and each beat is written into the slot under its strobes.
+The index of the lowest free slot and a flag that any slot is free are
+registered from the map's next value, so the search over the map is not on
+an output path. The search runs on the map with the released slots, once
+with the current lowest slot taken and once without, and the W handshake,
+which decides whether that slot is taken, and an empty line's slot are
+applied after it.
 The strobe field of the slot is cleared by the first beat and accumulated by
 the later ones. At the last beat the request, with a full-word and a
 partial-word bit for each 64-bit word, goes to the four-entry write FIFO of its
@@ -145,13 +160,30 @@ nothing holds back the other channel only once its own FIFOs are full. The
 read splitter stops when its next line goes to a channel without read room,
 so a held channel absorbs four read lines. W stops when the line at the
 head of the write-line FIFO goes to a channel without write room, so a held
-channel absorbs four complete write lines, and AW stops once four more lines
-wait for their data. Write responses stay in AW order per ID, so a burst with
-a held write line keeps its entry of the response table, and so does every
-later burst of its ID. AW also stops once 16 bursts are open. Up to those
-limits, and whenever the lines of a direction
-do not alternate between the channels, the other channel keeps its rate of
-one line per cycle.
+channel absorbs four complete write lines. AW stops behind that line once
+four lines wait for their data (below). Write responses stay in AW order per
+ID, so a burst with a held write line keeps its entry of the response table,
+and so does every later burst of its ID. AW also stops once 16 bursts are
+open. Up to those limits, and whenever the lines of a direction do not
+alternate between the channels, the other channel keeps its rate of one line
+per cycle.
+
+The host port counts the write lines accepted on AW whose last beat has not
+arrived. The AW splitter registers the offset, length, size and burst type on
+the address channel in every cycle and gives from them the line count of
+the burst taken in the cycle before, one more than the line offset of the
+last beat from the first beat's line. The counter adds that count a cycle
+after the handshake, which keeps the AW ports off the counter, and loses one
+at every line's last beat. A flag registered with the counter tells whether it
+is four or more. AW is held while the head of the write-line FIFO is a line
+without room in its channel, which is the line that stops W, and either the
+flag is set or a burst was taken in the cycle before, whose lines the flag
+does not hold yet. Behind a stopped W, AW thus takes at most one burst in
+two cycles.
+The count includes the lines of bursts not yet split, so a burst taken while
+fewer than four lines wait is taken whole. The AW splitter stores more
+bursts than the response table opens, so it never stops AW by itself, and a
+master may send AW up to 16 bursts ahead of W.
 
 ``bhm_bresp`` opens the lowest free entry at each AW handshake and holds
 ``s_axi_awready_o`` low while all 16 entries are open. The entry index is
@@ -261,7 +293,11 @@ same compare on slot[4:2] sets the check-shared flag for the ECC datapath.
 A read attaches to the last write of its line when that write is full and has
 issued no burst. The read is ready at once, takes the buffer slot of the write
 and issues two forwarded bursts. The write counts its attached reads and is
-not ready until each has issued its last forwarded burst. The queue sees a
+not ready until each has issued its last forwarded burst. Because a line has
+at most one last write, the attach is decided per entry from that entry's own
+flags. The attach is held in a flag of the write for one cycle and added to
+the count in the next, so it goes straight to a register, and the write is
+ready only when both the flag and the count are clear. The queue sees a
 burst a cycle after its choice, so the write may already have a burst chosen
 when the read attaches. The attach is therefore checked against the write's
 first burst in the command register in the cycle of the insert and in the
@@ -489,7 +525,18 @@ is active, the register takes its commands instead of the scheduler's, so
 recovery, replay, initialization and power commands pass the same register and
 the same readiness correction. The refresh engine and the queue's burst and
 write-count updates take only the scheduler's own commands, so a replayed REF
-is not counted twice and a replayed burst does not advance its entry.
+is not counted twice and a replayed burst does not advance its entry. These own
+commands have registers of their own beside the command register, loaded with
+no command while the replay unit is active, so no replay flag gates them after
+the flops.
+
+Beside the commands, the register holds them decoded for the tracker: the
+one-hot bank of an ACT, PRE or REFpb, flags for an activation (ACT or REFpb), a
+channel command and a PREA, and the one-hot bank of an RD or WR with its read,
+write and auto-precharge flags. The decode is taken from each source of the
+choice ahead of its mux, from the entries' registers for the picks, so it adds
+no gate after the choice. The tracker masks its readiness from these flags,
+and it asserts in every cycle that they agree with the commands it receives.
 
 The tracker counts a command in the cycle after its choice, while it is in the
 register, and its state shows it a cycle later. A pick therefore meets exactly
@@ -558,7 +605,10 @@ Deadline queue
 are a ring of flops with a head and a tail pointer. A push writes the tail
 entry (bank, row and a 25-bit deadline from a free-running cycle counter plus
 the window) and sets its pending flag, unless the tracker shows the row open
-or the acknowledged command of the same cycle is an ACT of it. The window is
+or the acknowledged command of the same cycle is an ACT of it. The tail entry
+is free whenever a push can be taken, and its fields are written in every
+such cycle, so that only the pending flag and the tail pointer wait for the
+push and the row compare. The window is
 registered ahead of the adder, so a new ``RET_WINDOW`` applies to pushes from
 the cycle after the write. Each
 acknowledged ACT is compared with all 64 entries and clears the pending flag
@@ -567,7 +617,8 @@ of every match. The count of entries in use is the pointer difference.
 Four rotating priority encoders start at the head. Each finds the lowest set
 bit from an OR of the bits below it, formed in log steps, so no borrow chain
 runs across the ring, and the mask of entries at or after the head is a register that is loaded with the
-next head. The first encoder finds the oldest pending entry. Its index moves
+next head. Each bit of the mask compares its position with the next head's
+index, so no decrement runs across the ring. The first encoder finds the oldest pending entry. Its index moves
 the head over the retired entries ahead of it in the next cycle, and its
 deadline is registered. The slack (the registered deadline minus the counter)
 then sets the urgent and soon flags and the missed-deadline event, each from a
@@ -1286,7 +1337,8 @@ write data buffer               2 × 64 × 576 bits                nine 64 × 64
 reorder-buffer entries          128                              flops
 transaction queue               ``QUEUE_DEPTH`` + 8 per PC       flops
 age matrix                      N(N − 1)/2 bits, N entries       flops
-AR and AW burst FIFOs           2 bursts each                    flops
+AR burst FIFO                   2 bursts                         flops
+AW burst queue and FIFO         16 + 2 bursts                    flops
 write-line FIFO                 4 lines                          flops
 read and write FIFOs, per PC    4 lines each                     flops
 output register, per PC         1 line, within the FIFOs' room   flops
@@ -1392,7 +1444,11 @@ would take). These bits are one cycle behind the queue, like the scheduler's
 stage 1. An entry pick that allocates or pins is always followed by at least
 one continuation burst, so the next pick sees it in the registered lookup.
 Only picks take entries away, so the registered lookup never names an entry
-that has gone.
+that has gone. The stall register is loaded from one of three sums chosen by
+the kind of the registered pick (none, a pin without allocation, an
+allocation). Each sum is formed from the pick's fields and the registered
+lookup alone, so the alloc bit selects once at the end instead of reaching
+every queue entry ahead of the sum.
 
 The cache acts on the scheduler's first burst of each pick. A read pins its
 entry and, when the pick issues a fill, counts the fill. A write pins its

@@ -68,8 +68,10 @@ Unit tests
        through the last free slot and are never queued, one pseudo channel's
        queue held for 3,000 cycles while the other takes a line per cycle and
        the bursts of other IDs are answered past the held writes, the lines a
-       held channel absorbs before the splitters stop, write lines and their
-       B passing reads that wait for a reorder-buffer entry, per-channel
+       held channel absorbs before the splitters stop, AW stopped behind the
+       stopped W once four lines wait for their data (up to seven in bursts of
+       four lines), AW running 16 bursts ahead of a withheld W, write lines and
+       their B passing reads that wait for a reorder-buffer entry, per-channel
        insert order, reads after the B of a write to their line, reset under
        traffic, and a random map whose fields for bank and row bits beyond the
        instance's own hold random values
@@ -520,8 +522,40 @@ Top-level tests
        bursts of one line (four in the ``l4`` row) that start on the free
        lane. W must stop after the four held lines, and AW must stop with
        exactly four lines accepted and not yet taken on W. A burst is taken
-       whole, so with bursts of four lines the count may reach seven. Both
-       rows fail (see the known issues in the README).
+       whole, so with bursts of four lines the count may reach seven.
+   * - ``top_aw_ahead_s*``
+     - no lane held. In three rounds W is held for 400 to 600 cycles while
+       18 to 22 full-line INCR writes from six IDs are offered on AW, one to
+       four lines each from random lines of both pseudo channels, and in a
+       fourth round 8 to 64 lines each, half of them in 32-byte beats. Eight
+       single-line reads follow them, two of them of lines the bursts write.
+       AW must take exactly 16 bursts, each in the cycle it is offered, and
+       then refuse the next, and every read must return during the hold.
+       Then W is released, every burst must be answered and read back, and
+       no AW may be taken in the whole test while 16 bursts are open unless
+       a B is taken in the same cycle. In 26 rounds of at least 24 lines,
+       each from a drained host port, the master holds every W beat until AW
+       has taken a fixed 0 to 12 lines past it (each lead twice, in an order
+       drawn from the seed). AW must never be refused with fewer than 16
+       bursts open, and W must take every beat whose burst was accepted two
+       or more cycles before in the cycle it is offered, which is the one W
+       beat per cycle that the host port promises; the row reports the rate.
+       A stream of 300 bursts follows, a quarter of them reads of up to four
+       lines, with the lead redrawn every 12 bursts and no drain, in which
+       the master gives up its lead after AW has been refused for 200
+       cycles. Every B and every read are checked against the reference
+       model, every burst is read back, and the cycle watchdog catches a
+       hang. On the host port before its AW burst queue, whose splitter
+       stopped AW after two to four bursts while W lagged, both rows failed
+       and the first lead round hung. Three faults were planted on copies of
+       that RTL, each in a wrapper at the top-level ports. With AW ready also
+       low while four or more beats wait for their data, both rows fail with
+       AW taking one to three bursts in the hold rounds, but the lead rounds
+       of 0 to 2 lines pass, because such a lead never leaves four beats
+       waiting when AW is offered. With AW ready low while any beat waits,
+       and with W ready low in one cycle of eight, the lead rounds of 0 to 2
+       lines fail on both seeds (AW refused, then a hang, and W taking 0.87
+       and 0.91 beats per cycle).
    * - ``top_hold_busy_postpone1_s1``
      - the free-channel test at POSTPONE_MAX 1 without pull-in, where the
        busy REF lets the owed count pass the limit, as the specification
