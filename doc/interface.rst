@@ -421,6 +421,32 @@ the lines reached their queues. That is the global visibility point of the
 write. B responses of different IDs have no order between them, so a burst can
 be answered before an older burst of another ID.
 
+Starvation
+----------
+
+An entry starves once it has been queued for ``SCHED_AGE.AGE_CAP`` cycles. The
+oldest entry of a queue, when it starves, is ready and is not blocked by the
+check-burst cache, takes the read or write direction in the first cycle that
+allows a turn, and its row command ranks above those of every other host entry
+and of a refresh that is not urgent. Its first burst then follows within the
+time to finish the bursts already chosen, close its bank (tRAS, tRTP or the
+write recovery of the last burst to the bank, then tRP), open it under tRRD and
+tFAW, and meet tRCD and the turnaround (tWTR or tRTW), which is about 60 cycles
+at the reference timing. An entry with older entries in its queue waits for
+them as well, so its wait past the cap is bounded by that time for itself and
+each older entry, although the older entries usually issue side by side.
+
+These events add to the wait, each for its own duration:
+
+- a refresh, and the pay-down of an urgent all-bank refresh (about 400 cycles
+  at 16X and the reference timing)
+- weak-row requests that are urgent or made while the deadline queue holds more
+  than 32 entries
+- a PHY or controller update window with its drain
+- a parity recovery and its replay
+- a wait for a check-burst cache entry, during which a blocked entry does not
+  count as the starving head
+
 Responses
 ---------
 
@@ -759,7 +785,9 @@ register. Each pseudo channel loads the shadow set when it next chooses an
 all-bank REF with every bank closed. In per-bank mode a commit makes the
 refresh engine issue such a REF. The commit-pending status of a pseudo channel
 clears when its set has been loaded. The REFs of the initialization sequence
-load a set committed before them.
+load a set committed before them. The loading REF, and every rule whose time
+started before it (tRC across the REF, for example), keep the old set. Rules
+started by later commands use the new one.
 
 Refresh
 =======
@@ -798,9 +826,12 @@ commands, so the owed count never grows past the limit while the refresh
 commands fit in the interval. At 16X an all-bank REF is due every 97 cycles at
 the reference timing, which leaves 25 cycles beside tRFC for PREA and tRP, so
 a busy extension at that rate lets the owed count grow. At any rate, a REF or
-REFpb that busy keeps running for longer than the slack of the interval lets
-the owed count pass ``postpone_max``, and the count is then worked off as after
-a lowered limit. The count never passes the limit while no refresh runs.
+REFpb that busy keeps running, or a parity recovery that stops scheduling, for
+longer than the slack of the interval lets the owed count pass
+``postpone_max``, and the count is then worked off as after a lowered limit.
+In per-bank refresh at 4X with a limit of 3 the slack is 73 cycles, less than
+one recovery with its reopening ACTs. Apart from these cases and a lowered
+limit, the count never passes the limit.
 
 In all-bank refresh, refresh stays urgent from the urgent point until the
 balance is at most the limit less 2 · ``NUM_BANKS`` bank intervals, or until
@@ -1293,7 +1324,10 @@ The frames of one bank must therefore fit into the urgent part of the window.
 The base die must send at most *N* = *U* / tRC frames for one bank (rounded
 down) in any span of *W* cycles, where *W* is ``RET_WINDOW`` and *U* is
 ``RET_URGENT.SLACK``, and *N* is never more than the 64 frames that one window
-holds at the steady rate. The table gives *N* with the window at its bound for
+holds at the steady rate. *U* must also exceed the time for which refresh stays
+urgent in one pay-down at the highest rate in use (see Refresh), about 400
+cycles at 16X and the reference timing, because an urgent entry never passes an
+urgent refresh. The table gives *N* with the window at its bound for
 10 % weak rows, *U* at a quarter of the window as in the reset values (25,000
 and 6,250 cycles), and tRC at its default of 24 cycles.
 
@@ -1711,8 +1745,10 @@ When ``phy_upd_req_i`` rises, the controller stops choosing host row and column
 commands on both pseudo channels, while refresh, weak-row and idle-close
 commands continue. It waits until no refresh is owed or urgent and no deadline
 entry is soon on either pseudo channel. An entry is soon when its slack is
-below ``RET_URGENT.SLACK`` + ``UPD_WINDOW.MAX``, so that it cannot turn urgent
-during the window. Scheduling then stops, and once both PHY command ports have
+below ``RET_URGENT.SLACK`` + ``UPD_WINDOW.MAX``. The margin is counted from this
+check, before scheduling stops and the ports drain, so the drain time comes off
+it, and an entry can turn urgent in the last cycles of a window of full length,
+at most the drain time before the window ends. Scheduling then stops, and once both PHY command ports have
 no command in flight and no read outstanding, ``phy_upd_ack_o`` rises. The
 urgency of refresh reaches the power controller one cycle after refresh turns
 urgent. A refresh that turns urgent at least two cycles before the

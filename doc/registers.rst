@@ -269,12 +269,12 @@ the offset shown plus the stride.
      - STATS_RD
      - RO
      - 0x00000000
-     - Read burst count of PC0, PC1 at +0x10
+     - RD and RDA command count of PC0, PC1 at +0x10
    * - 0x168
      - STATS_WR
      - RO
      - 0x00000000
-     - Write burst count of PC0, PC1 at +0x10
+     - WR and WRA command count of PC0, PC1 at +0x10
    * - 0x16C
      - STATS_PAR_ERR
      - RO
@@ -876,7 +876,8 @@ at 0x0E0 to 0x0EC and those of PC1 at 0x0F0 to 0x0FC.
    * - REF_STAT3
      - REF_COUNT
      - 31:0
-     - Refresh commands issued
+     - REF and REFpb commands chosen, those of the initialization sequence
+       included and replays not, saturating
 
 Scheduler
 ---------
@@ -910,7 +911,10 @@ Scheduler
      - AGE_CAP
      - 11:0
      - 512
-     - Age in cycles after which an entry is starving
+     - Age in cycles after which an entry is starving. The oldest entry then
+       issues within about 60 cycles at the reference timing, plus refresh,
+       weak-row, update and recovery delays (interface specification,
+       Starvation)
    * - SCHED_PAGE
      - IDLE_MIN
      - 9:0
@@ -938,8 +942,10 @@ interface.
 PAR_REPLAY at 0x148 (PC0) and 0x14C (PC1) is read only and holds in bits
 15:0 the number of parity recoveries of the pseudo channel.
 
-The statistics registers are read only and count from reset. The counters wrap
-and are not cleared by software.
+The statistics registers are read only and count from reset. They count the
+commands on the PHY command interface, so the PREA, ACTs and bursts of a parity
+recovery and its replay are counted. The counters wrap and are not cleared by
+software.
 
 .. list-table:: Statistics of PC0 (PC1 at +0x10)
    :header-rows: 1
