@@ -228,6 +228,15 @@ Top-level tests
      - a shadow timing commit under traffic with the device model switching
        at the committing REF, wide timing sets, a 16-step programmed
        initialization checked in the device's mode registers
+   * - ``top_init_step_wait_*``
+     - the wait of every initialization step (PREA, MRS, REF and WAIT) kept as
+       a lower bound between the commands on each lane, with 16 and 8 banks,
+       and host traffic only after the last step
+   * - ``top_reset_busy_*``
+     - a reset at several points of an all-bank REF or a REFpb that
+       ``dev_busy_i`` holds 100 cycles past tRFC, with training kept, so that
+       initialization must wait for the running refresh, and an access in the
+       first cycle after each reset
    * - ``top_refresh_*``, ``top_busy_*``, ``top_irq_*``
      - refresh mode and rate switching, postponement and pull-in limits,
        busy extensions and time-outs with their status and interrupt, the

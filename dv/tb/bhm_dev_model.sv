@@ -113,6 +113,10 @@ module bhm_dev_model
   int unsigned busy_limit = REFRESH_DEFAULT.busy_limit;
   int unsigned busy_timeouts = 0;
 
+  // busy held this many cycles past tRFC or tRFCpb on every refresh, 0 for none
+  int unsigned busy_past_ref = 0;
+  int unsigned busy_past_refpb = 0;
+
   bit expect_errors = 1'b0;
   int unsigned violation_count = 0;
 
@@ -202,23 +206,28 @@ module bhm_dev_model
     end
   endfunction
 
-  // the refresh ends at tRFC, or when busy falls, or at the busy timeout
-  function automatic longint refresh_end(int unsigned base);
-    longint length;
-    longint held;
-    length = longint'(base);
+  // The refresh ends at tRFC once busy is low, or at the busy timeout. Busy is shared by the
+  // lane, so a refresh issued while it is high runs until it falls, and busy that grows now
+  // keeps every refresh still running.
+  function automatic longint refresh_end(int unsigned base, int unsigned past);
+    longint finish;
+    longint limit;
+    if (past != 0 && base + past > busy_next) busy_next = base + past;
     if (busy_next != 0) begin
-      held = longint'(busy_next);
-      if (now + held > busy_until) busy_until = now + held;
-      if (held + 1 > length) length = held + 1;
-      if (length > longint'(base) + longint'(busy_limit)) begin
-        length = longint'(base) + longint'(busy_limit);
+      if (now + longint'(busy_next) > busy_until) begin
+        busy_until = now + longint'(busy_next);
+        u_timing.stretch_refreshes(now, busy_until);
+      end
+      if (longint'(busy_next) + 1 > longint'(base) + longint'(busy_limit)) begin
         busy_timeouts++;
         $display("dev pc%0d: busy held past the timeout of the refresh at cycle %0d", PC, now);
       end
       busy_next = 0;
     end
-    return now + length;
+    finish = now + longint'(base);
+    limit  = finish + longint'(busy_limit);
+    if (busy_until + 1 > finish) finish = busy_until + 1;
+    return finish < limit ? finish : limit;
   endfunction
 
   // record checks on every cycle, executed or not
@@ -400,7 +409,8 @@ module bhm_dev_model
         if (any_bank_open(first_open)) illegal($sformatf("REF with bank %0d open", first_open));
         u_timing.check_ref(now);
         weak_service(0, NUM_BANKS - 1, u_timing.timing.trfc);
-        u_timing.note_ref(refresh_end(u_timing.timing.trfc));
+        u_timing.note_ref(refresh_end(u_timing.timing.trfc, busy_past_ref),
+                          now + longint'(u_timing.timing.trfc) + longint'(busy_limit));
         for (int unsigned b = 0; b < NUM_BANKS; b++) u_store.refresh(b, age);
       end
 
@@ -409,7 +419,8 @@ module bhm_dev_model
         if (bank_state[bank] != BANK_IDLE) illegal($sformatf("REFpb with bank %0d open", bank));
         u_timing.check_refpb(bank, now);
         weak_service(bank, bank, u_timing.timing.trfcpb);
-        u_timing.note_refpb(bank, now, refresh_end(u_timing.timing.trfcpb));
+        u_timing.note_refpb(bank, now, refresh_end(u_timing.timing.trfcpb, busy_past_refpb),
+                            now + longint'(u_timing.timing.trfcpb) + longint'(busy_limit));
         u_store.refresh(bank, age);
       end
 
@@ -690,6 +701,11 @@ module bhm_dev_model
 
   task automatic extend_busy(input int unsigned cycles);
     busy_next = cycles;
+  endtask
+
+  task automatic hold_busy_past(input int unsigned ref_cycles, input int unsigned refpb_cycles);
+    busy_past_ref   = ref_cycles;
+    busy_past_refpb = refpb_cycles;
   endtask
 
   task automatic inject_parity_error();

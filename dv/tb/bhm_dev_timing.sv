@@ -26,6 +26,7 @@ module bhm_dev_timing
   longint      last_rd                 [ NUM_BANKS] = '{default: NEVER};
   longint      last_wr                 [ NUM_BANKS] = '{default: NEVER};
   longint      refpb_end               [ NUM_BANKS] = '{default: NEVER};
+  longint      refpb_limit             [ NUM_BANKS] = '{default: NEVER};
   longint      last_rd_group           [NUM_GROUPS] = '{default: NEVER};
   longint      last_wr_group           [NUM_GROUPS] = '{default: NEVER};
   longint      faw_window              [  FAW_ACTS] = '{default: NEVER};
@@ -33,6 +34,7 @@ module bhm_dev_timing
   longint      last_rd_any = NEVER;
   longint      last_wr_any = NEVER;
   longint      ref_end = NEVER;
+  longint      ref_limit = NEVER;
   longint      last_mrs = NEVER;
   longint      last_pde = NEVER;
   longint      last_sre = NEVER;
@@ -234,8 +236,10 @@ module bhm_dev_timing
     note_act_like(bank, now);
   endfunction
 
-  function automatic void note_refpb(int unsigned bank, longint now, longint end_time);
-    refpb_end[bank] = end_time;
+  function automatic void note_refpb(int unsigned bank, longint now, longint end_time,
+                                     longint limit);
+    refpb_end[bank]   = end_time;
+    refpb_limit[bank] = limit;
     note_act_like(bank, now);
   endfunction
 
@@ -243,8 +247,24 @@ module bhm_dev_timing
     last_pre[bank] = when;
   endfunction
 
-  function automatic void note_ref(longint end_time);
-    ref_end = end_time;
+  function automatic void note_ref(longint end_time, longint limit);
+    ref_end   = end_time;
+    ref_limit = limit;
+  endfunction
+
+  // A refresh still running when busy grows ends only once busy falls, or at its own timeout.
+  // Busy is high from the next cycle to busy_end without a gap.
+  function automatic longint stretched(longint end_time, longint limit, longint now,
+                                       longint busy_end);
+    if (end_time == NEVER || end_time <= now || end_time > busy_end) return end_time;
+    return busy_end + 1 < limit ? busy_end + 1 : limit;
+  endfunction
+
+  function automatic void stretch_refreshes(longint now, longint busy_end);
+    ref_end = stretched(ref_end, ref_limit, now, busy_end);
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      refpb_end[bank] = stretched(refpb_end[bank], refpb_limit[bank], now, busy_end);
+    end
   endfunction
 
   function automatic void note_mrs(longint now);

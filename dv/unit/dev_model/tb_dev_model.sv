@@ -285,6 +285,14 @@ module tb_dev_model;
     u_dev.set_busy_limit(REFRESH_DEFAULT.busy_limit);
     idle(200);
     settle();
+
+    // a REFpb issued under the busy of another ends when busy falls
+    u_dev.extend_busy(100);
+    step(row(ROW_REFPB, 2));
+    after(4, row(ROW_REFPB, 4));
+    after(97, row(ROW_ACT, 4, 1));
+    expect_count("REFpb under busy then ACT when busy falls", 0);
+    settle();
   endtask
 
   task automatic legal_modes();
@@ -676,6 +684,13 @@ module tb_dev_model;
     step(row(ROW_REF));
     after(100, row(ROW_ACT, 0, 1));
     expect_count("ACT while busy", 1);
+    settle();
+
+    u_dev.extend_busy(100);
+    step(row(ROW_REFPB, 2));
+    after(4, row(ROW_REFPB, 4));
+    after(40, row(ROW_ACT, 4, 1));
+    expect_count("ACT under busy of another REFpb", 1);
     settle();
 
     step(row(ROW_ACT, 2, 1));
