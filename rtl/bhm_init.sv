@@ -10,6 +10,11 @@ module bhm_init
     input cfg_init_t   cfg_init_i,
     input cfg_timing_t cfg_timing_i,
 
+    // refresh busy of each pseudo channel and the busy limit, for a refresh that the device
+    // still runs from before the reset
+    input logic [NUM_PC-1:0] dev_busy_i,
+    input logic [      15:0] busy_limit_i,
+
     // one command offered to both pseudo channels
     output logic     [NUM_PC-1:0] cmd_valid_o,
     output row_cmd_t [NUM_PC-1:0] cmd_o,
@@ -23,6 +28,7 @@ module bhm_init
 
   localparam int unsigned STEP_W = $clog2(INIT_STEPS + 1);
   localparam int unsigned WAIT_W = 16;
+  localparam int unsigned RFC_W = 10;
 
   typedef enum logic [2:0] {
     ST_PHY_WAIT  = 3'd0,
@@ -30,7 +36,8 @@ module bhm_init
     ST_ISSUE     = 3'd2,
     ST_WAIT      = 3'd3,
     ST_STEP      = 3'd4,
-    ST_DONE      = 3'd5
+    ST_DONE      = 3'd5,
+    ST_REF_END   = 3'd6
   } state_e;
 
   state_e                  state_q;
@@ -43,6 +50,16 @@ module bhm_init
   logic       [STEP_W-1:0] step_d;
   logic       [WAIT_W-1:0] wait_q;
   logic       [WAIT_W-1:0] wait_d;
+
+  // Cycles since the reset, saturating, and dev_busy_i registered. A refresh issued before
+  // the reset has ended once the larger of tRFC and tRFCpb has passed since the reset and
+  // busy is low, or busy_limit cycles later.
+  logic       [ RFC_W-1:0] since_q;
+  logic       [ RFC_W-1:0] since_d;
+  logic       [NUM_PC-1:0] busy_q;
+  logic       [ RFC_W-1:0] rfc_wait;
+  logic                    rfc_passed;
+  logic                    busy_any;
 
   // The outputs are decoded from the next state into their own flops. The done flag goes to
   // many units, and each pseudo channel takes a copy of its own to keep that fanout off its
@@ -64,8 +81,13 @@ module bhm_init
   assign exit_wait = (WAIT_W'(cfg_timing_i.txp) > WAIT_W'(cfg_timing_i.txs)) ?
                      WAIT_W'(cfg_timing_i.txp) : WAIT_W'(cfg_timing_i.txs);
   assign step = cfg_init_i.steps[step_q[STEP_W-2:0]];
+  assign rfc_wait = (cfg_timing_i.trfc > cfg_timing_i.trfcpb) ? cfg_timing_i.trfc :
+                                                                cfg_timing_i.trfcpb;
+  assign rfc_passed = since_q >= rfc_wait;
+  assign busy_any = busy_q != '0;
+  assign since_d = (since_q != '1) ? since_q + 1'b1 : since_q;
 
-  // only the exit times are read
+  // only the exit and refresh times are read
   logic unused_timing;
 
   assign unused_timing = ^cfg_timing_i;
@@ -116,11 +138,25 @@ module bhm_init
         if (phy_init_done_i) state_d = ST_PAR_CLEAR;
       end
 
-      // a reset can find the device in power-down or self-refresh
       ST_PAR_CLEAR: begin
-        cmd_d   = make_cmd(ROW_PDX);
-        taken_d = '0;
-        state_d = ST_ISSUE;
+        wait_d  = busy_limit_i;
+        state_d = ST_REF_END;
+      end
+
+      // A reset can come while the device runs a refresh, which busy may hold past tRFC, so
+      // no command is issued before it has ended. The busy limit is counted once tRFC has
+      // passed, and a refresh that reaches it is taken as ended.
+      ST_REF_END: begin
+        if (rfc_passed) begin
+          if (!busy_any || wait_q == '0) begin
+            // a reset can find the device in power-down or self-refresh
+            cmd_d   = make_cmd(ROW_PDX);
+            taken_d = '0;
+            state_d = ST_ISSUE;
+          end else begin
+            wait_d = wait_q - 1'b1;
+          end
+        end
       end
 
       ST_ISSUE: begin
@@ -135,7 +171,15 @@ module bhm_init
               wait_d  = exit_wait;
               state_d = ST_WAIT;
             end
-            default: state_d = ST_STEP;
+            // the wait of a command step, counted from the next cycle
+            default: begin
+              if (wait_q == '0) begin
+                state_d = ST_STEP;
+              end else begin
+                wait_d  = wait_q - 1'b1;
+                state_d = ST_WAIT;
+              end
+            end
           endcase
         end
       end
@@ -161,6 +205,7 @@ module bhm_init
           end else begin
             cmd_d   = step_cmd(step.op, step.mr, step.value);
             taken_d = '0;
+            wait_d  = step.wait_cycles;
             state_d = ST_ISSUE;
           end
         end
@@ -179,6 +224,8 @@ module bhm_init
       taken_q   <= '0;
       step_q    <= '0;
       wait_q    <= '0;
+      since_q   <= '0;
+      busy_q    <= '0;
       issue_q   <= 1'b0;
       clear_q   <= 1'b0;
       done_q    <= 1'b0;
@@ -189,6 +236,8 @@ module bhm_init
       taken_q   <= taken_d;
       step_q    <= step_d;
       wait_q    <= wait_d;
+      since_q   <= since_d;
+      busy_q    <= dev_busy_i;
       issue_q   <= state_d == ST_ISSUE;
       clear_q   <= state_d == ST_PAR_CLEAR;
       done_q    <= state_d == ST_DONE;
@@ -221,5 +270,57 @@ module bhm_init
 
   `BHM_COVER(ChannelsTakeApart, (state_q == ST_ISSUE) && (taken_q != '0))
   `BHM_COVER(Done, init_done_o)
+
+  // no command while a refresh from before the reset may run, or while a wait counts
+  `BHM_ASSERT(NoCmdBeforeRefreshEnd,
+              (state_q == ST_PAR_CLEAR || state_q == ST_REF_END) |-> (cmd_valid_o == '0))
+  `BHM_ASSERT(NoCmdWhileWaitCounts, (state_q == ST_WAIT) |-> (cmd_valid_o == '0))
+  `BHM_ASSERT(SinceCounts, $past(rst_ni) && $past(since_q) != '1 |-> since_q == $past(since_q)
+                           + 1'b1)
+  `BHM_COVER(BusyHoldsFirstCmd, (state_q == ST_REF_END) && rfc_passed && busy_any && (wait_q != '0))
+  `BHM_COVER(BusyLimitReached, (state_q == ST_REF_END) && rfc_passed && busy_any && (wait_q == '0))
+  `BHM_COVER(StepWaitCounts, (state_q == ST_WAIT) && (step_q != '0))
+
+`ifndef SYNTHESIS
+  // Counted apart from the sequence: the cycles since both channels took the last command,
+  // the wait that command asks for, and the cycles in which busy was high after tRFC before
+  // the first command.
+  logic [  WAIT_W:0] idle_q;
+  logic [WAIT_W-1:0] step_wait_q;
+  logic [WAIT_W-1:0] owed_q;
+  logic [  WAIT_W:0] busy_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q      <= '0;
+      step_wait_q <= '0;
+      owed_q      <= '0;
+      busy_run_q  <= '0;
+    end else begin
+      if (state_q == ST_STEP) step_wait_q <= step.wait_cycles;
+      if (state_q == ST_ISSUE && &taken_d) begin
+        idle_q <= '0;
+        unique case (cmd_q.op)
+          ROW_PDX: owed_q <= '0;
+          ROW_SRX: owed_q <= exit_wait;
+          default: owed_q <= step_wait_q;
+        endcase
+      end else if (idle_q != '1) begin
+        idle_q <= idle_q + 1'b1;
+      end
+      if (state_q == ST_REF_END && rfc_passed && busy_any && busy_run_q != '1) begin
+        busy_run_q <= busy_run_q + 1'b1;
+      end
+    end
+  end
+
+  // the wait of a command step, and the exit wait, are kept before the next command
+  `BHM_ASSERT(StepWaitKept, $rose(issue_q) |-> idle_q > (WAIT_W + 1)'(owed_q))
+  // the first command comes once tRFC and tRFCpb have passed since the reset and busy is low
+  // or has been high for the busy limit after that
+  `BHM_ASSERT(FirstCmdAfterRefresh, $rose(issue_q)
+                                    && (cmd_q.op == ROW_PDX) |-> since_q >= rfc_wait && (!$past
+                                    (busy_any) || busy_run_q >= (WAIT_W + 1)'(busy_limit_i)))
+`endif
 
 endmodule

@@ -409,6 +409,8 @@ module bhm_top
       .phy_init_done_i(phy_init_done_i),
       .cfg_init_i     (cfg_init),
       .cfg_timing_i   (cfg_timing),
+      .dev_busy_i     (dev_busy_i),
+      .busy_limit_i   (cfg_refresh.busy_limit),
       .cmd_valid_o    (init_cmd_valid),
       .cmd_o          (init_cmd),
       .cmd_ready_i    (init_cmd_ready),

@@ -23,6 +23,8 @@ module tb_init;
   logic                     phy_init_done_i;
   cfg_init_t                cfg_init_i;
   cfg_timing_t              cfg_timing_i;
+  logic        [NUM_PC-1:0] dev_busy_i;
+  logic        [      15:0] busy_limit_i;
   logic        [NUM_PC-1:0] cmd_valid_o;
   row_cmd_t    [NUM_PC-1:0] cmd_o;
   logic        [NUM_PC-1:0] cmd_ready_i;
@@ -36,6 +38,8 @@ module tb_init;
       .phy_init_done_i(phy_init_done_i),
       .cfg_init_i     (cfg_init_i),
       .cfg_timing_i   (cfg_timing_i),
+      .dev_busy_i     (dev_busy_i),
+      .busy_limit_i   (busy_limit_i),
       .cmd_valid_o    (cmd_valid_o),
       .cmd_o          (cmd_o),
       .cmd_ready_i    (cmd_ready_i),
@@ -51,6 +55,9 @@ module tb_init;
   int                    waits_seen = 0;
   int                    ready_stalls = 0;
   int                    split_takes = 0;
+  int                    busy_holds = 0;
+  int                    busy_limits = 0;
+  int                    step_waits = 0;
 
   // expected sequence
   event_t                events            [     $];
@@ -70,6 +77,14 @@ module tb_init;
 
   // readiness in percent per pseudo channel
   int                    p_ready           [NUM_PC];
+
+  // A refresh from before the reset: dev_busy_i of each pseudo channel is high from the reset
+  // for busy_len cycles, and random once the first command has been offered, because the
+  // sequencer reads it only before its first command.
+  int                    busy_len          [NUM_PC];
+  int                    release_cycle;
+  int                    busy_fall_cycle;
+  bit                    first_seen;
 
   always @(posedge clk_i) cyc <= cyc + 1;
 
@@ -109,7 +124,7 @@ module tb_init;
       s              = cfg_init_i.steps[i];
       ev             = '0;
       ev.is_wait     = (s.op == INIT_WAIT);
-      ev.wait_cycles = ev.is_wait ? int'(s.wait_cycles) : 0;
+      ev.wait_cycles = int'(s.wait_cycles);
       case (s.op)
         INIT_MRS: begin
           ev.cmd.op   = ROW_MRS;
@@ -136,6 +151,7 @@ module tb_init;
     phy_done_cycle  = -1;
     valid_prev      = '0;
     ready_prev      = '0;
+    first_seen      = 1'b0;
   endfunction
 
   // skip over wait events, adding up the time they call for
@@ -161,6 +177,57 @@ module tb_init;
            gap,
            pending_wait + EVENT_SLACK * (pending_events + 1)
            ));
+    end
+  endfunction
+
+  function automatic int rfc_wait();
+    return (cfg_timing_i.trfc > cfg_timing_i.trfcpb) ? int'(cfg_timing_i.trfc) :
+                                                       int'(cfg_timing_i.trfcpb);
+  endfunction
+
+  // The first command waits until max(tRFC, tRFCpb) has passed since the reset, then until
+  // busy is low on both channels or has stayed high for the busy limit after that point.
+  function automatic void check_first_cmd();
+    int rfc;
+    int after_rfc;
+    int expected;
+    int limit_cycle;
+    rfc       = rfc_wait();
+    after_rfc = cyc - release_cycle - 1 - rfc;
+    if (after_rfc < 0) begin
+      fail($sformatf(
+           "first command %0d cycles after reset, tRFC wait %0d", cyc - release_cycle - 1, rfc));
+    end
+    if (dev_busy_i != '0) begin
+      busy_limits++;
+      if (after_rfc < int'(busy_limit_i)) begin
+        fail($sformatf(
+             "first command while dev_busy_i is high, %0d cycles after tRFC, limit %0d",
+             after_rfc,
+             busy_limit_i
+             ));
+      end
+    end else if (busy_fall_cycle > release_cycle + rfc) begin
+      busy_holds++;
+    end
+    // latest expected: after the clear, the tRFC wait and the busy fall or its limit
+    expected = last_done_cycle + 2;
+    if (release_cycle + rfc + 1 > expected) expected = release_cycle + rfc + 1;
+    limit_cycle = ((release_cycle + rfc > last_done_cycle + 1) ? release_cycle + rfc :
+                                                                 last_done_cycle + 1) +
+        int'(busy_limit_i) + 1;
+    if (busy_fall_cycle + 2 < limit_cycle) limit_cycle = busy_fall_cycle + 2;
+    if (limit_cycle > expected) expected = limit_cycle;
+    if (cyc > expected + EVENT_SLACK) begin
+      fail($sformatf("first command at %0d, expected by %0d", cyc, expected + EVENT_SLACK));
+    end
+  endfunction
+
+  // busy of the refresh that runs at the reset, then random
+  function automatic void drive_busy();
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (first_seen) dev_busy_i[pc] = ($urandom_range(3) == 0);
+      else dev_busy_i[pc] = (cyc - release_cycle < busy_len[pc]);
     end
   endfunction
 
@@ -198,8 +265,10 @@ module tb_init;
         fail("command after the sequence ended");
       end else begin
         if (!cmd_started) begin
-          check_gap($sformatf("command %0d", ev_idx));
+          if (!first_seen) check_first_cmd();
+          else check_gap($sformatf("command %0d", ev_idx));
           cmd_started = 1'b1;
+          first_seen  = 1'b1;
         end
         for (int pc = 0; pc < NUM_PC; pc++) begin
           if (!cmd_valid_o[pc]) continue;
@@ -218,8 +287,10 @@ module tb_init;
       taken           = '0;
       cmd_started     = 1'b0;
       last_done_cycle = cyc;
-      pending_wait    = 0;
-      pending_events  = 0;
+      // the wait of a command step counts from the cycle after both have taken it
+      pending_wait    = events[ev_idx].wait_cycles;
+      pending_events  = (pending_wait != 0) ? 1 : 0;
+      if (pending_wait != 0) step_waits++;
       ev_idx++;
       absorb_waits();
     end
@@ -243,6 +314,7 @@ module tb_init;
     valid_prev = cmd_valid_o;
     ready_prev = cmd_ready_i;
     cmd_prev   = cmd_o;
+    drive_busy();
   endtask
 
   task automatic cycle();
@@ -260,6 +332,12 @@ module tb_init;
     build_events();
     start_model();
     if (phy_init_done_i) phy_done_cycle = cyc;
+    release_cycle   = cyc;
+    busy_fall_cycle = cyc;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (cyc + busy_len[pc] > busy_fall_cycle) busy_fall_cycle = cyc + busy_len[pc];
+    end
+    drive_busy();
     rst_ni = 1'b1;
   endtask
 
@@ -285,10 +363,23 @@ module tb_init;
   endtask
 
   function automatic void random_timing();
-    cfg_timing_i     = TIMING_DEFAULT;
-    cfg_timing_i.txp = 8'($urandom_range(255));
-    cfg_timing_i.txs = 10'($urandom_range(1023));
+    cfg_timing_i        = TIMING_DEFAULT;
+    cfg_timing_i.txp    = 8'($urandom_range(255));
+    cfg_timing_i.txs    = 10'($urandom_range(1023));
+    cfg_timing_i.trfc   = 10'($urandom_range(300, 2));
+    cfg_timing_i.trfcpb = 10'($urandom_range(150, 2));
     if ($urandom_range(1) == 0) cfg_timing_i.txs = 10'($urandom_range(20));
+    if ($urandom_range(3) == 0) cfg_timing_i.trfcpb = 10'($urandom_range(400, 2));
+  endfunction
+
+  // a refresh running at the reset on some channels, held by busy, at times past the limit
+  function automatic void random_busy();
+    busy_limit_i = 16'($urandom_range(300));
+    if ($urandom_range(3) == 0) busy_limit_i = 16'($urandom_range(3));
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      busy_len[pc] = 0;
+      if ($urandom_range(1) == 0) busy_len[pc] = $urandom_range(800);
+    end
   endfunction
 
   function automatic void random_program(int unsigned count);
@@ -312,9 +403,14 @@ module tb_init;
 
     phy_init_done_i = 1'b0;
     cmd_ready_i     = '0;
+    dev_busy_i      = '0;
+    busy_limit_i    = REFRESH_DEFAULT.busy_limit;
     cfg_timing_i    = TIMING_DEFAULT;
     cfg_init_i      = init_default();
-    for (int pc = 0; pc < NUM_PC; pc++) p_ready[pc] = 100;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      p_ready[pc]  = 100;
+      busy_len[pc] = 0;
+    end
 
     // reset defaults, always ready
     build_events();
@@ -324,10 +420,36 @@ module tb_init;
     end
     run_sequence(10, 1'b0);
 
-    // reset defaults, random readiness and exit times
+    // The waits of command steps: PREA wait 200, MRS MR3 = 7 wait 150, PREA, REF wait 300,
+    // PREA. The sequencer must keep each wait before the next command.
+    cfg_init_i            = '0;
+    cfg_init_i.step_count = 5'd5;
+    cfg_init_i.steps[0]   = init_step_t'(30'(32'h100000C8));
+    cfg_init_i.steps[1]   = init_step_t'(30'(32'h03070096));
+    cfg_init_i.steps[2]   = init_step_t'(30'(32'h10000000));
+    cfg_init_i.steps[3]   = init_step_t'(30'(32'h2000012C));
+    cfg_init_i.steps[4]   = init_step_t'(30'(32'h10000000));
+    run_sequence(10, 1'b0);
+
+    // A REF held by busy at the reset, with the PHY done after the tRFC wait: no command while
+    // dev_busy_i is high on either channel. Then the PHY trained throughout and busy past the
+    // limit, which ends the wait.
+    cfg_init_i  = init_default();
+    busy_len[0] = 150;
+    busy_len[1] = 120;
+    run_sequence(100, 1'b0);
+    busy_len[1] = 0;
+    busy_limit_i = 16'd40;
+    phy_init_done_i = 1'b1;
+    run_sequence(0, 1'b1);
+    busy_len[0]  = 0;
+    busy_limit_i = REFRESH_DEFAULT.busy_limit;
+
+    // reset defaults, random readiness, exit times and busy at the reset
     for (int i = 0; i < 4; i++) begin
       random_timing();
       random_ready();
+      random_busy();
       run_sequence($urandom_range(200), 1'b0);
     end
 
@@ -335,6 +457,7 @@ module tb_init;
     for (int i = 0; i < 30; i++) begin
       random_timing();
       random_ready();
+      random_busy();
       case (i)
         0: random_program(INIT_STEPS);
         1: random_program(0);
@@ -354,6 +477,7 @@ module tb_init;
     for (int i = 0; i < 8; i++) begin
       random_timing();
       random_ready();
+      random_busy();
       random_program($urandom_range(INIT_STEPS, 4));
       phy_init_done_i = 1'b1;
       apply_reset(1'b1);
@@ -364,7 +488,10 @@ module tb_init;
 
     $display("FIGURE sequences %0d commands %0d waits %0d ready_stalls %0d split_takes %0d",
              sequences, commands_seen, waits_seen, ready_stalls, split_takes);
-    if (errors == 0 && sequences == 44 && split_takes > 0 && ready_stalls > 0) begin
+    $display("FIGURE step_waits %0d busy_holds %0d busy_limits %0d", step_waits, busy_holds,
+             busy_limits);
+    if (errors == 0 && sequences == 47 && split_takes > 0 && ready_stalls > 0 && step_waits > 0 &&
+        busy_holds > 0 && busy_limits > 0) begin
       $display("PASSED");
     end else begin
       $display("FAILED with %0d errors", errors);
