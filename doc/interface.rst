@@ -453,7 +453,8 @@ transaction and drops every pending supplemental refresh. While it is low,
 NOP. Registers return to their reset values.
 
 The device is not reset. Its contents survive, except that writes answered with
-B but not yet performed on the device are lost. After a reset a test may expect
+B but not yet performed on the device are lost. A REF or REFpb that it runs at
+the reset, with its busy extension, runs on, and initialization waits for it. After a reset a test may expect
 only data written after the reset; other lines return a response but
 undefined data. A line that held such a lost write may answer SLVERR with
 poison (see Inline ECC), and so may a read-modify-write after the reset that
@@ -467,12 +468,29 @@ Initialization
 
 After reset the controller waits for ``phy_init_done_i``, then pulses
 ``phy_par_clear_o`` on both lanes so that a device left ignoring commands by an
-earlier parity error listens again. It then issues PDX and SRX on both pseudo
-channels, because a reset can find the device in power-down or self-refresh,
-and waits the larger of tXP and tXS. The device ignores either exit outside its
-low-power state. Then the programmed sequence runs: up to 16 steps, each an
-MRS, a PREA, a REF or a wait. Every command obeys the timing rules. When the
-last step has finished, scheduling starts.
+earlier parity error listens again. It issues no command until a refresh that
+the device may still run from before the reset has ended: the larger of tRFC
+and tRFCpb must have passed since the first cycle with ``rst_ni`` high, and
+then ``dev_busy_i`` must be low on both lanes. Busy still high ``busy_limit``
+cycles after that point ends the wait; this is not logged as a busy timeout.
+It then issues PDX and SRX on both pseudo channels, because a reset can find
+the device in power-down or self-refresh, and waits the larger of tXP and tXS.
+The device ignores either exit outside its low-power state. Then the
+programmed sequence runs: up to 16 steps, each an MRS, a PREA, a REF or a
+wait. The wait of an MRS, PREA or REF step counts from the cycle after both
+pseudo channels have taken its command, and the next step starts when it has
+run out. Every command also obeys the timing rules. When the last step has
+finished, scheduling starts.
+
+The waits read the timing registers as written (the shadow set), which after a
+reset hold their reset values unless software writes them before
+``phy_init_done_i`` rises. The wait for a running refresh counts from the end
+of the reset, so it covers a REF or REFpb issued before the reset with a longer
+programmed tRFC or tRFCpb only if the reset lasted at least the difference. A
+system that programs tRFC or tRFCpb above its reset value must therefore
+write it again before ``phy_init_done_i`` rises after a reset, or, if
+``phy_init_done_i`` stays high across the reset, hold ``rst_ni`` low for at
+least the programmed value less the reset value.
 
 The reset sequence is PREA, REF, REF and a wait of 16 cycles.
 
@@ -932,7 +950,9 @@ taken as ended. Every refresh is measured from its own tRFC or tRFCpb. Because
 running, and an earlier REFpb can time out while a later one continues. Each
 busy extension is counted and the longest is kept. Refreshes that end in the
 same cycle are counted as one extension with the longest length among them,
-and as one busy timeout if any of them reached the limit.
+and as one busy timeout if any of them reached the limit. A refresh that runs
+at a reset is awaited by initialization with the same limit (see
+Initialization).
 
 Device rules
 ============
@@ -1702,7 +1722,8 @@ power-down entry.
      - PREA, MRS with bank[3:0] = 15 and row[7:0] = value
 
 A reset in power-down or self-refresh leaves the device there, and
-initialization issues PDX and SRX.
+initialization issues PDX and SRX once a refresh running at the reset has
+ended (see Initialization).
 
 PHY update
 ----------

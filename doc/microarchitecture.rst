@@ -1057,14 +1057,20 @@ State      Action
 =========  ==============================================================
 PHY_WAIT   wait for ``phy_init_done_i``
 PAR_CLEAR  pulse the parity clear for one cycle
+REF_END    wait for tRFC and tRFCpb since reset, then for busy or its limit
 ISSUE      offer PDX, then SRX, then each MRS, PREA or REF step
-WAIT       count the larger of tXP and tXS after SRX, or a wait step
+WAIT       count the larger of tXP and tXS after SRX, a command step's
+           wait after its command, or a wait step
 STEP       load the next step, or finish after ``step_count`` steps
 DONE       ``init_done`` high, scheduling and refresh enabled
 =========  ==============================================================
 
-The exit wait reads tXP and tXS from the shadow set, while the tracker
-enforces the active set. The done flag is decoded from the next state into a
+The waits read tXP, tXS, tRFC and tRFCpb from the shadow set, while the
+tracker enforces the active set. The tracker clears its refresh state at reset
+and needs no busy term for a refresh it did not see, because REF_END keeps
+every command from it until such a refresh has ended or reached the busy
+limit, which the tracker also takes as an end. Every later refresh passes
+through the tracker. The done flag is decoded from the next state into a
 register, and into one more register per pseudo channel that enables that
 channel's refresh engine, because the refresh engine's enable reaches the
 scheduler's command choice in the same cycle. The copies carry the keep

@@ -1105,7 +1105,8 @@ count to ``build/coverage/cover_points.txt``, followed by the number hit.
      - ``BothChannelsInsert``, ``EmptyLineRetired``, ``HeldChannelFull``,
        ``OtherChannelHeld``, ``ReadWhileWriteWaits``, ``WriteWhileReadWaits``
    * - ``bhm_init``
-     - ``ChannelsTakeApart``, ``Done``, ``ValidWaits``
+     - ``BusyHoldsFirstCmd``, ``BusyLimitReached``, ``ChannelsTakeApart``,
+       ``Done``, ``StepWaitCounts``, ``ValidWaits``
    * - ``bhm_phy_port``
      - ``ActAndReadSameCycle``, ``BackToBackWrites``, ``WriteFreedAfterReplay``
    * - ``bhm_power``
