@@ -1036,6 +1036,7 @@ module tb_top
   `include "bhm_hold_tests.svh"
   `include "bhm_flow_tests.svh"
   `include "bhm_pipe_tests.svh"
+  `include "bhm_refresh_power_tests.svh"
 
   // every word the model holds as clean is a code word on the device once the check bursts are
   // written back; rows flipped by a test and channels whose rows decayed are left out, and a design
@@ -1156,6 +1157,7 @@ module tb_top
       if (!found) run_hold_test(test_name, found);
       if (!found) run_flow_test(test_name, found);
       if (!found) run_pipe_test(test_name, found);
+      if (!found) run_refresh_power_test(test_name, found);
       if (!found) run_test(test_name);
     end
 `endif
