@@ -8,6 +8,9 @@ set_clock_uncertainty 50 [get_clocks clk]
 # so a path from one unit into another keeps 20 % for the wires between them
 set port_delay [expr {0.6 * $clock_period}]
 
+# rst_ni is released by a flop of the system on the clock edge, so it takes
+# the data inputs' delays, which times recovery and removal at every flop and
+# the paths from the reset through the ready gates to the outputs
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set outputs [all_outputs]
 
@@ -43,9 +46,6 @@ set_max_delay [expr {1.55 * $clock_period}] -from $data_inputs -to $outputs
 if {[llength $config_inputs] > 0} {
   set_max_delay [expr {1.2 * $clock_period}] -from $config_inputs -to $outputs
 }
-
-# the reset is not buffered before placement, so only data pins are timed
-set_false_path -from [get_ports rst_ni]
 
 # the temperature code enters through its own synchronizer
 set temp_rate [get_ports -quiet temp_rate_i*]

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Check one unit's layout: every net routed, no router DRC violation, and
-no negative setup or hold slack at either corner."""
+no negative setup, hold, recovery or removal slack at either corner."""
 
 import argparse
 import json
@@ -9,7 +9,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
 ENDPOINT = re.compile(r"^(\S+).*?\s(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) \((MET|VIOLATED)\)$")
 
 
@@ -33,20 +33,26 @@ def read_slacks(path):
     """Worst endpoint slack and the sum of the negative ones."""
     if not path.is_file():
         raise CheckError(f"missing report {path}")
-    text = path.read_text()
-    slacks = []
-    for line in text.splitlines():
+    tables = ([], [])
+    table = 0
+    for line in path.read_text().splitlines():
+        if line.strip() == "failing endpoints":
+            table = 1
+            continue
         match = ENDPOINT.match(line.strip())
         if match:
             slack = float(match.group(4))
             if (slack < 0) != (match.group(5) == "VIOLATED"):
                 raise CheckError(f"slack and verdict disagree in {path}: {line.strip()}")
-            slacks.append(slack)
-    if not slacks:
+            tables[table].append(slack)
+    worst_slacks, failing = tables
+    if not worst_slacks:
         raise CheckError(f"no endpoint in {path}")
-    # the first table holds the worst endpoint, the second every failing one
-    worst = slacks[0]
-    failing = [s for s in slacks[1:] if s < 0]
+    # the first table holds the worst endpoint of each path group, the
+    # asynchronous group before the clock's
+    worst = min(worst_slacks)
+    if any(s >= 0 for s in failing):
+        raise CheckError(f"a passing endpoint is listed as failing in {path}")
     if worst < 0 and not failing:
         raise CheckError(f"worst slack is negative but no failing endpoint is listed in {path}")
     return worst, sum(failing)

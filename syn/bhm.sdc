@@ -7,8 +7,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 
-# the asynchronous reset and temperature code are not timed against the clock
-set_false_path -from [get_ports rst_ni]
+# the temperature code enters through its own synchronizer
 set_false_path -from [get_ports temp_rate_i*]
 
 set_input_delay -max [expr {$clock_period * $io_fraction}] -clock clk $non_clock_inputs
