@@ -93,8 +93,9 @@ repository, and its routed netlist was proved equal to that RTL. The table
 gives that run and the four before it, all with ``PNR_CORES`` at 2 and with
 the same constraints, the first on a shared machine of 8 cores and the others
 on one of 6. The current run shared the machine with other layouts and test
-runs, which shows in its run time. The run time is the wall time of the
-target from synthesis to the end of the proof, or to the failed check.
+runs, which shows in its run time. The run time is the wall time of the target
+from synthesis to the end of the proof, or to the failed check. All five were
+run while the reset was under a false path.
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +229,7 @@ the whole clock latency of the unit, and the padding broke setup at WC.
    * - Ports
      - Maximum delay
      - Time left inside the unit
-   * - data inputs
+   * - data inputs, ``rst_ni`` included
      - 60 % (1,500 ps)
      - 40 % from the port to a register
    * - data outputs
@@ -263,23 +264,60 @@ Hold repair stopped about 20 ps short at BC in ``bhm_refresh`` and
 ``bhm_regs``, because more padding would have broken setup at WC. At 20 %
 the same output has 450 ps at WC.
 
-The reset ``rst_ni`` is not buffered by synthesis, so it is not timed
-(``set_false_path``). The temperature code ``temp_rate_i`` enters through its
-own synchronizer and is not timed either. Synthesis for layout aims 100 ps
-short of the clock, and repair in the flow keeps 20 ps of setup and hold
-margin, except that the whole pseudo channel keeps 120 ps of setup margin
-(see Units), and the host port keeps 50 ps in repair and 60 ps in its second
-hold repair (see Results). In a run of the host port with its AW burst queue
-at 20 ps in the second hold repair, hold buffers on the AXI input nets, which
-feed both the AR burst decode and flops straight from the port, left that
-decode 16.4 ps short of the clock. The scheduler is synthesized at a higher effort than the other
-units, which took 82 ps off its worst path in the synthesis estimate. Hold
-repair in the flow stops at a fifth of the instance count, so
-``pnr/repair_hold.tcl`` repairs hold once more after the clock tree with a
-limit of 60 %, and with the setup margin of the pseudo channel or the host
-port where it applies. Units with wide ports take a pin on every routing track, and
-units with macros are placed at 30 % core utilization with a halo of 2 µm
-around each macro.
+The reset ``rst_ni`` is asserted asynchronously and released by a flop of the
+system on the clock edge, so it has the delays of a data input, 1,500 ps at
+most and 150 ps at least. Its release is checked at the reset pin of every
+flop that has one, for recovery against the maximum delay and for removal
+against the minimum, at WC and at BC. The paths from the reset through the
+ready gates of the AXI splitters and the write buffer to ``s_axi_awready_o``,
+``s_axi_arready_o`` and ``s_axi_wready_o`` take the 35 % of a path through the
+unit, and those that go on into the FIFOs behind the ready take the 40 % of an
+input path. The reset has no timing exception at any stage, and the same file
+constrains synthesis, the flow and the final reports.
+
+Synthesis does not buffer the reset net. The flow reads an input port without
+a driving cell as driving its net without delay, so until the net is buffered
+it costs no slack and steers no repair. The flow builds a buffer tree for it
+in timing-driven global placement (187 buffers of at most 65 loads in the host
+port), and the repair after the clock tree, the repair after global routing
+and the final reports time that tree. Hold repair meets removal as it meets
+hold at the other inputs. In the host port, whose clock tree reaches the flops
+330 to 400 ps after the edge, it put seven hold buffers at the root of the
+reset tree.
+
+The whole design is only synthesized (``make synth SYNTH_TOP=bhm_top``), with
+``syn/bhm.sdc``. It gives every input but the temperature code, the reset
+included, a maximum delay of 30 % of the period and a minimum delay of 0. In
+that netlist ``rst_ni`` drives 54,956 pins without a buffer, and the estimate
+takes the port to be driven through one input buffer. The estimate therefore
+times the logic behind the reset, such as the ready gates (+424.5 ps at
+``s_axi_wready_o``) and the host port's paths through them into its wait-line
+count (+254.5 ps), but not the tree that the net needs. Every figure of the
+estimate that starts at the reset leaves out the delay of that tree, which was
+698 ps at WC in the host port's layout for 5,424 loads, hold buffers included.
+Removal is not checked, because synthesis has no clock tree. That the release
+reaches every flop within one cycle is shown unit by unit by the layouts,
+within each unit's budget, and not for the design as a whole. With the reset
+timed, synthesis gave 575,996 cells and the estimate met the clock with 18 ps
+to spare, against 576,198 cells and 29 ps on the same RTL with the reset
+untimed. Its latest path runs from the queue's valid bits into the scheduler's
+stage 1, not from the reset.
+
+The temperature code ``temp_rate_i`` enters through its own synchronizer and
+is not timed. Synthesis for layout aims 100 ps short of the clock, and repair
+in the flow keeps 20 ps of setup and hold margin, except that the whole pseudo
+channel keeps 120 ps of setup margin (see Units), and the host port keeps 50
+ps in repair and 60 ps in its second hold repair (see Results). In a run of
+the host port with its AW burst queue at 20 ps in the second hold repair, hold
+buffers on the AXI input nets, which feed both the AR burst decode and flops
+straight from the port, left that decode 16.4 ps short of the clock. The
+scheduler is synthesized at a higher effort than the other units, which took
+82 ps off its worst path in the synthesis estimate. Hold repair in the flow
+stops at a fifth of the instance count, so ``pnr/repair_hold.tcl`` repairs
+hold once more after the clock tree with a limit of 60 %, and with the setup
+margin of the pseudo channel or the host port where it applies. Units with
+wide ports take a pin on every routing track, and units with macros are placed
+at 30 % core utilization with a halo of 2 µm around each macro.
 
 The eight register files of ``bhm_rob`` are placed by
 ``pnr/bhm_rob_macros.tcl``, in two columns of four at the sides of the core
@@ -296,11 +334,16 @@ Checks
 ======
 
 After the final report, ``pnr/unit_report.tcl`` counts the routed and
-unrouted signal nets, and writes the worst endpoint and every failing one for
-setup and hold at each corner. ``scripts/pnr_check.py`` reads these reports
-and the router's metrics, and fails on a missing report or figure, an
-unrouted net, a DRC violation of the router, or a negative slack at either
-corner. ``make pnr`` then proves the routed netlist (``6_final.v``) equal to
+unrouted signal nets, and writes the worst endpoint of each path group and
+every failing endpoint for setup and hold at each corner. Recovery and
+removal at the reset pins form the group ``asynchronous`` in these reports,
+and are also written apart for each corner. ``scripts/pnr_check.py`` reads
+these reports and the router's metrics, and fails on a missing report or
+figure, an unrouted net, a DRC violation of the router, or a negative setup,
+hold, recovery or removal slack at either corner. It takes the worst slack
+over all path groups, because the asynchronous group is listed before the
+clock's. A reset that is left untimed gives no recovery figure and fails the
+check. ``make pnr`` then proves the routed netlist (``6_final.v``) equal to
 the RTL of the unit with the equivalence checker, at the same parameters, on
 three threads and within an hour. Only a proof passes.
 
@@ -308,18 +351,21 @@ Results
 =======
 
 The table gives the last run of each unit with the settings in ``pnr/``.
-The rows of ``bhm_temp_filter``, ``bhm_scrub``, ``bhm_retention``,
-``bhm_errlog`` and ``bhm_regs`` were measured on one tree (commit 9f3fa41),
-one unit at a time, by ``make pnr-NAME`` with ``PNR_CORES`` at 2 on a shared
-machine of 6 cores. The row of ``bhm_init`` was taken the same way after the
-change to its done flag, with ``PNR_CORES`` at 1. The other rows were
-measured the same way on the RTL of their units in the tree, while the
-machine was heavily loaded, which shows in the run times. Each of these runs
-went through to the end of its proof. Cells are the placed standard cells
-without fill, including tap cells, buffers and hold buffers. Slacks are in
-picoseconds, and the total negative slack was 0 wherever the worst slack is
-positive. The run time is the wall time of ``make pnr-NAME`` from synthesis
-to the end of the proof, and it changed with the load of the machine.
+The rows of ``bhm_init`` and of every unit but ``bhm_power``,
+``bhm_refresh`` and ``bhm_timing`` were measured on one tree (commit
+918d803), with the reset timed, two units at a time, by ``make pnr-NAME``
+with ``PNR_CORES`` at 2 on a shared machine of 8 cores. The rows of
+``bhm_power``, ``bhm_refresh`` and ``bhm_timing`` were taken earlier on the
+RTL of their units in the tree, one unit at a time on a machine of 6 cores,
+while the reset was under a false path, so they hold no recovery or removal
+check. Each of these runs went through to the end of its proof. Cells are the
+placed standard cells without fill, including tap cells, buffers and hold
+buffers. Slacks are in picoseconds, and the total negative slack was 0
+wherever the worst slack is positive. The setup and hold columns give the
+worst slack of every check, recovery and removal included, and the second
+table gives recovery and removal alone. The run time is the wall time of
+``make pnr-NAME`` from synthesis to the end of the proof, and it changed with
+the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -337,33 +383,33 @@ to the end of the proof, and it changed with the load of the machine.
    * - ``bhm_temp_filter``
      - 120 / 242
      - 101
-     - +391.3
-     - +101.4
-     - +673.6
-     - +20.4
+     - +390.1
+     - +63.4
+     - +673.0
+     - +20.7
      - 0, 0
      - proved
-     - 0:25
+     - 0:30
    * - ``bhm_init``
-     - 531 / 1,362
+     - 531 / 1,364
      - 256
-     - +532.6
-     - +90.9
-     - +753.7
-     - +20.0
+     - +521.5
+     - +67.6
+     - +750.3
+     - +21.0
      - 0, 0
      - proved
-     - 0:54
+     - 0:32
    * - ``bhm_scrub``
-     - 805 / 1,581
+     - 805 / 1,578
      - 356
-     - +318.4
-     - +27.7
-     - +646.2
-     - +18.2
+     - +332.7
+     - +30.6
+     - +655.7
+     - +17.9
      - 0, 0
      - proved
-     - 0:28
+     - 0:33
    * - ``bhm_power``
      - 1,206 / 1,836
      - 506
@@ -375,15 +421,15 @@ to the end of the proof, and it changed with the load of the machine.
      - proved
      - 1:52
    * - ``bhm_retention``
-     - 2,391 / 10,829 and 4 macros
+     - 2,391 / 10,980 and 4 macros
      - 48,055
-     - +92.1
-     - +51.7
-     - +435.2
-     - +19.8
+     - +64.8
+     - +51.6
+     - +436.4
+     - +19.9
      - 0, 0
      - proved
-     - 1:03
+     - 0:39
    * - ``bhm_refresh``
      - 2,964 / 5,349
      - 1,049
@@ -395,25 +441,25 @@ to the end of the proof, and it changed with the load of the machine.
      - proved
      - 2:47
    * - ``bhm_errlog``
-     - 5,464 / 8,866
+     - 5,464 / 8,849
      - 1,993
-     - +538.4
-     - +36.1
-     - +749.2
-     - +16.3
+     - +517.2
+     - +35.1
+     - +744.3
+     - +17.8
      - 0, 0
      - proved
-     - 0:51
+     - 0:41
    * - ``bhm_regs``
-     - 6,442 / 14,983
-     - 2,424
-     - +51.6
-     - +29.6
-     - +250.1
-     - +16.9
+     - 6,445 / 14,814
+     - 2,425
+     - +59.4
+     - +29.4
+     - +256.2
+     - +16.1
      - 0, 0
      - proved
-     - 0:59
+     - 0:40
    * - ``bhm_timing``
      - 13,211 / 17,518
      - 4,313
@@ -425,78 +471,163 @@ to the end of the proof, and it changed with the load of the machine.
      - proved
      - 1:17
    * - ``bhm_dlq``
-     - 18,390 / 26,357
+     - 18,390 / 26,417
      - 5,582
-     - +229.1
-     - +62.9
-     - +589.2
-     - +19.1
+     - +213.0
+     - +57.1
+     - +582.7
+     - +19.9
      - 0, 0
      - proved
-     - 5:33
+     - 0:56
    * - ``bhm_txq``
-     - 23,048 / 35,088
+     - 23,048 / 35,408
      - 7,666
-     - +115.3
-     - +33.8
-     - +538.7
-     - +12.7
+     - +138.9
+     - +38.0
+     - +537.0
+     - +10.3
      - 0, 0
      - proved
-     - 2:11
+     - 1:12
    * - ``bhm_sched``
-     - 22,858 / 34,286
+     - 22,858 / 34,580
      - 6,944
-     - +52.1
-     - +27.3
-     - +495.2
+     - +61.5
+     - +30.4
+     - +508.6
+     - +19.8
+     - 0, 0
+     - proved
+     - 2:43
+   * - ``bhm_host_port``
+     - 34,256 / 68,058 and 18 macros
+     - 33,474
+     - +122.4
+     - +39.9
+     - +497.0
      - +18.3
      - 0, 0
      - proved
-     - 8:57
-   * - ``bhm_host_port``
-     - 34,177 / 74,368 and 18 macros
-     - 33,454
-     - +13.4
-     - +56.1
-     - +480.5
-     - +18.4
-     - 0, 0
-     - proved
-     - 9:52
+     - 2:27
    * - ``bhm_phy_port``
-     - 27,580 / 48,506
-     - 9,056
-     - +84.9
-     - +44.2
-     - +472.8
-     - +9.6
+     - 27,996 / 49,277
+     - 9,103
+     - +88.8
+     - +39.0
+     - +506.6
+     - +7.7
      - 0, 0
      - proved
-     - 7:20
+     - 1:15
    * - ``bhm_rob``
-     - 37,934 / 72,682 and 8 macros
+     - 37,934 / 72,976 and 8 macros
      - 26,787
-     - +165.4
-     - +51.7
-     - +568.2
-     - +18.1
+     - +149.1
+     - +52.0
+     - +576.0
+     - +17.9
      - 0, 0
      - proved
-     - 9:35
+     - 2:33
    * - ``bhm_cbc``
-     - 46,026 / 67,637
+     - 46,026 / 67,518
      - 14,439
-     - +155.1
-     - +41.3
-     - +509.1
-     - +11.8
+     - +133.2
+     - +41.2
+     - +516.2
+     - +12.5
      - 0, 0
      - proved
-     - 5:58
+     - 2:27
 
 Every one of the sixteen layouts passes every check on the RTL it was run
-on, and each was run on the RTL of its unit in the tree.
+on, and each was run on the RTL of its unit in the tree. Thirteen of them
+were run with the reset timed, and they meet recovery and removal at both
+corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - WC recovery
+     - BC recovery
+     - WC removal
+     - BC removal
+   * - ``bhm_temp_filter``
+     - +953.5
+     - +955.3
+     - +63.4
+     - +80.1
+   * - ``bhm_init``
+     - +859.1
+     - +914.2
+     - +67.6
+     - +80.7
+   * - ``bhm_scrub``
+     - +935.3
+     - +941.9
+     - +34.4
+     - +65.0
+   * - ``bhm_retention``
+     - +407.7
+     - +691.5
+     - +203.4
+     - +150.3
+   * - ``bhm_errlog``
+     - +917.4
+     - +940.9
+     - +64.8
+     - +71.2
+   * - ``bhm_regs``
+     - +706.8
+     - +844.9
+     - +47.3
+     - +60.8
+   * - ``bhm_dlq``
+     - +652.2
+     - +828.8
+     - +139.3
+     - +103.9
+   * - ``bhm_txq``
+     - +653.5
+     - +825.0
+     - +54.0
+     - +64.1
+   * - ``bhm_sched``
+     - +623.8
+     - +812.3
+     - +46.4
+     - +54.0
+   * - ``bhm_host_port``
+     - +537.9
+     - +772.9
+     - +90.4
+     - +70.2
+   * - ``bhm_phy_port``
+     - +696.1
+     - +848.5
+     - +49.8
+     - +58.0
+   * - ``bhm_rob``
+     - +426.2
+     - +702.5
+     - +76.2
+     - +89.6
+   * - ``bhm_cbc``
+     - +794.2
+     - +888.7
+     - +46.1
+     - +55.5
+
+The layouts of ``bhm_power``, ``bhm_refresh``, ``bhm_timing`` and
+``bhm_pc`` have not been run with the reset timed.
+
+In the host port's layout the paths from ``rst_ni`` through the ready gates
+have +249.9 ps at WC to ``s_axi_awready_o``, +376.7 ps to
+``s_axi_arready_o`` and +346.7 ps to ``s_axi_wready_o``, and at least
++199.8 ps of hold at BC. The reset's paths on into the AW burst FIFO have
++155.3 ps at WC.
 
 The reorder buffer's layout lost 76 ps of WC setup to the new head flag taken
 off the pick (+49.3 ps against +125.1 ps), and won it back when the
@@ -520,7 +651,9 @@ and the path no longer shows among the worst. At 80 ps of margin that RTL
 left a write-buffer output 22.4 ps short after global routing, where
 repair was taken back, and at 50 ps it passed with the write buffer's
 strobe flags as the worst endpoint. The two runs at 80 ps were stopped
-after global routing.
+after global routing. With the reset timed, synthesis gave 79 cells more,
+and the layout has +122.4 ps at WC, with a channel's outgoing request
+register as the worst endpoint.
 
 ``bhm_sched`` meets setup at WC because its commands leave it from the
 command register (``doc/microarchitecture.rst``, Command register). Before
@@ -539,4 +672,6 @@ in two pairs missed by 29 to 111 ps and are not kept. The end-of-table flag
 is now registered with the pointer, and the clear of the cause counts selects
 behind their adders. The unit then met setup at WC with 92.1 ps to spare, on
 the path from ``dlq_missed_i`` into a cause count, with a clock tree of about
-200 ps. Its outputs keep at least 131 ps.
+200 ps. Its outputs keep at least 131 ps. With the reset timed it has
+64.8 ps, on the path from ``busy_timeout_i`` into the controller's busy
+count.
