@@ -158,6 +158,7 @@ module bhm_pc
   logic                                      ref_req_urgent;
   logic                                      ref_req_gnt;
   logic        [NUM_BANKS-1:0]               ref_hold;
+  logic                                      ref_engine_urgent;
 
   // weak-row requests for the row slot
   logic                                      wk_req_valid;
@@ -513,6 +514,8 @@ module bhm_pc
       .busy_ext_valid_i (busy_ext_valid),
       .busy_ext_cycles_i(busy_ext_cycles),
       .busy_timeout_i   (busy_timeout),
+      .parity_recovery_i(recovering_o),
+      .urgent_o         (ref_engine_urgent),
       .status_o         (ref_status_o)
   );
 
@@ -562,22 +565,17 @@ module bhm_pc
 
   // refresh state for the power unit
   logic ref_urgent_q;
-  logic ref_urgent_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_urgent_q     <= 1'b0;
-      ref_urgent_req_q <= 1'b0;
-    end else begin
-      ref_urgent_q     <= ref_req_urgent;
-      ref_urgent_req_q <= ref_req_valid && ref_req_urgent;
-    end
+    if (!rst_ni) ref_urgent_q <= 1'b0;
+    else ref_urgent_q <= ref_req_urgent;
   end
 
-  // A refresh is due while any is owed, also while a busy extension holds the request back,
-  // but not for a pull-in. The urgent request is registered because it depends on the queue, so
-  // the power unit sees it a cycle late. The owed count is not delayed.
-  assign ref_due_o = (ref_status_o.owed != '0) || ref_urgent_req_q;
+  // A refresh is due while any is owed, and while refresh is urgent with nothing owed, but not
+  // for a pull-in. The urgency is taken from the engine and not from its request, because the
+  // tracker refuses every refresh in power-down and during tRFC, and the request is then
+  // invalid exactly when the channel has to leave or stay out of power-down.
+  assign ref_due_o = (ref_status_o.owed != '0) || ref_engine_urgent;
   assign ref_urgent_o = ref_urgent_q;
 
   assign banks_closed_o = bank_open == '0;

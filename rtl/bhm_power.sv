@@ -150,6 +150,7 @@ module bhm_power
   logic phy_pending;
   logic mrs_pending;
   logic request;
+  logic pd_quiet;
   logic pd_idle_now;
   logic sr_ready;
   logic pd_start;
@@ -172,8 +173,8 @@ module bhm_power
   assign mrs_pending = ret_mrs_valid_i && !mrs_done_q;
   assign request = phy_pending || ctl_due_q || mrs_pending || wheel_wake_i;
 
-  assign pd_idle_now = host_idle && dlq_idle && ref_due_i == '0 && &port_idle_i && !any_recovering &&
-      !request;
+  assign pd_quiet = host_idle && dlq_idle && ref_due_i == '0 && !any_recovering && !request;
+  assign pd_idle_now = pd_quiet && &port_idle_i;
   assign sr_ready = dlq_idle && sb_quiet;
 
   assign pd_start = cfg_i.pd_enable && pd_idle_now && pd_count_q >= pd_limit_q;
@@ -444,9 +445,15 @@ module bhm_power
 
   // idle counters and the update timers
   always_comb begin
+    // A busy command port alone holds the power-down count. With every queue empty only the
+    // refresh engine issues commands, and its pull-ins come every bank interval, which at 2X
+    // and above is shorter than the reset idle limit, so a restart would keep an idle channel
+    // out of power-down.
     pd_count_d = '0;
     if (state_q == ST_ACTIVE && pd_idle_now) begin
       pd_count_d = (pd_count_q == '1) ? pd_count_q : pd_count_q + 1'b1;
+    end else if (state_q == ST_ACTIVE && pd_quiet) begin
+      pd_count_d = pd_count_q;
     end
 
     // only host lines restart the self-refresh count, so that scrub entries, refreshes,
@@ -557,6 +564,13 @@ module bhm_power
   `BHM_ASSERT(ScrubHeldInEntry,
               state_q inside {ST_SR_PREA, ST_SRE, ST_SR, ST_SRX} |-> scrub_hold_q && scrub_idle_i)
   `BHM_ASSERT(NoPowerDownWhilePending, state_q == ST_ACTIVE && sr_pending |-> state_d != ST_PDE)
+  `BHM_ASSERT(NoPowerDownWhileRefreshDue,
+              state_q == ST_ACTIVE && ref_due_i != '0 |-> state_d != ST_PDE)
+  `BHM_ASSERT(ExitWhenRefreshDue,
+              state_q == ST_PD && ref_due_i != '0 && !any_recovering |=> state_q == ST_PDX)
+  `BHM_ASSERT(
+      EntryLeftWhenRefreshDue,
+      state_q == ST_PDE && ref_due_i != '0 && none_taken && pause_q |=> state_q == ST_ACTIVE)
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_assert
     `BHM_ASSERT(
@@ -575,6 +589,8 @@ module bhm_power
   `BHM_COVER(EntryCompletedAfterPause, pause_q && !none_taken)
   `BHM_COVER(EntryWaitsForScrubOffer, sr_pending && scrub_hold_q && !scrub_idle_i)
   `BHM_COVER(Overrun, overrun_q)
+  `BHM_COVER(CountHeldByPort,
+             state_q == ST_ACTIVE && pd_quiet && !(&port_idle_i) && pd_count_q != '0)
   `BHM_ASSERT(WindowStayMatches,
               window_stay == (state_q inside {ST_UPD_PHY, ST_UPD_CTL} && state_d == state_q))
   `BHM_COVER(WindowClosedByRefresh, (phy_upd_ack_o || ctl_upd_req_o) && ref_urgent && !window_done)

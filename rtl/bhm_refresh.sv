@@ -47,6 +47,10 @@ module bhm_refresh
     input logic [15:0] busy_ext_cycles_i,
     input logic        busy_timeout_i,
 
+    // parity recovery, which stops scheduling
+    input logic parity_recovery_i,
+
+    output logic        urgent_o,
     output ref_status_t status_o
 );
 
@@ -574,6 +578,10 @@ module bhm_refresh
   // urgent stays up while the request waits, so the scheduler can stop column commands to held
   // banks; otherwise a stream of reads keeps tRTP from ever being met
   assign req_urgent_o  = (urgent || paying_q) && (all_bank_want || per_bank_want);
+
+  // the power unit needs urgency also where the tracker allows no refresh, in power-down and
+  // while a refresh runs
+  assign urgent_o      = running && urgent;
   assign refpb_granted = req_gnt_i && shown_op_q == ROW_REFPB;
   assign ref_granted   = req_gnt_i && shown_op_q == ROW_REF;
   assign granted_mask  = refpb_granted ? NUM_BANKS'(1) << shown_bank_q : '0;
@@ -628,7 +636,8 @@ module bhm_refresh
   // or a switch to all-bank refresh can leave the count at the limit while a refresh runs, and
   // the next interval then passes it, so from there the count is only worked off until the
   // balance is below the urgent point again. A refresh that busy keeps running past the slack
-  // of the interval lets the count pass the limit in the same way.
+  // of the interval lets the count pass the limit in the same way, and so does a parity recovery,
+  // which stops scheduling for longer than the slack of a bank interval at 4X.
   logic                  owed_within;
   logic                  recovering_q;
   logic [POSTPONE_W-1:0] postpone_q;
@@ -639,7 +648,8 @@ module bhm_refresh
   assign owed_within = commands <= balance_t'({1'b0, postpone_floor});
   assign refresh_running = ref_busy_i || refpb_busy_i != '0;
   assign lowered = cfg_i.postpone_max < postpone_q;
-  assign owed_steady = owed_within && !recovering_q && !lowered && !leave_per_bank;
+  assign owed_steady = owed_within && !recovering_q && !lowered && !leave_per_bank &&
+      !parity_recovery_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -652,7 +662,7 @@ module bhm_refresh
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recovering_q <= 1'b0;
-    end else if (!owed_within || lowered || leave_per_bank || refresh_running) begin
+    end else if (!owed_within || lowered || leave_per_bank || refresh_running || parity_recovery_i) begin
       recovering_q <= 1'b1;
     end else if (!at_limit) begin
       recovering_q <= 1'b0;
@@ -677,5 +687,7 @@ module bhm_refresh
   `BHM_ASSERT(RefpbLateOnlyAfterLeave, refpb_granted && !per_bank_q |-> $past(leave_per_bank))
   `BHM_ASSERT(PullInWithinLimit, $stable(cfg_i.pullin_max) |-> commands >= -pullin)
   `BHM_ASSERT_KNOWN(GrantKnown, req_gnt_i)
+  `BHM_COVER(UrgentWithNothingOwed, urgent_o && !owed)
+  `BHM_COVER(OwedPastLimitInRecovery, parity_recovery_i && !owed_within)
 
 endmodule

@@ -257,6 +257,7 @@ module tb_power;
     bit                        mrs_pending;
     bit                        request;
     bit                        quiet;
+    bit                        pd_quiet;
     bit                        pd_idle;
     bit                        pd_go;
     bit                        sr_pending;
@@ -282,7 +283,8 @@ module tb_power;
     mrs_pending = ret_mrs_valid_i && !m_mrs_done;
     request = phy_pending || m_ctl_due || mrs_pending || wheel_wake_i;
     quiet = &sb_idle_i && &m_sb_prev1 && &m_sb_prev2;
-    pd_idle = host_idle && dlq_idle && ref_due_i == '0 && &port_idle_i && !recovering && !request;
+    pd_quiet = host_idle && dlq_idle && ref_due_i == '0 && !recovering && !request;
+    pd_idle = pd_quiet && &port_idle_i;
     pd_go = cfg_i.pd_enable && pd_idle && (m_pd_count + 1 >= longint'(m_cfg.pd_idle));
     sr_pending = cfg_i.sr_enable && &queue_empty_i && !request && dlq_idle && quiet &&
         !recovering && (m_sr_count + 1 >= longint'(m_cfg.sr_idle));
@@ -307,7 +309,9 @@ module tb_power;
     end
 
     // counters see the state before the edge
-    m_pd_count = (m_state == M_ACTIVE && pd_idle) ? m_pd_count + 1 : 0;
+    // a busy command port alone holds the power-down count
+    if (m_state != M_ACTIVE || !pd_quiet) m_pd_count = 0;
+    else if (pd_idle) m_pd_count++;
     m_sr_count = (m_state != M_INIT && &queue_empty_i) ? m_sr_count + 1 : 0;
     m_interval = (m_cfg.upd_interval != 0 && m_state != M_INIT && !tick) ? m_interval + 1 : 0;
     if (!phy_upd_req_i) m_stale = 1'b0;
@@ -815,6 +819,55 @@ module tb_power;
       wait_state(M_UPD_PHY, "update after power-down");
       phy_upd_req_i = 1'b0;
       wait_state(M_ACTIVE, "active after update");
+    end
+    env_busy();
+    run(20);
+  endtask
+
+  // Refreshes pulled in every bank interval keep each command port busy for a few cycles,
+  // staggered between the pseudo channels. The channel must still reach power-down, leave it
+  // when a refresh is due, and enter it again once nothing is due.
+  task automatic test_pd_between_refreshes(int interval, int flight);
+    cfg_power_t cfg;
+    int         bound;
+    int         waited;
+    cfg         = base_cfg();
+    cfg.pd_idle = 16'd64;
+    start(cfg);
+    env_idle();
+    bound = (64 / (interval - 2 * flight) + 3) * interval;
+    for (int round = 0; round < 3; round++) begin
+      waited = 0;
+      while (m_state != M_PD && waited < bound) begin
+        port_idle_i[0] = (waited % interval) >= flight;
+        port_idle_i[1] = ((waited + interval / 2) % interval) >= flight;
+        cycle();
+        waited++;
+      end
+      if (m_state != M_PD) begin
+        fail($sformatf(
+             "round %0d: no power-down in %0d cycles with the port busy %0d of every %0d",
+             round,
+             bound,
+             flight,
+             interval
+             ));
+        break;
+      end
+      port_idle_i = '1;
+      run($urandom_range(interval, 4 * interval));
+      ref_due_i[round%NUM_PC] = 1'b1;
+      cycle();
+      if (m_state != M_PDX)
+        fail($sformatf("round %0d: no PDX a cycle after the refresh was due", round));
+      wait_state(M_ACTIVE, "active after PDX for a refresh");
+      for (int i = 0; i < 3 * interval; i++) begin
+        port_idle_i[0] = (i % interval) >= flight;
+        port_idle_i[1] = ((i + interval / 2) % interval) >= flight;
+        cycle();
+        if (m_state != M_ACTIVE) fail("power-down entered while a refresh was due");
+      end
+      ref_due_i = '0;
     end
     env_busy();
     run(20);
@@ -1341,6 +1394,9 @@ module tb_power;
       for (int pc = 0; pc < NUM_PC; pc++) p_ready[pc] = $urandom_range(100, 20);
       test_self_refresh(trigger, trigger[0]);
     end
+    test_pd_between_refreshes(24, 10);
+    test_pd_between_refreshes(49, 14);
+    test_pd_between_refreshes(98, 20);
     test_sr_held_by_deadlines();
     test_sr_with_scrub(1'b0);
     test_sr_with_scrub(1'b1);

@@ -37,6 +37,7 @@ module tb_refresh;
   row_cmd_t                                   row_cmd;
   col_cmd_t                                   col_cmd;
   logic                                       req_gnt;
+  logic                                       recovery;
 
   // design outputs
   logic                                       tim_commit_done;
@@ -66,6 +67,7 @@ module tb_refresh;
   row_cmd_t                                   req_cmd;
   logic                                       req_urgent;
   logic         [NUM_BANKS-1:0]               hold;
+  logic                                       urgent;
   ref_status_t                                status;
 
   // The choice and the grant reach the tracker and the engine from the scheduler's register a
@@ -196,6 +198,8 @@ module tb_refresh;
       .busy_ext_valid_i (busy_ext_valid),
       .busy_ext_cycles_i(busy_ext_cycles),
       .busy_timeout_i   (busy_timeout),
+      .parity_recovery_i(recovery),
+      .urgent_o         (urgent),
       .status_o         (status)
   );
 
@@ -261,6 +265,13 @@ module tb_refresh;
   end
 
   // a scheduler: urgent refresh first, then host row commands, then refresh
+  localparam int PD_IDLE = 64;
+
+  bit pd_phase;
+  bit in_pd;
+  int pd_idle_count;
+  int pd_entries;
+  int pd_urgent_exits;
   bit init_active;
   bit init_prea_done;
   bit init_ref_done;
@@ -284,7 +295,28 @@ module tb_refresh;
       return;
     end
 
-    if (self_refresh) return;
+    if (self_refresh || recovery) return;
+
+    // power-down: PDE after an idle time with nothing owed or urgent, PDX once either holds
+    if (pd_phase) begin
+      if (in_pd) begin
+        if ((urgent || status.owed != '0) && pdx_ok) begin
+          r.op  = ROW_PDX;
+          in_pd = 1'b0;
+          if (status.owed == '0) pd_urgent_exits++;
+        end
+        r.par = row_parity(r);
+        return;
+      end
+      if (pd_idle_count >= PD_IDLE && pde_ok) begin
+        r.op          = ROW_PDE;
+        in_pd         = 1'b1;
+        pd_idle_count = 0;
+        pd_entries++;
+        r.par = row_parity(r);
+        return;
+      end
+    end
 
     host_first = $urandom_range(99) < 60;
     if (req_valid && (req_urgent || !host_first)) begin
@@ -360,6 +392,24 @@ module tb_refresh;
       dev_busy = 1'b0;
       if (busy_phase && (ref_busy || refpb_busy != '0) && $urandom_range(99) < 4)
         busy_run = $urandom_range(1, 2 * int'(cfg_refresh.busy_limit) + 4);
+    end
+  endtask
+
+  // parity recoveries stop every command for a while
+  bit recovery_phase;
+  int recovery_left;
+  int recoveries;
+
+  task automatic drive_recovery();
+    if (recovery_left > 0) begin
+      recovery_left--;
+      recovery = 1'b1;
+    end else begin
+      recovery = 1'b0;
+      if (recovery_phase && $urandom_range(499) == 0) begin
+        recovery_left = $urandom_range(60, 160);
+        recoveries++;
+      end
     end
   endtask
 
@@ -625,6 +675,15 @@ module tb_refresh;
                ));
       end
     end
+    if (urgent !== (enable && !self_refresh && (balance >= limit || (balance + 1 == limit && close))))
+      fail($sformatf(
+           "cycle %0d: urgent %0b, model balance %0d limit %0d close %0b",
+           now,
+           urgent,
+           balance,
+           limit,
+           close
+           ));
     if ((!enable || self_refresh) && (req_valid || hold != '0))
       fail($sformatf("cycle %0d: request or hold while stopped", now));
     if (enable && !self_refresh && paying && !model_per_bank && hold != '1)
@@ -803,8 +862,8 @@ module tb_refresh;
     paying = running && !model_per_bank && paying_next;
 
     commands_after = commands_of(balance, model_per_bank);
-    recovering_before = recovering || lowered || leave;
-    if (commands_after > postpone_floor() || lowered || leave) recovering = 1'b1;
+    recovering_before = recovering || lowered || leave || recovery;
+    if (commands_after > postpone_floor() || lowered || leave || recovery) recovering = 1'b1;
     else if (balance < limit) recovering = 1'b0;
     postpone_seen = int'(cfg_refresh.postpone_max);
     if (commands_after > max_owed) max_owed = commands_after;
@@ -868,6 +927,9 @@ module tb_refresh;
     for (int i = 0; i < cycles; i++) begin
       @(negedge clk);
       check_before();
+      drive_recovery();
+      if (pd_phase && !in_pd)
+        pd_idle_count = (status.owed == '0 && !urgent && queued_any == '0) ? pd_idle_count + 1 : 0;
       arrivals();
       drive_busy();
       drive_temp();
@@ -925,6 +987,10 @@ module tb_refresh;
     self_refresh = 1'b0;
     busy_run = 0;
     dev_busy = 1'b0;
+    recovery = 1'b0;
+    recovery_left = 0;
+    in_pd = 1'b0;
+    pd_idle_count = 0;
     cfg_refresh = REFRESH_DEFAULT;
     cfg_refresh.per_bank = per_bank;
     cfg_refresh.postpone_max = 4'(postpone);
@@ -1011,6 +1077,14 @@ module tb_refresh;
     late_refpb = 0;
     late_mid_round = 0;
     drop_on_refpb = 1'b0;
+    recovery = 1'b0;
+    recovery_phase = 1'b0;
+    recovery_left = 0;
+    recoveries = 0;
+    pd_phase = 1'b0;
+    in_pd = 1'b0;
+    pd_entries = 0;
+    pd_urgent_exits = 0;
     model_reset();
 
     // all-bank, idle and random traffic: pull-in to the limit and postponement
@@ -1191,6 +1265,44 @@ module tb_refresh;
       report_phase((mode != 0) ? "per-bank self-refresh" : "all-bank self-refresh");
       need(retention_checks > 0, "retention checks across self-refresh");
     end
+
+    // Parity recoveries in per-bank refresh at 4X stop refresh for longer than the slack of
+    // POSTPONE_MAX 3, so the owed count passes the limit and is worked off afterwards.
+    clear_marks();
+    recovery_phase = 1'b1;
+    start_phase(1'b1, 3, 8, 1562, 20, 40);
+    temp_target = 2;
+    phase_traffic(PHASE_CYCLES, T_RANDOM, T_STREAM, 1000);
+    recovery_phase = 1'b0;
+    run_cycles(200);
+    report_phase("per-bank 4X with recoveries");
+    $display("tb_refresh: %0d recoveries", recoveries);
+    need(recoveries > 20, "recoveries");
+    if (NUM_BANKS != 32)
+      need(all_bank_phases == 0 && max_owed > 3, "owed count past the limit in a recovery");
+
+    // An idle channel pulls in eight REFs with POSTPONE_MAX 1 and then enters power-down. The
+    // limit is then the lowest reach, and nothing is owed when refresh turns urgent, so only
+    // the urgency brings the channel out of power-down in time for retention. The idle count
+    // runs during tRFC, as the power unit's does.
+    clear_marks();
+    pd_entries = 0;
+    pd_urgent_exits = 0;
+    start_phase(1'b0, 1, 8, 1562, 20, 40);
+    phase_traffic(3000, T_IDLE, T_IDLE, 1000);
+    need(max_ahead == 8, "eight REFs pulled in before power-down");
+    pd_phase = 1'b1;
+    phase_traffic(PHASE_CYCLES, T_IDLE, T_IDLE, 1000);
+    if (in_pd) begin
+      pd_idle_count = 0;
+      while (in_pd) run_cycles(1);
+    end
+    pd_phase = 1'b0;
+    report_phase("all-bank power-down");
+    $display("tb_refresh: %0d power-down entries, %0d left for urgency alone", pd_entries,
+             pd_urgent_exits);
+    need(pd_entries > 10 && pd_urgent_exits > 10,
+         "power-down left for an urgent refresh with nothing owed");
 
     $display("tb_refresh: temperature filter %0d changes, %0d glitches", filter_changes,
              filter_glitches);
