@@ -815,6 +815,14 @@ served. At 16X and the reference timing, a queue that never empties sees
 six REFs in about 585 cycles, five of them back to back, and about 120
 cycles of host commands between the pay-downs.
 
+The engine reports urgency to the power unit also in power-down and while a
+refresh runs, where the tracker allows no refresh. The channel does not enter
+power-down while refresh is urgent on either pseudo channel, and it leaves
+power-down when refresh turns urgent, also while nothing is owed (see
+Power-down). Refreshes pulled in by an idle channel keep its command port busy
+but do not restart the power-down count, so the channel reaches power-down at
+every rate.
+
 Retention window
 ----------------
 
@@ -1619,25 +1627,33 @@ Power-down
 ----------
 
 With ``PWR_CTRL.PD_ENABLE`` set, the channel enters power-down after
-``PWR_PD_IDLE`` consecutive idle cycles (0 acts as 1). A cycle is idle when, on
-both pseudo channels, the transaction queue is empty, no refresh is owed, the
-deadline queue is empty, the PHY command port has no command in flight and no
-read outstanding, and no recovery runs, and when no update, mode-register write
-or wheel wake is pending. A refresh that is requested as urgent while nothing
-is owed (see Retention window) counts as owed here from the cycle after the
-request. Scrub entries and check-burst write-backs are queue entries here, so
-each restarts the count. No power-down entry starts while self-refresh is
-pending (see Self-refresh). Scheduling stops in the cycle after the last idle
-cycle of the count, and PDE is issued on both pseudo channels. Banks may stay
-open in power-down.
+``PWR_PD_IDLE`` idle cycles (0 acts as 1). A cycle is idle when, on both pseudo
+channels, the transaction queue is empty, no refresh is owed, the deadline
+queue is empty, the PHY command port has no command in flight and no read
+outstanding, and no recovery runs, and when no update, mode-register write or
+wheel wake is pending. A refresh that is urgent while nothing is owed (see
+Retention window) counts as owed here. A cycle that is not idle only because a
+command port is busy neither counts nor restarts the count. Every other cycle
+that is not idle restarts it. An idle channel pulls in a refresh every bank
+interval, which at 2X and above is shorter than the reset ``PWR_PD_IDLE``, and
+these refreshes must not keep it out of power-down. Scrub entries and
+check-burst write-backs are queue entries here, so each restarts the count. No
+power-down entry starts while self-refresh is pending (see Self-refresh).
+Scheduling stops in the cycle after the last idle cycle of the count, and PDE
+is issued on both pseudo channels. Banks may stay open in power-down.
 
 The channel leaves power-down with PDX on both pseudo channels when a queue
-receives a request, a refresh becomes owed, a deadline queue receives an entry,
-an update or a mode-register write is requested, the wheel wakes, or
+receives a request, a refresh becomes owed or urgent, a deadline queue receives
+an entry, an update or a mode-register write is requested, the wheel wakes, or
 ``PD_ENABLE`` is cleared. Scheduling resumes once both have taken PDX, and the
 tracker holds every command for tXP. An exit condition that appears before
 either pseudo channel has taken PDE abandons the entry, and no PDE is issued.
 Once one pseudo channel has taken PDE, both complete the entry and then exit.
+
+No refresh is issued in power-down. An idle channel therefore stays there
+until the refreshes pulled in before the entry are used up and one is owed or
+urgent. It then leaves power-down, issues the owed refreshes, pulls in again
+and enters power-down after the count.
 
 Self-refresh
 ------------
