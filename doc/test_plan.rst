@@ -237,6 +237,19 @@ Top-level tests
        ``dev_busy_i`` holds 100 cycles past tRFC, with training kept, so that
        initialization must wait for the running refresh, and an access in the
        first cycle after each reset
+   * - ``top_refresh_pd_window_*``
+     - an idle channel in all-bank refresh after eight pulled-in REFs, with
+       power-down enabled, at POSTPONE_MAX 1 at 1X and 4X and at the reset
+       limits at 4X, each REF checked against a model of the retention window
+       limit and every row against the device's retention clock
+   * - ``top_refresh_pd_idle_*``
+     - an idle channel at the reset refresh settings at 2X and 4X, with 16
+       and 8 banks, that must reach power-down within 8,000 cycles while its
+       refreshes keep pace with the bank intervals
+   * - ``top_refresh_replay_*``
+     - random traffic in per-bank refresh at 4X with parity errors on one
+       command cycle in 500 (POSTPONE_MAX 3) and on 5 % of them, checked by
+       the scoreboard, the device's timing rules and its retention clock
    * - ``top_refresh_*``, ``top_busy_*``, ``top_irq_*``
      - refresh mode and rate switching, postponement and pull-in limits,
        busy extensions and time-outs with their status and interrupt, the
