@@ -606,9 +606,10 @@ Top-level tests
        ACT, because a write drain that ends only at zero queued writes lets
        the read run only when it starves.
    * - ``top_pipe_power_take_s1`` (DR-17)
-     - message mode, PWR_PD_IDLE 8 and then PWR_SR_IDLE 60. A request with no
-       stimulus measures the entry point, and each later round sends a read to
-       one lane and then, around that point, a read to the other lane, at 11
+     - message mode, PWR_PD_IDLE 8 and then PWR_SR_IDLE 60. Once the channel
+       has entered on its own, a read with no stimulus measures the entry point
+       from its last R beat. Each later round sends a read to one lane and then,
+       around that point after the read's R beat, a read to the other lane, at 11
        offsets for PDE and 15 for SRE, where each SRE offset also gets a
        sideband frame. A read must complete within tXS + 400 cycles of its AR,
        a frame's row must be activated within 2,000 cycles, no ACT, PRE, REF,

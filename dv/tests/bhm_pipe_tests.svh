@@ -778,7 +778,8 @@ function automatic void pipe_power_count(string kind, int offset);
 endfunction
 
 // one read on the lane, answered within the bound
-task automatic pipe_power_read(int unsigned pc, longint bound, string what, output longint ar_at);
+task automatic pipe_power_read(int unsigned pc, longint bound, string what, output longint ar_at,
+                               output longint r_at);
   logic [AXI_ID_W-1:0] id;
   longint start;
   id = 16'h6000 + 16'($urandom_range(255));
@@ -794,11 +795,15 @@ task automatic pipe_power_read(int unsigned pc, longint bound, string what, outp
                 DATA_SLOTS - 1)
             ));
   ar_at = -1;
+  r_at  = -1;
   start = cycle;
   while (cycle - start < bound + 2000) begin
     @(posedge clk);
     if (arvalid && arready && arid == id) ar_at = cycle;
-    if (rvalid && rready && rid == id) break;
+    if (rvalid && rready && rid == id) begin
+      r_at = cycle;
+      break;
+    end
   end
   if (ar_at < 0 || cycle - ar_at > bound) begin
     test_fail($sformatf(
@@ -811,14 +816,19 @@ task automatic pipe_power_read(int unsigned pc, longint bound, string what, outp
   end
 endtask
 
-// the entry point after the last request, measured with no stimulus
+// entry point after a read's data, with no stimulus
+// Let the channel enter once before the read, because the refreshes after initialization can
+// still hold it back. The lead counts from R and not from AR, so a wake or a refresh ahead of the
+// ACT does not move it.
 task automatic pipe_power_calibrate(bit self_refresh, output longint lead);
   longint ar_at;
+  longint r_at;
   bit entered;
-  pipe_power_read(0, 2000, "calibration", ar_at);
   wait_power_entry(self_refresh, 20000, entered);
-  lead = (self_refresh ? last_sre[0] : last_pde[0]) - power_last_request;
-  $display("power_take: %s %0d cycles after the last AR", self_refresh ? "SRE" : "PDE", lead);
+  pipe_power_read(0, 2000, "calibration", ar_at, r_at);
+  wait_power_entry(self_refresh, 20000, entered);
+  lead = (self_refresh ? last_sre[0] : last_pde[0]) - r_at;
+  $display("power_take: %s %0d cycles after the last R", self_refresh ? "SRE" : "PDE", lead);
 endtask
 
 task automatic pipe_power_sweep(bit self_refresh, longint lead, int first, int last);
@@ -826,6 +836,7 @@ task automatic pipe_power_sweep(bit self_refresh, longint lead, int first, int l
     for (int step = 0; step < (self_refresh ? 2 : 1) * NUM_PC; step++) begin
       int unsigned pc;
       longint ar_at;
+      longint r_at;
       longint target;
       longint seen_entry;
       longint baseline;
@@ -836,9 +847,9 @@ task automatic pipe_power_sweep(bit self_refresh, longint lead, int first, int l
       kind  = {self_refresh ? "SRE" : "PDE", frame ? " frame" : " read"};
 
       // a request on pc, then the stimulus on the other lane around the expected entry
-      pipe_power_read(pc, 2000, "warm-up", ar_at);
+      pipe_power_read(pc, 2000, "warm-up", ar_at, r_at);
       baseline = self_refresh ? sre_count[pc] : pde_count[pc];
-      target   = power_last_request + lead + longint'(offset);
+      target   = r_at + lead + longint'(offset);
       if (frame) begin
         longint frame_start;
         longint start;
@@ -871,7 +882,7 @@ task automatic pipe_power_sweep(bit self_refresh, longint lead, int first, int l
         ar_at = frame_start;
       end else begin
         while (cycle < target - 1) @(posedge clk);
-        pipe_power_read(1 - pc, longint'(PIPE_RESET_TIMING.txs) + 400, kind, ar_at);
+        pipe_power_read(1 - pc, longint'(PIPE_RESET_TIMING.txs) + 400, kind, ar_at, r_at);
       end
       for (int lane = 0; lane < NUM_PC; lane++) begin
         logic [31:0] status;
