@@ -80,7 +80,7 @@ the cache smaller, and it is laid out as it is.
      - reduced
      -
 
-The wrapper ``bhm_top`` is not laid out, and the whole design (576,198 cells
+The wrapper ``bhm_top`` is not laid out, and the whole design (576,752 cells
 in synthesis) has not been laid out in one piece. ``make pnr-bhm_pc`` lays out
 one pseudo channel whole at the default sizes (16 banks, queue depth 64), so
 that the paths between its queue, scheduler, tracker, cache, refresh engine,
@@ -90,12 +90,15 @@ by those budgets, except for chains through more than one unit.
 
 ``make pnr-bhm_pc`` passes on the RTL in the tree, with the settings in the
 repository, and its routed netlist was proved equal to that RTL. The table
-gives that run and the four before it, all with ``PNR_CORES`` at 2 and with
-the same constraints, the first on a shared machine of 8 cores and the others
-on one of 6. The current run shared the machine with other layouts and test
-runs, which shows in its run time. The run time is the wall time of the target
-from synthesis to the end of the proof, or to the failed check. All five were
-run while the reset was under a false path.
+gives that run and the five before it. The current run had ``PNR_CORES`` at 3
+on a shared machine of 8 cores, with the reset timed, and met recovery with
++172.4 ps at WC and +566.7 ps at BC and removal with +186.6 ps at WC and
++109.7 ps at BC. The five before it had ``PNR_CORES`` at 2, the first on a
+shared machine of 8 cores and the others on one of 6, and were run while the
+reset was under a false path. The fifth run shared the machine with other
+layouts and test runs, which shows in its run time. The run time is the wall
+time of the target from synthesis to the end of the proof, or to the failed
+check.
 
 .. list-table::
    :header-rows: 1
@@ -112,6 +115,17 @@ run while the reset was under a false path.
      - Equivalence
      - Run time (min:s)
    * - current
+     - 244,882 / 368,361
+     - 363,416
+     - 70,633
+     - +42.4
+     - +85.4
+     - +508.3
+     - +17.2
+     - 0, 0
+     - proved
+     - 16:31
+   * - fifth
      - 244,364 / 362,564
      - 357,620
      - 70,557
@@ -181,11 +195,13 @@ run the refresh enable (the end of initialization, which never falls again
 before a reset) is registered inside ``bhm_pc``, so the refresh engine starts
 a cycle later and the port no longer reaches the command register in one
 cycle. The repair passes of this layout keep 120 ps of setup slack (below).
-The worst setup path at WC then had +87.9 ps in the fourth run. The current
+The worst setup path at WC then had +87.9 ps in the fourth run. The fifth
 run follows the decoded commands in flight, the scheduler's own command
 registers and the shortened paths of the queue, the cache, the deadline
 queue, the PHY port, the power sequencer and the refresh engine, and has
-+51.6 ps.
++51.6 ps. The current run adds the refresh engine's urgency to ``ref_due_o``
+straight from the engine's balance compare, the hold for a parity recovery in
+its owed-count check, and the timed reset, and has +42.4 ps.
 
 In the first run the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
 (-249.5 ps) were driven from the refresh engine's urgent request, whose path
@@ -297,11 +313,14 @@ estimate that starts at the reset leaves out the delay of that tree, which was
 698 ps at WC in the host port's layout for 5,424 loads, hold buffers included.
 Removal is not checked, because synthesis has no clock tree. That the release
 reaches every flop within one cycle is shown unit by unit by the layouts,
-within each unit's budget, and not for the design as a whole. With the reset
-timed, synthesis gave 575,996 cells and the estimate met the clock with 18 ps
-to spare, against 576,198 cells and 29 ps on the same RTL with the reset
-untimed. Its latest path runs from the queue's valid bits into the scheduler's
-stage 1, not from the reset.
+within each unit's budget, and not for the design as a whole. On the RTL of
+release 1.1, synthesis with the reset timed gave 575,996 cells and an estimate
+that met the clock with 18 ps to spare, against 576,198 cells and 29 ps with
+the reset untimed, and its latest path ran from the queue's valid bits into
+the scheduler's stage 1. On the RTL of the tree it gives 576,752 cells and
+6 ps, and the latest path runs inside the scheduler from its decoded column
+command in flight into its command register. No latest path starts at the
+reset.
 
 The temperature code ``temp_rate_i`` enters through its own synchronizer and
 is not timed. Synthesis for layout aims 100 ps short of the clock, and repair
@@ -351,14 +370,11 @@ Results
 =======
 
 The table gives the last run of each unit with the settings in ``pnr/``.
-The rows of ``bhm_init`` and of every unit but ``bhm_power``,
-``bhm_refresh`` and ``bhm_timing`` were measured on one tree (commit
-918d803), with the reset timed, two units at a time, by ``make pnr-NAME``
-with ``PNR_CORES`` at 2 on a shared machine of 8 cores. The rows of
-``bhm_power``, ``bhm_refresh`` and ``bhm_timing`` were taken earlier on the
-RTL of their units in the tree, one unit at a time on a machine of 6 cores,
-while the reset was under a false path, so they hold no recovery or removal
-check. Each of these runs went through to the end of its proof. Cells are the
+Every row was measured with the reset timed, by ``make pnr-NAME`` with
+``PNR_CORES`` at 2 on a shared machine of 8 cores, two units at a time. The
+rows of ``bhm_init``, ``bhm_power``, ``bhm_refresh`` and ``bhm_timing`` were
+taken on the RTL of the tree, and the others on commit 918d803, whose RTL of
+those units is the same. Each of these runs went through to the end of its proof. Cells are the
 placed standard cells without fill, including tap cells, buffers and hold
 buffers. Slacks are in picoseconds, and the total negative slack was 0
 wherever the worst slack is positive. The setup and hold columns give the
@@ -391,15 +407,15 @@ the load of the machine.
      - proved
      - 0:30
    * - ``bhm_init``
-     - 531 / 1,364
-     - 256
-     - +521.5
-     - +67.6
-     - +750.3
-     - +21.0
+     - 623 / 1,511
+     - 289
+     - +527.5
+     - +55.9
+     - +748.9
+     - +20.6
      - 0, 0
      - proved
-     - 0:32
+     - 0:24
    * - ``bhm_scrub``
      - 805 / 1,578
      - 356
@@ -411,15 +427,15 @@ the load of the machine.
      - proved
      - 0:33
    * - ``bhm_power``
-     - 1,206 / 1,836
-     - 506
-     - +338.6
-     - +25.0
-     - +659.8
-     - +18.1
+     - 1,200 / 1,822
+     - 505
+     - +333.3
+     - +25.4
+     - +651.2
+     - +19.5
      - 0, 0
      - proved
-     - 1:52
+     - 0:26
    * - ``bhm_retention``
      - 2,391 / 10,980 and 4 macros
      - 48,055
@@ -431,15 +447,15 @@ the load of the machine.
      - proved
      - 0:39
    * - ``bhm_refresh``
-     - 2,964 / 5,349
-     - 1,049
-     - +48.2
-     - +24.7
-     - +258.6
-     - +16.2
+     - 2,978 / 5,489
+     - 1,053
+     - +55.4
+     - +26.5
+     - +263.8
+     - +15.6
      - 0, 0
      - proved
-     - 2:47
+     - 0:34
    * - ``bhm_errlog``
      - 5,464 / 8,849
      - 1,993
@@ -461,15 +477,15 @@ the load of the machine.
      - proved
      - 0:40
    * - ``bhm_timing``
-     - 13,211 / 17,518
+     - 13,211 / 17,479
      - 4,313
-     - +245.0
-     - +36.8
-     - +593.5
-     - +11.7
+     - +308.3
+     - +31.3
+     - +617.4
+     - +9.5
      - 0, 0
      - proved
-     - 1:17
+     - 0:44
    * - ``bhm_dlq``
      - 18,390 / 26,417
      - 5,582
@@ -542,9 +558,8 @@ the load of the machine.
      - 2:27
 
 Every one of the sixteen layouts passes every check on the RTL it was run
-on, and each was run on the RTL of its unit in the tree. Thirteen of them
-were run with the reset timed, and they meet recovery and removal at both
-corners:
+on, and each was run on the RTL of its unit in the tree, with the reset
+timed. They meet recovery and removal at both corners:
 
 .. list-table::
    :header-rows: 1
@@ -560,10 +575,25 @@ corners:
      - +63.4
      - +80.1
    * - ``bhm_init``
-     - +859.1
-     - +914.2
-     - +67.6
-     - +80.7
+     - +862.6
+     - +914.0
+     - +58.5
+     - +75.4
+   * - ``bhm_power``
+     - +954.7
+     - +955.6
+     - +34.8
+     - +66.5
+   * - ``bhm_refresh``
+     - +849.5
+     - +902.1
+     - +40.2
+     - +67.8
+   * - ``bhm_timing``
+     - +665.5
+     - +830.9
+     - +38.8
+     - +55.9
    * - ``bhm_scrub``
      - +935.3
      - +941.9
@@ -619,9 +649,6 @@ corners:
      - +888.7
      - +46.1
      - +55.5
-
-The layouts of ``bhm_power``, ``bhm_refresh``, ``bhm_timing`` and
-``bhm_pc`` have not been run with the reset timed.
 
 In the host port's layout the paths from ``rst_ni`` through the ready gates
 have +249.9 ps at WC to ``s_axi_awready_o``, +376.7 ps to
