@@ -986,7 +986,10 @@ A busy input that is still high ``busy_limit`` cycles after tRFC or tRFCpb has
 passed is logged as a busy timeout, raises its interrupt, and the refresh is
 taken as ended. Every refresh is measured from its own tRFC or tRFCpb. Because
 ``dev_busy_i`` is shared by the pseudo channel, it extends every REFpb that is
-running, and an earlier REFpb can time out while a later one continues. Each
+running, and an earlier REFpb can time out while a later one continues. A REFpb
+runs until its tRFCpb has passed with ``dev_busy_i`` low, so busy raised for a
+later REFpb extends it whenever busy is high at that point, also where busy
+rises more than tRFCpb − 4 cycles after the earlier record. Each
 busy extension is counted and the longest is kept. Refreshes that end in the
 same cycle are counted as one extension with the longest length among them,
 and as one busy timeout if any of them reached the limit. A refresh that runs

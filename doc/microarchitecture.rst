@@ -739,8 +739,17 @@ passed, counted from the cycle of choice, while ``dev_busy_i`` follows the
 command on the pins PHY_PORT_LATENCY cycles later, so the counter is compared
 with ``busy_limit`` + PHY_PORT_LATENCY + 1. The compare is made on the next
 count and registered. When busy falls, every due refresh ends in the same
-cycle. When one counter reaches the limit, only its refresh ends, and an
-overlapping REFpb that became due later keeps its bank busy.
+cycle, except a held REFpb as described below. When one counter reaches the
+limit, only its refresh ends, and an overlapping REFpb that became due later
+keeps its bank busy.
+
+Busy raised for a later REFpb can rise after an earlier REFpb is due and still
+extend it, because the earlier tRFCpb has not yet passed at the pins. A REFpb
+of another bank that the tracker sees while a REFpb runs therefore holds that
+REFpb until its extension counter reaches PHY_PORT_LATENCY + 1, the cycle in
+which tRFCpb has passed at the pins. No
+REFpb is ready in the first due cycle of any REFpb, because one picked then
+would reach the pins before that point without the tracker seeing it in time.
 
 The refresh engine receives one report for each cycle in which refreshes end.
 It holds the longest extension among them and a timeout flag that is set when

@@ -540,6 +540,7 @@ module bhm_timing
   // flag is a register loaded from the next count, which keeps the compare off the report.
   logic [NUM_REFRESH-1:0]            due_now;
   logic [NUM_REFRESH-1:0]            due_q;
+  logic [NUM_REFRESH-1:0]            due_d;
 
   // counted from the choice, like the timers
   assign rfc_load   = (cfg_i.trfc > RFC_W'(CMD_LAG)) ? cfg_i.trfc - RFC_W'(CMD_LAG + 1) : '0;
@@ -562,13 +563,47 @@ module bhm_timing
 
   assign limit_at_pins = (EXT_W + 1)'(busy_limit_i) + (EXT_W + 1)'(EXT_OFFSET);
 
+  // Busy raised for a later REFpb also extends an earlier one whose tRFCpb has not passed at
+  // the pins, and it can rise after the earlier one's due point. Such a REFpb is held until
+  // tRFCpb has passed at the pins. No REFpb is picked in the first due cycle of another,
+  // because it would reach the pins before that point without being seen here.
+  logic [  NUM_BANKS-1:0] followed_q;
+  logic [NUM_REFRESH-1:0] followed;
+  logic [NUM_REFRESH-1:0] held;
+  logic [  NUM_BANKS-1:0] due_first_q;
+  logic                   refpb_hold;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_followed
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) followed_q[b] <= 1'b0;
+      else if ((is_refpb && row_hit[b]) || refresh_end[b]) followed_q[b] <= 1'b0;
+      else if (is_refpb && refpb_busy_q[b]) followed_q[b] <= 1'b1;
+    end
+
+    assign followed[b] = followed_q[b] || (is_refpb && !row_hit[b]);
+  end
+
+  // an all-bank REF never overlaps another refresh
+  assign followed[ALL_BANK] = 1'b0;
+
+  for (genvar r = 0; r < NUM_REFRESH; r++) begin : g_held
+    assign held[r] = followed[r] && ext_q[r] < EXT_W'(EXT_OFFSET);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) due_first_q <= '0;
+    else due_first_q <= due_d[NUM_BANKS-1:0] & ~due_q[NUM_BANKS-1:0];
+  end
+
+  assign refpb_hold = due_first_q != '0;
+
   // Every refresh counts its own extension, so an overlapping REFpb that became due later
   // never ends early when an older one reaches the limit. The limit is compared on the next
   // count and registered, to keep the compare out of the report.
   for (genvar r = 0; r < NUM_REFRESH; r++) begin : g_ext
     logic [EXT_W-1:0] ext_d;
 
-    assign refresh_end[r] = due[r] && (!dev_busy_i || limit_hit[r]);
+    assign refresh_end[r] = due[r] && (limit_hit[r] || (!dev_busy_i && !held[r]));
 
     always_comb begin
       if (!due[r] || refresh_end[r]) ext_d = '0;
@@ -754,7 +789,7 @@ module bhm_timing
     for (int b = 0; b < NUM_BANKS; b++) begin
       act_ok_now[b] = any_cmd_ok && bank_idle[b] && rc_done[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
           rrd_s_done[b/BANKS_PER_GROUP] && faw_ok;
-      refpb_ok_now[b] = any_cmd_ok && bank_idle[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
+      refpb_ok_now[b] = any_cmd_ok && !refpb_hold && bank_idle[b] && rrd_l_done[b/BANKS_PER_GROUP] &&
           rrd_s_done[b/BANKS_PER_GROUP] && faw_ok;
       pre_ok_now[b] = any_cmd_ok && open_q[b] && !auto_q[b] && pre_done[b];
       rd_ok_now[b] = any_cmd_ok && open_q[b] && !auto_q[b] && rcd_done[b] &&
@@ -817,8 +852,6 @@ module bhm_timing
           rtw_done_next;
     end
   end
-
-  logic [NUM_REFRESH-1:0] due_d;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -1075,6 +1108,41 @@ module bhm_timing
   `BHM_ASSERT(AllBankRefreshClosed, ref_busy_q |-> open_q == '0)
   `BHM_ASSERT(NotBothLowPower, !(power_down_q && self_refresh_q))
   `BHM_ASSERT(RefNotWithRefpb, ref_busy_q |-> refpb_busy_q == '0)
+
+  // A REFpb of another bank that reaches the pins before this bank's tRFCpb has passed there
+  // finds this bank's REFpb running, and that REFpb then ends no earlier than its tRFCpb at
+  // the pins.
+  localparam int unsigned PIN_LAG = PHY_PORT_LATENCY - CMD_LAG;
+
+  logic [NUM_BANKS-1:0][RFC_W:0] refpb_age_q;
+  logic [NUM_BANKS-1:0]          refpb_early_q;
+  logic [NUM_BANKS-1:0]          refpb_early_now;
+  logic [NUM_BANKS-1:0]          refpb_early;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_shared_busy
+    assign refpb_early_now[b] = is_refpb && !row_hit[b] &&
+        refpb_age_q[b] < (RFC_W + 1)'(cfg_i.trfcpb);
+    assign refpb_early[b] = refpb_early_q[b] || refpb_early_now[b];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        refpb_age_q[b]   <= '1;
+        refpb_early_q[b] <= 1'b0;
+      end else if (is_refpb && row_hit[b]) begin
+        refpb_age_q[b]   <= (RFC_W + 1)'(1);
+        refpb_early_q[b] <= 1'b0;
+      end else begin
+        if (refpb_age_q[b] != '1) refpb_age_q[b] <= refpb_age_q[b] + 1'b1;
+        refpb_early_q[b] <= refpb_early[b];
+      end
+    end
+
+    `BHM_ASSERT(SharedBusyRunning, refpb_early_now[b] |-> refpb_busy_q[b])
+    `BHM_ASSERT(SharedBusyEnd,
+                refresh_end[b] && refpb_early[b] |->
+                    refpb_age_q[b] >= (RFC_W + 1)'(cfg_i.trfcpb) + (RFC_W + 1)'(PIN_LAG))
+  end
+
   `BHM_ASSERT(TimeoutReported, any_timeout |-> ##2 busy_timeout_o)
   `BHM_COVER(TimeoutWithLaterDue, any_timeout && (due & ~refresh_end) != '0)
   `BHM_ASSERT(
