@@ -154,6 +154,7 @@ module tb_timing;
   int all_due;
   bit bank_refresh[NUM_BANKS];
   int bank_due[NUM_BANKS];
+  bit bank_followed[NUM_BANKS];
   bit report_ext;
   int report_ext_cycles;
   bit report_timeout;
@@ -228,6 +229,12 @@ module tb_timing;
     return 1'b1;
   endfunction
 
+  // a REFpb picked now would reach the pins before tRFCpb of one that is first due now
+  function automatic bool_t refpb_first_due();
+    for (int b = 0; b < NUM_BANKS; b++) if (bank_refresh[b] && now == bank_due[b] - 1) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bool_t no_refresh();
     if (all_refresh) return 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) if (bank_refresh[b]) return 1'b0;
@@ -248,7 +255,8 @@ module tb_timing;
       ) && now >= act_time[b] + int'(cfg.trc) && act_spacing_ok(
           b
       );
-      K_REFPB: return any_cmd_allowed() && bank_precharged(b) && act_spacing_ok(b);
+      K_REFPB:
+      return any_cmd_allowed() && bank_precharged(b) && act_spacing_ok(b) && !refpb_first_due();
       K_PRE: return any_cmd_allowed() && model_open[b] && !model_auto[b] && now >= earliest_pre(b);
       K_RD: begin
         if (!(any_cmd_allowed() && model_open[b] && !model_auto[b])) return 1'b0;
@@ -324,6 +332,7 @@ module tb_timing;
       rd_time[b] = NEVER;
       wr_time[b] = NEVER;
       bank_refresh[b] = 1'b0;
+      bank_followed[b] = 1'b0;
       bank_due[b] = NEVER;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -466,14 +475,17 @@ module tb_timing;
   endtask
 
   // refresh ends are decided with this cycle's busy input, each refresh by its own count
-  task automatic end_one(int due, inout bit active, inout bit ended, inout int longest,
-                         inout bit timeout);
+  task automatic end_one(int due, bit followed, inout bit active, inout bit ended,
+                         inout int longest, inout bit timeout);
     int ext;
+    bit held;
     if (!active || now < due - 1) return;
     // busy follows the REF on the pins, PHY_PORT_LATENCY cycles after the choice, and the
     // count starts one cycle ahead of tRFC
-    ext = now - (due - 1);
-    if (!dev_busy || ext >= int'(busy_limit) + int'(PHY_PORT_LATENCY) + 1) begin
+    ext  = now - (due - 1);
+    // busy of a later REFpb can still extend this one until tRFCpb has passed at the pins
+    held = followed && ext < int'(PHY_PORT_LATENCY) + 1;
+    if ((!dev_busy && !held) || ext >= int'(busy_limit) + int'(PHY_PORT_LATENCY) + 1) begin
       active  = 1'b0;
       ended   = 1'b1;
       longest = max2(longest, ext);
@@ -495,9 +507,9 @@ module tb_timing;
     ended = 1'b0;
     timeout = 1'b0;
     longest = 0;
-    end_one(all_due, all_refresh, ended, longest, timeout);
+    end_one(all_due, 1'b0, all_refresh, ended, longest, timeout);
     for (int b = 0; b < NUM_BANKS; b++)
-      end_one(bank_due[b], bank_refresh[b], ended, longest, timeout);
+      end_one(bank_due[b], bank_followed[b], bank_refresh[b], ended, longest, timeout);
 
     // a timeout that leaves a later refresh running
     still_due = all_refresh && now >= all_due - 1;
@@ -508,6 +520,14 @@ module tb_timing;
     report_ext = ended && longest > int'(PHY_PORT_LATENCY) + 1;
     report_ext_cycles = longest - int'(PHY_PORT_LATENCY) - 1;
     report_timeout = timeout;
+  endtask
+
+  // a REFpb of another bank reaches the tracker a cycle after its choice, in time for the
+  // refresh ends of the next cycle
+  task automatic note_followed(row_cmd_t r);
+    if (r.op != ROW_REFPB) return;
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (b != int'(r.bank) && bank_refresh[b]) bank_followed[b] = 1'b1;
   endtask
 
   task automatic note_activation(int b);
@@ -545,6 +565,7 @@ module tb_timing;
       ROW_REFPB: begin
         bank_refresh[b] = 1'b1;
         bank_due[b] = now + int'(cfg.trfcpb);
+        bank_followed[b] = 1'b0;
         note_activation(b);
       end
       ROW_MRS: mrs_time = now;
@@ -787,6 +808,7 @@ module tb_timing;
         #0.1;
         model_refresh_end();
         model_apply(r, c);
+        note_followed(r);
         case (r.op)
           ROW_ACT:   issued[K_ACT]++;
           ROW_PRE:   issued[K_PRE]++;
