@@ -759,7 +759,8 @@ Every value is a register of the shadow timing set.
 tRCD and tRP must be at least 2 cycles. The transaction queue updates its
 row-hit bits a cycle after the ACT, PRE, PREA or REF that changes them, and
 this minimum keeps a column command from acting on a hit bit that is one cycle
-out of date.
+out of date. tRFC and tRFCpb must be at least 4 cycles, the earliest point at which the
+device can raise ``dev_busy_i`` to extend a refresh (see Rules).
 
 Rules
 -----

@@ -696,12 +696,12 @@ that is half written. A commit while PENDING is set is accepted and pulses
      - TRFC
      - 9:0
      - 72
-     - All-bank refresh cycle
+     - All-bank refresh cycle, at least 4
    * - TIM4
      - TRFCPB
      - 25:16
      - 36
-     - Per-bank refresh cycle
+     - Per-bank refresh cycle, at least 4
    * - TIM5
      - TREFI
      - 15:0

@@ -1109,6 +1109,7 @@ module bhm_timing
   `BHM_ASSERT(NotBothLowPower, !(power_down_q && self_refresh_q))
   `BHM_ASSERT(RefNotWithRefpb, ref_busy_q |-> refpb_busy_q == '0)
 
+`ifndef SYNTHESIS
   // A REFpb of another bank that reaches the pins before this bank's tRFCpb has passed there
   // finds this bank's REFpb running, and that REFpb then ends no earlier than its tRFCpb at
   // the pins.
@@ -1142,6 +1143,7 @@ module bhm_timing
                 refresh_end[b] && refpb_early[b] |->
                     refpb_age_q[b] >= (RFC_W + 1)'(cfg_i.trfcpb) + (RFC_W + 1)'(PIN_LAG))
   end
+`endif
 
   `BHM_ASSERT(TimeoutReported, any_timeout |-> ##2 busy_timeout_o)
   `BHM_COVER(TimeoutWithLaterDue, any_timeout && (due & ~refresh_end) != '0)

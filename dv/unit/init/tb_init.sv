@@ -366,10 +366,10 @@ module tb_init;
     cfg_timing_i        = TIMING_DEFAULT;
     cfg_timing_i.txp    = 8'($urandom_range(255));
     cfg_timing_i.txs    = 10'($urandom_range(1023));
-    cfg_timing_i.trfc   = 10'($urandom_range(300, 2));
-    cfg_timing_i.trfcpb = 10'($urandom_range(150, 2));
+    cfg_timing_i.trfc   = 10'($urandom_range(300, 4));
+    cfg_timing_i.trfcpb = 10'($urandom_range(150, 4));
     if ($urandom_range(1) == 0) cfg_timing_i.txs = 10'($urandom_range(20));
-    if ($urandom_range(3) == 0) cfg_timing_i.trfcpb = 10'($urandom_range(400, 2));
+    if ($urandom_range(3) == 0) cfg_timing_i.trfcpb = 10'($urandom_range(400, 4));
   endfunction
 
   // a refresh running at the reset on some channels, held by busy, at times past the limit
