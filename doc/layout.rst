@@ -80,7 +80,7 @@ the cache smaller, and it is laid out as it is.
      - reduced
      -
 
-The wrapper ``bhm_top`` is not laid out, and the whole design (576,752 cells
+The wrapper ``bhm_top`` is not laid out, and the whole design (575,229 cells
 in synthesis) has not been laid out in one piece. ``make pnr-bhm_pc`` lays out
 one pseudo channel whole at the default sizes (16 banks, queue depth 64), so
 that the paths between its queue, scheduler, tracker, cache, refresh engine,
@@ -90,10 +90,14 @@ by those budgets, except for chains through more than one unit.
 
 ``make pnr-bhm_pc`` passes on the RTL in the tree, with the settings in the
 repository, and its routed netlist was proved equal to that RTL. The table
-gives that run and the five before it. The current run had ``PNR_CORES`` at 3
-on a shared machine of 8 cores, with the reset timed, and met recovery with
-+172.4 ps at WC and +566.7 ps at BC and removal with +186.6 ps at WC and
-+109.7 ps at BC. The five before it had ``PNR_CORES`` at 2, the first on a
+gives that run and the six before it. The current and the sixth run had
+``PNR_CORES`` at 3 on a shared machine of 8 cores, with the reset timed. The
+current run met recovery with +108.8 ps at WC and +522.5 ps at BC and removal
+with +167.1 ps at WC and +106.9 ps at BC (the sixth +172.4, +566.7, +186.6
+and +109.7 ps). Its run time is counted to the report check, and the proof
+was run again on its own after a change that only moved the tracker's
+simulation checks out of synthesis, and passed. The five before had
+``PNR_CORES`` at 2, the first on a
 shared machine of 8 cores and the others on one of 6, and were run while the
 reset was under a false path. The fifth run shared the machine with other
 layouts and test runs, which shows in its run time. The run time is the wall
@@ -115,6 +119,17 @@ check.
      - Equivalence
      - Run time (min:s)
    * - current
+     - 244,434 / 370,479
+     - 365,527
+     - 70,678
+     - +67.9
+     - +74.5
+     - +498.1
+     - +10.6
+     - 0, 0
+     - proved
+     - 17:18
+   * - sixth
      - 244,882 / 368,361
      - 363,416
      - 70,633
@@ -199,9 +214,11 @@ The worst setup path at WC then had +87.9 ps in the fourth run. The fifth
 run follows the decoded commands in flight, the scheduler's own command
 registers and the shortened paths of the queue, the cache, the deadline
 queue, the PHY port, the power sequencer and the refresh engine, and has
-+51.6 ps. The current run adds the refresh engine's urgency to ``ref_due_o``
++51.6 ps. The sixth run adds the refresh engine's urgency to ``ref_due_o``
 straight from the engine's balance compare, the hold for a parity recovery in
-its owed-count check, and the timed reset, and has +42.4 ps.
+its owed-count check, and the timed reset, and has +42.4 ps. The current run
+adds the tracker's hold of a REFpb that a later REFpb's busy can extend, and
+has +67.9 ps.
 
 In the first run the outputs ``ref_due_o`` (-428.1 ps) and ``ref_urgent_o``
 (-249.5 ps) were driven from the refresh engine's urgent request, whose path
@@ -317,8 +334,8 @@ within each unit's budget, and not for the design as a whole. On the RTL of
 release 1.1, synthesis with the reset timed gave 575,996 cells and an estimate
 that met the clock with 18 ps to spare, against 576,198 cells and 29 ps with
 the reset untimed, and its latest path ran from the queue's valid bits into
-the scheduler's stage 1. On the RTL of the tree it gives 576,752 cells and
-6 ps, and the latest path runs inside the scheduler from its decoded column
+the scheduler's stage 1. On the RTL of the tree it gives 575,229 cells and
+16 ps, and the latest path runs inside the scheduler from its decoded column
 command in flight into its command register. No latest path starts at the
 reset.
 
@@ -374,7 +391,9 @@ Every row was measured with the reset timed, by ``make pnr-NAME`` with
 ``PNR_CORES`` at 2 on a shared machine of 8 cores, two units at a time. The
 rows of ``bhm_init``, ``bhm_power``, ``bhm_refresh`` and ``bhm_timing`` were
 taken on the RTL of the tree, and the others on commit 918d803, whose RTL of
-those units is the same. Each of these runs went through to the end of its proof. Cells are the
+those units is the same. The tracker was laid out before its simulation
+checks were moved out of synthesis, and its routed netlist was then proved
+equal to the RTL of the tree on its own. Each of these runs went through to the end of its proof. Cells are the
 placed standard cells without fill, including tap cells, buffers and hold
 buffers. Slacks are in picoseconds, and the total negative slack was 0
 wherever the worst slack is positive. The setup and hold columns give the
@@ -477,15 +496,15 @@ the load of the machine.
      - proved
      - 0:40
    * - ``bhm_timing``
-     - 13,211 / 17,479
-     - 4,313
-     - +308.3
-     - +31.3
-     - +617.4
-     - +9.5
+     - 13,460 / 17,735
+     - 4,382
+     - +254.2
+     - +35.8
+     - +608.5
+     - +12.9
      - 0, 0
      - proved
-     - 0:44
+     - 0:59, to the check
    * - ``bhm_dlq``
      - 18,390 / 26,417
      - 5,582
@@ -590,10 +609,10 @@ timed. They meet recovery and removal at both corners:
      - +40.2
      - +67.8
    * - ``bhm_timing``
-     - +665.5
-     - +830.9
-     - +38.8
-     - +55.9
+     - +749.5
+     - +866.3
+     - +48.1
+     - +60.4
    * - ``bhm_scrub``
      - +935.3
      - +941.9
