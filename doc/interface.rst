@@ -791,8 +791,9 @@ later. The rules apply to commands as the device executes them.
   port.
 - MRS needs every bank closed for at least tRP and every refresh ended, and
   MRS to any command ≥ tMRD.
-- PDE needs no burst in flight, PDE to PDX ≥ tPD and PDX to any command ≥ tXP.
-  SRE needs every bank closed for at least tRP and no burst in flight, SRE to
+- PDE needs no burst in flight and every refresh ended, PDE to PDX ≥ tPD and
+  PDX to any command ≥ tXP. SRE needs every bank closed for at least tRP, every
+  refresh ended and no burst in flight, SRE to
   SRX ≥ tCKSRE and SRX to any command ≥ tXS.
   In power-down and self-refresh only PDX and SRX are accepted.
 
@@ -871,7 +872,14 @@ power-down while refresh is urgent on either pseudo channel, and it leaves
 power-down when refresh turns urgent, also while nothing is owed (see
 Power-down). Refreshes pulled in by an idle channel keep its command port busy
 but do not restart the power-down count, so the channel reaches power-down at
-every rate.
+every rate. With a limit of 1 or less, and wherever pulled-in refreshes are
+kept by the retention window, refresh is urgent in the last 16 cycles of every
+interval of the mode and restarts the count. The channel then reaches
+power-down only where the refresh of the interval has ended (PDE waits for
+it) and ``PWR_PD_IDLE`` cycles have passed more than 16 cycles before the
+interval ends. At the reference timing (tRFCpb 36) a bank interval shorter
+than about 60 cycles, such as the 48.8 cycles of 16 banks at 2X, therefore
+never reaches power-down.
 
 Retention window
 ----------------
@@ -1694,7 +1702,8 @@ Retention window) counts as owed here. A cycle that is not idle only because a
 command port is busy neither counts nor restarts the count. Every other cycle
 that is not idle restarts it. An idle channel pulls in a refresh every bank
 interval, which at 2X and above is shorter than the reset ``PWR_PD_IDLE``, and
-these refreshes must not keep it out of power-down. Scrub entries and
+these refreshes do not keep it out of power-down unless refresh turns urgent
+in every interval (see Refresh). Scrub entries and
 check-burst write-backs are queue entries here, so each restarts the count. No
 power-down entry starts while self-refresh is pending (see Self-refresh).
 Scheduling stops in the cycle after the last idle cycle of the count, and PDE
